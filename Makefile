@@ -1,0 +1,48 @@
+# Bongor-NBLDPC build, lint and test entry points.
+SHELL      := /bin/bash
+BUILD      ?= build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+JOBS       ?= $(shell nproc)
+CXXFLAGS_MODEL := -O2 -std=c++17 -Wall -Wextra
+
+VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wall -Wno-fatal \
+          -Irtl/include -CFLAGS "-O1 -std=c++17" -O2 --x-assign unique --x-initial unique
+
+# Each unit's fragment appends to these.
+TEST_TARGETS  :=
+LINT_BUILDS   :=
+ELAB_TOPS     :=
+MUTANT_UNITS  :=
+
+include $(sort $(wildcard dv/*/*.mk))
+
+.PHONY: all lint test elab clean $(TEST_TARGETS)
+all: lint test elab
+
+test: $(TEST_TARGETS)
+	@echo "test: $(words $(TEST_TARGETS)) test targets passed"
+
+# LINT: every shipped build, as top:filelist pairs
+lint:
+	@set -e; for b in $(LINT_BUILDS); do \
+	  top=$${b%%:*}; f=$${b#*:}; \
+	  echo "lint $$top ($$f)"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl/include -f $$f --top-module $$top rtl/lint.vlt; \
+	  $(SLANG) -q -Irtl/include -f $$f --top $$top; \
+	done
+
+# ELAB: Yosys reads each top through slang and must find no latch, loop, undriven or multiply driven net
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for b in $(ELAB_TOPS); do \
+	  top=$${b%%:*}; f=$${b#*:}; \
+	  echo "elab $$top"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -Irtl/include -F $$f --top $$top; \
+	    hierarchy -top $$top; proc; flatten; opt_clean; check -assert -noinit; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,41 @@
+// Quasi-cyclic code description shared by every model part.
+#pragma once
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace bgn {
+
+constexpr int kLayers = 2;
+constexpr int kNbMax = 36;
+constexpr int kZMin = 32;
+constexpr int kZMax = 192;
+
+struct Entry {
+  bool nz = false;
+  uint16_t shift = 0;
+  uint8_t coef = 0;
+};
+
+struct Code {
+  int nb = 0;
+  int z = 0;
+  int start_group[kLayers] = {0, 0};
+  Entry e[kLayers][kNbMax];
+
+  int n() const { return nb * z; }                 // symbols
+  int k() const { return (nb - 2) * z; }           // data symbols
+  int data_bytes() const { return (6 * k()) / 8; }  // D
+  int groups() const { return (z + 15) / 16; }
+  bool full_parity() const { return e[0][nb - 1].nz; }
+  // Symbol index seen by check r of layer i in column j (entry must be nonzero).
+  int symbol(int i, int j, int r) const { return j * z + (r + e[i][j].shift) % z; }
+};
+
+// Loader rules of the algorithm specification; empty string when the code is legal.
+std::string check_code(const Code& c);
+
+// The generated default code (2 x 32, Z = 192).
+const Code& default_code();
+
+}  // namespace bgn

@@ -1,0 +1,190 @@
+// Shared widths, fields, opcodes and status codes of the instance.
+`ifndef BGN_DEFS_VH
+`define BGN_DEFS_VH
+
+// FIELD AND CODE LIMITS
+localparam integer BGN_GF_BITS      = 6;               // GF(64) symbol
+localparam integer BGN_GF_POLY      = 7'h43;           // x^6 + x + 1
+localparam integer BGN_LAYERS       = 2;
+localparam integer BGN_NB_MIN       = 3;
+localparam integer BGN_NB_MAX       = 36;
+localparam integer BGN_NB_W         = 6;
+localparam integer BGN_Z_MIN        = 32;
+localparam integer BGN_Z_MAX        = 192;
+localparam integer BGN_Z_W          = 8;
+localparam integer BGN_SHIFT_W      = 8;
+localparam integer BGN_COL_W        = 6;               // block column index
+localparam integer BGN_COL_BITS     = BGN_Z_MAX * BGN_GF_BITS;  // 1152, one column word
+localparam integer BGN_CODES        = 8;
+localparam integer BGN_CODE_IDX_W   = 3;
+localparam integer BGN_GROUP_W      = 4;               // starting group, ceil(Z/16) - 1 at most 11
+localparam integer BGN_N_MAX        = BGN_NB_MAX * BGN_Z_MAX;   // 6912 symbols
+localparam integer BGN_PLANE_BITS_MAX = BGN_N_MAX * BGN_GF_BITS; // 41472 bits
+
+// Code table entry: {nonzero, shift, coefficient}
+localparam integer BGN_ENTRY_W      = 1 + BGN_SHIFT_W + BGN_GF_BITS;  // 15
+localparam integer BGN_ENTRY_COEF_LSB  = 0;
+localparam integer BGN_ENTRY_SHIFT_LSB = BGN_GF_BITS;
+localparam integer BGN_ENTRY_NZ_BIT    = BGN_GF_BITS + BGN_SHIFT_W;
+// Column descriptor: layer 1 entry above layer 0 entry
+localparam integer BGN_COLDESC_W    = 2 * BGN_ENTRY_W;                // 30
+
+// LLRS AND MESSAGES
+localparam integer BGN_LLR_W        = 6;               // signed bit LLR, -31..31
+localparam integer BGN_LLR_MAX      = 31;
+localparam integer BGN_DIES         = 16;
+localparam integer BGN_DIE_W        = 4;
+localparam integer BGN_LEVELS       = 8;               // 3-bit read level {hard, soft A, soft B}
+localparam integer BGN_LLR_ENTRIES  = 10;              // 8 soft levels, then hard 0, hard 1
+localparam integer BGN_COST_W       = 7;               // unsigned saturating cost, frozen by the width study
+localparam integer BGN_COST_MAX     = (1 << BGN_COST_W) - 1;
+localparam integer BGN_NM           = 16;              // message entries
+localparam integer BGN_NM_W         = 4;
+localparam integer BGN_ENTRY_MSG_W  = BGN_GF_BITS + BGN_COST_W;       // 13, {cost, symbol}
+localparam integer BGN_MSG_W        = BGN_NM * BGN_ENTRY_MSG_W;       // 208
+localparam integer BGN_INC_W        = 3;               // c2v cost increment
+localparam integer BGN_C2V_W        = BGN_NM * BGN_GF_BITS + (BGN_NM - 1) * BGN_INC_W;  // 141
+localparam integer BGN_MERGE_STEPS  = 20;              // merge ECN steps before compaction
+localparam integer BGN_LANES        = 16;              // CNU lanes, symbols per soft window
+
+// HARD-DECISION DECODER
+localparam integer BGN_HDD_REL_W    = 2;               // reliability counter
+localparam integer BGN_HDD_REL_MAX  = 3;
+localparam integer BGN_HDD_REL_INIT = 1;
+localparam integer BGN_ITER_W       = 5;               // 0..16
+localparam integer BGN_ITER_MAX     = 16;
+localparam integer BGN_HDD_ITER_RST = 16;
+localparam integer BGN_EMS_ITER_RST = 8;
+
+// TAGS, PAGES AND QUEUES
+localparam integer BGN_TAGS         = 32;
+localparam integer BGN_TAG_W        = 5;
+localparam integer BGN_PAGES        = 8;
+localparam integer BGN_PAGE_W       = 3;
+localparam integer BGN_PAGE_ROWS    = BGN_PAGES * BGN_NB_MAX;         // 288 column words
+localparam integer BGN_PAGE_ADDR_W  = 9;
+localparam integer BGN_FAST_SLOTS   = 2;
+localparam integer BGN_FLIP_W       = 16;              // N * 6 <= 41472
+localparam integer BGN_ZCOUNT_W     = 16;              // zero bits in a plane
+
+// STREAM PORTS
+localparam integer BGN_CMD_W        = 128;
+localparam integer BGN_ENC_W        = 256;
+localparam integer BGN_ENC_USER_W   = BGN_TAG_W + 1;   // {bad, tag}
+localparam integer BGN_CPL_W        = 64;
+
+// AXI4 MASTER
+localparam integer BGN_AXI_ADDR_W   = 40;
+localparam integer BGN_AXI_DATA_W   = 256;
+localparam integer BGN_AXI_STRB_W   = BGN_AXI_DATA_W / 8;
+localparam integer BGN_AXI_ID_W     = 4;
+localparam integer BGN_AXI_LEN_W    = 8;
+localparam integer BGN_AXI_RD_ID    = 0;
+localparam integer BGN_AXI_WR_ID    = 1;
+localparam integer BGN_AXI_MAX_BEATS = 16;
+localparam integer BGN_AXI_OUTSTANDING = 16;
+localparam integer BGN_AXI_BOUNDARY = 512;             // bursts never cross
+localparam integer BGN_BEAT_BYTES   = BGN_AXI_DATA_W / 8;             // 32
+localparam integer BGN_BUF_ADDR_W   = BGN_AXI_ADDR_W - 5;             // 32-byte aligned
+
+// APB
+localparam integer BGN_APB_ADDR_W   = 16;
+localparam integer BGN_APB_DATA_W   = 32;
+
+// COMMAND HEADER FIELDS (bit positions in the 128-bit header beat)
+localparam integer BGN_HDR_OP_LSB   = 0;
+localparam integer BGN_HDR_OP_W     = 4;
+localparam integer BGN_HDR_TAG_LSB  = 8;
+localparam integer BGN_HDR_CODE_LSB = 16;
+localparam integer BGN_HDR_DIE_LSB  = 24;
+localparam integer BGN_HDR_ADDR_LSB = 32;              // byte address, bits [36:32] ignored
+
+// OPCODES
+localparam [3:0] BGN_OP_DECODE_HARD = 4'd1;
+localparam [3:0] BGN_OP_DECODE_SOFT = 4'd2;
+localparam [3:0] BGN_OP_ENCODE      = 4'd3;
+localparam [3:0] BGN_OP_ABORT       = 4'd4;
+
+// COMPLETION FIELDS (bit positions in the 64-bit completion)
+localparam integer BGN_CPL_TAG_LSB    = 0;
+localparam integer BGN_CPL_STATUS_LSB = 8;
+localparam integer BGN_CPL_STATUS_W   = 4;
+localparam integer BGN_CPL_PATH_LSB   = 12;
+localparam integer BGN_CPL_PATH_W     = 2;
+localparam integer BGN_CPL_CRC_BIT    = 14;
+localparam integer BGN_CPL_ITER_LSB   = 16;
+localparam integer BGN_CPL_F01_LSB    = 24;
+localparam integer BGN_CPL_F10_LSB    = 40;
+
+// STATUS CODES
+localparam [3:0] BGN_ST_OK_FAST       = 4'd0;
+localparam [3:0] BGN_ST_OK_SOFT       = 4'd1;
+localparam [3:0] BGN_ST_OK_ENCODE     = 4'd2;
+localparam [3:0] BGN_ST_ERASED        = 4'd3;
+localparam [3:0] BGN_ST_REREAD        = 4'd4;
+localparam [3:0] BGN_ST_UNCORRECTABLE = 4'd5;
+localparam [3:0] BGN_ST_ABORTED       = 4'd6;
+localparam [3:0] BGN_ST_TIMEOUT       = 4'd7;
+localparam [3:0] BGN_ST_DMA_ERROR     = 4'd8;
+localparam [3:0] BGN_ST_CODE_ERROR    = 4'd9;
+localparam [3:0] BGN_ST_LENGTH_ERROR  = 4'd10;
+localparam [3:0] BGN_ST_OPCODE_ERROR  = 4'd11;
+localparam integer BGN_STATUSES       = 12;
+
+// COMPLETION PATHS
+localparam [1:0] BGN_PATH_PARSER  = 2'd0;
+localparam [1:0] BGN_PATH_FAST    = 2'd1;
+localparam [1:0] BGN_PATH_SOFT    = 2'd2;
+localparam [1:0] BGN_PATH_ENCODE  = 2'd3;
+
+// INTERNAL JOB DESCRIPTOR {page, addr, die, code, kind, tag}
+localparam integer BGN_JOB_TAG_LSB  = 0;
+localparam integer BGN_JOB_KIND_LSB = BGN_JOB_TAG_LSB + BGN_TAG_W;        // 5
+localparam integer BGN_JOB_KIND_W   = 2;
+localparam integer BGN_JOB_CODE_LSB = BGN_JOB_KIND_LSB + BGN_JOB_KIND_W;  // 7
+localparam integer BGN_JOB_DIE_LSB  = BGN_JOB_CODE_LSB + BGN_CODE_IDX_W;  // 10
+localparam integer BGN_JOB_ADDR_LSB = BGN_JOB_DIE_LSB + BGN_DIE_W;        // 14
+localparam integer BGN_JOB_PAGE_LSB = BGN_JOB_ADDR_LSB + BGN_BUF_ADDR_W;  // 49
+localparam integer BGN_JOB_W        = BGN_JOB_PAGE_LSB + BGN_PAGE_W;      // 52
+localparam [1:0] BGN_KIND_HARD      = 2'd0;            // hard read, fast path first
+localparam [1:0] BGN_KIND_SOFT      = 2'd1;            // three planes, soft engine
+localparam [1:0] BGN_KIND_FALLBACK  = 2'd2;            // hard-input EMS after a fast-path failure
+localparam [1:0] BGN_KIND_ENCODE    = 2'd3;
+
+// REGISTER MAP (byte offsets)
+localparam [15:0] BGN_REG_ID          = 16'h0000;
+localparam [15:0] BGN_REG_CTRL        = 16'h0004;
+localparam [15:0] BGN_REG_HDD_ITER    = 16'h0008;
+localparam [15:0] BGN_REG_EMS_ITER    = 16'h000C;
+localparam [15:0] BGN_REG_CYCLE_LIMIT = 16'h0010;
+localparam [15:0] BGN_REG_ERASED_THR  = 16'h0014;
+localparam [15:0] BGN_REG_ABORT       = 16'h0018;
+localparam [15:0] BGN_REG_STATUS      = 16'h001C;
+localparam [15:0] BGN_REG_IRQ_STATUS  = 16'h0020;
+localparam [15:0] BGN_REG_IRQ_ENABLE  = 16'h0024;
+localparam [15:0] BGN_REG_STAT_BASE   = 16'h0100;  // statistics counters, 4 bytes each
+localparam [15:0] BGN_REG_CODE_BASE   = 16'h1000;  // code c at BASE + c * 0x400
+localparam [15:0] BGN_REG_LLR_BASE    = 16'h4000;  // die d entry k at BASE + d * 0x40 + k * 4
+localparam [31:0] BGN_ID_VALUE        = 32'h42474E31;  // "BGN1"
+
+localparam integer BGN_CTRL_ESD_BIT      = 0;      // early-stop disable
+localparam integer BGN_CTRL_FALLBACK_BIT = 1;      // fast-path failure falls back to soft
+localparam integer BGN_ERASED_THR_RST    = 64;
+
+localparam integer BGN_IRQ_CPL_BIT       = 0;      // completion queue not empty (level)
+localparam integer BGN_IRQ_DUP_BIT       = 1;      // duplicate tag dropped
+localparam integer BGN_IRQ_ABORT_BIT     = 2;      // abort or timeout of an idle tag ignored
+localparam integer BGN_IRQ_LOAD_BIT      = 3;      // code load check failed
+
+// Statistics counters, index i at BGN_REG_STAT_BASE + 4 * i
+localparam integer BGN_STAT_CPL_BASE     = 0;      // 0..11 completions per status
+localparam integer BGN_STAT_FAST_ITER    = 16;
+localparam integer BGN_STAT_SOFT_ITER    = 17;
+localparam integer BGN_STAT_SOFT_CYCLES  = 18;
+localparam integer BGN_STAT_FLIP01       = 19;
+localparam integer BGN_STAT_FLIP10       = 20;
+localparam integer BGN_STAT_DUP_TAG      = 21;
+localparam integer BGN_STAT_ABORT_IGN    = 22;
+localparam integer BGN_STATS             = 23;
+
+`endif
