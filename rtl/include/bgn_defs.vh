@@ -187,4 +187,16 @@ localparam integer BGN_STAT_DUP_TAG      = 21;
 localparam integer BGN_STAT_ABORT_IGN    = 22;
 localparam integer BGN_STATS             = 23;
 
+// FAST-PATH RESULT {flips10, flips01, iterations, status, has_data, slot, addr, code, tag}
+localparam integer BGN_RES_TAG_LSB   = 0;
+localparam integer BGN_RES_CODE_LSB  = BGN_RES_TAG_LSB + BGN_TAG_W;           // 5
+localparam integer BGN_RES_ADDR_LSB  = BGN_RES_CODE_LSB + BGN_CODE_IDX_W;     // 8
+localparam integer BGN_RES_SLOT_BIT  = BGN_RES_ADDR_LSB + BGN_BUF_ADDR_W;     // 43
+localparam integer BGN_RES_DATA_BIT  = BGN_RES_SLOT_BIT + 1;                  // 44
+localparam integer BGN_RES_STAT_LSB  = BGN_RES_DATA_BIT + 1;                  // 45
+localparam integer BGN_RES_ITER_LSB  = BGN_RES_STAT_LSB + BGN_CPL_STATUS_W;   // 49
+localparam integer BGN_RES_F01_LSB   = BGN_RES_ITER_LSB + BGN_ITER_W;         // 54
+localparam integer BGN_RES_F10_LSB   = BGN_RES_F01_LSB + BGN_FLIP_W;          // 70
+localparam integer BGN_RES_W         = BGN_RES_F10_LSB + BGN_FLIP_W;          // 86
+
 `endif
