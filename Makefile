@@ -17,7 +17,7 @@ LINT_BUILDS   :=
 ELAB_TOPS     :=
 MUTANT_UNITS  :=
 
-include $(sort $(wildcard dv/*/*.mk))
+include $(sort $(wildcard dv/*/*.mk syn/*.mk))
 
 .PHONY: all lint test elab clean $(TEST_TARGETS)
 all: lint test elab
