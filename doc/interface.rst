@@ -1,0 +1,250 @@
+Interface specification
+=======================
+
+One Bongor-NBLDPC instance decodes and encodes sectors for two NAND channels. It runs on a single clock (``clk``, 400 MHz) with one active-low asynchronous reset. Jobs arrive as frames on the command stream. Decoded data is written to the DRAM buffer through the AXI4 master, encoded codewords leave on the encoder stream, and every accepted job returns exactly one completion on the completion stream. Software reaches the registers, the code table and the LLR tables through APB4.
+
+The bit-exact decoding rules, the code format and the byte order of the data are given in the algorithm specification. Numbers used below (widths, opcodes, status codes, register offsets) are also the localparams of ``rtl/include/bgn_defs.vh`` and the defines of ``sw/bgn_regs.h``.
+
+Ports
+-----
+
+================  ====  =====  ==================================================
+port              dir   width  description
+================  ====  =====  ==================================================
+clk               in    1      clock
+rst_n             in    1      asynchronous reset, active low
+test_en           in    1      clock-gate test enable, tied low in function
+s_apb_psel        in    1      APB4 select
+s_apb_penable     in    1      APB4 enable
+s_apb_pwrite      in    1      APB4 write
+s_apb_paddr       in    16     byte address
+s_apb_pwdata      in    32     write data
+s_apb_pstrb       in    4      write strobes
+s_apb_pprot       in    3      ignored
+s_apb_prdata      out   32     read data
+s_apb_pready      out   1      ready
+s_apb_pslverr     out   1      error response
+s_cmd_tvalid      in    1      command stream
+s_cmd_tready      out   1
+s_cmd_tdata       in    128
+s_cmd_tlast       in    1      last beat of a frame
+m_enc_tvalid      out   1      encoder stream
+m_enc_tready      in    1
+m_enc_tdata       out   256
+m_enc_tlast       out   1      last beat of a codeword
+m_enc_tuser       out   6      [4:0] tag on every beat, [5] bad on the last beat
+m_cpl_tvalid      out   1      completion stream, one beat per job
+m_cpl_tready      in    1
+m_cpl_tdata       out   64
+irq               out   1      level interrupt
+m_axi_aw*         out          AWID 4, AWADDR 40, AWLEN 8, AWSIZE 3, AWBURST 2, AWLOCK 1, AWCACHE 4, AWPROT 3, AWQOS 4, AWVALID
+m_axi_awready     in    1
+m_axi_w*          out          WDATA 256, WSTRB 32, WLAST, WVALID
+m_axi_wready      in    1
+m_axi_b*          in           BID 4, BRESP 2, BVALID
+m_axi_bready      out   1
+m_axi_ar*         out          ARID 4, ARADDR 40, ARLEN 8, ARSIZE 3, ARBURST 2, ARLOCK 1, ARCACHE 4, ARPROT 3, ARQOS 4, ARVALID
+m_axi_arready     in    1
+m_axi_r*          in           RID 4, RDATA 256, RRESP 2, RLAST, RVALID
+m_axi_rready      out   1
+qreq_n            in    1      AMBA Q-channel request
+qaccept_n         out   1
+qdeny             out   1
+qactive           out   1
+tok_req           out   1      soft-decode token request
+tok_gnt           in    1      token grant
+================  ====  =====  ==================================================
+
+Reset
+-----
+
+``rst_n`` clears all control state, queues, the tag tracker, the statistics and the registers, and returns every code to not VALID. Code table entries read as zero after reset. RAM contents (read pages, decoder state, output slots) are not cleared, and nothing reads them before they are written again.
+
+``rst_n`` is also the interface reset of the command, completion, encoder and AXI4 ports. The integrator resets the clock-crossing bridges on the far side with it, so in-flight bursts, open W data and partial command frames are dropped on both sides. The DRAM and sequencer models of the testbench do the same.
+
+The deassertion of ``rst_n`` is synchronized by two flops. Let E0 be the first rising edge of ``clk`` at which ``rst_n`` is high, and E1, E2 the edges after it. No port accepts a transfer at any edge while ``rst_n`` is low, nor at E0 or E1: ``s_cmd_tready``, ``s_apb_pready``, ``m_axi_bready`` and ``m_axi_rready`` are low, and ``m_cpl_tvalid``, ``m_enc_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low. From E2 on every port works normally, so a header offered before E2 is accepted at E2, and an APB access whose setup phase is at E1 completes at E2 at the earliest.
+
+Command stream
+--------------
+
+A frame is one header beat followed by data beats, with TLAST on the last beat. Header fields:
+
+========  =====  ===================================================
+bits      field  description
+========  =====  ===================================================
+3:0       op     1 decode hard, 2 decode soft, 3 encode, 4 abort
+12:8      tag    job tag; for an abort, the target tag
+18:16     code   code table index
+27:24     die    die, selects the LLR table
+71:32     addr   DRAM byte address of the buffer, bits 36:32 ignored
+========  =====  ===================================================
+
+All other header bits are ignored. A decode frame carries P = ceil(6N / 128) data beats per plane (288 on the default code), one plane for a hard decode and three for a soft decode (hard, soft A, soft B). The plane layout is given in the algorithm specification. Encode and abort frames are the header beat alone.
+
+The instance checks each header in this order:
+
+1. An abort header is a command. It marks its target tag if the tag is active and its completion is not yet queued, and is otherwise ignored and counted (IRQ bit ABORT, statistics counter ABORT_IGN). It takes no tag, page or completion of its own.
+2. Any other header whose tag is active is dropped with its data beats. It gets no completion and is counted (IRQ bit DUP, counter DUP_TAG).
+3. Every other header is accepted and ends in exactly one completion. An opcode other than 1 to 4 completes OPCODE_ERROR. A code that is not VALID when the header is accepted completes CODE_ERROR. A decode frame whose TLAST comes early, or is missing on the expected last beat, completes LENGTH_ERROR, and so does an encode frame with data beats. In each of these cases the beats up to TLAST are consumed and dropped.
+
+Decoded data is held in a pool of 8 read pages, one for a hard job and three for a soft job. When too few pages are free, ``s_cmd_tready`` stays low on the header beat. This is the only backpressure towards the flash side. A tag is freed in the cycle its completion is accepted on the completion port, and a header with that tag is accepted from the next cycle. A header with that tag accepted in the same cycle is a duplicate.
+
+Completion stream
+-----------------
+
+=======  ===========  =====================================================
+bits     field        description
+=======  ===========  =====================================================
+4:0      tag
+11:8     status       see below
+13:12    path         0 parser, 1 fast path, 2 soft path, 3 encoder
+14       crc          CRC mismatch after convergence
+20:16    iterations   iterations of the decoder that completed the job
+39:24    flips01      bits read as 0 and decoded as 1
+55:40    flips10      bits read as 1 and decoded as 0
+=======  ===========  =====================================================
+
+All other bits are zero. Flip counts are zero unless the status is OK_FAST or OK_SOFT.
+
+====  ==============  ==========================================================
+code  status          meaning
+====  ==============  ==========================================================
+0     OK_FAST         decoded by the fast path, CRC matched, data written
+1     OK_SOFT         decoded by the soft engine, CRC matched, data written
+2     OK_ENCODE       codeword sent on the encoder stream
+3     ERASED          erased page, nothing written
+4     REREAD          hard-input decode did not converge, a soft read is needed
+5     UNCORRECTABLE   soft decode failed, or a decode converged with a CRC mismatch (crc bit set)
+6     ABORTED         stopped by an abort
+7     TIMEOUT         stopped by the cycle limit
+8     DMA_ERROR       an AXI response was SLVERR or DECERR
+9     CODE_ERROR      the code was not VALID
+10    LENGTH_ERROR    wrong number of beats
+11    OPCODE_ERROR    unknown opcode
+====  ==============  ==========================================================
+
+Completions leave in order within each path and in any order across paths. The completion queue has one entry per tag, so no path ever waits for it. The ``irq`` level and the completion queue are independent of ``m_cpl_tready``: a stalled completion port only delays completions and keeps their tags active.
+
+DRAM writes
+-----------
+
+A decode that ends OK writes its D data bytes (4,320 on the default code) to the buffer address. Bursts are INCR with AWSIZE 32 bytes, at most 16 beats, never crossing a 512-byte boundary, AWID 1 for writes and ARID 0 for reads. WSTRB covers only the bytes of the job on its last beat. Up to 16 bursts are outstanding in each direction. The completion is sent after the job's last write response. When any response of a job is SLVERR or DECERR, the job completes DMA_ERROR after all its responses have returned.
+
+Nothing is written for any other status, except a job aborted or timed out after its first write was issued. That job completes after its last write response, and each byte of its buffer holds either its old value or the decoded value.
+
+Encoder stream
+--------------
+
+An encode job reads D - 4 bytes from its buffer address, appends the CRC-32C, computes the parity and sends the whole codeword (ceil(6N / 256) beats, 144 on the default code) in the bit order of the algorithm specification. TUSER[4:0] carries the tag on every beat. When a read response of the job is an error, the frame still has full length, TUSER[5] is set on its last beat, and the job completes DMA_ERROR. An encode job that is aborted or times out still accepts all its outstanding read data and sends a full-length frame marked bad, and only then completes and lets the next encode job start.
+
+Registers
+---------
+
+Registers are 32 bits wide at 32-bit aligned byte offsets. Every access has PREADY and may take wait states. The following are refused with PSLVERR and change nothing: an unmapped address, a write to a read-only register, a write with PSTRB other than 4'b1111, an illegal value listed below, a code table write while the code is VALID, and clearing VALID of a code in use. Read data of a refused read is zero.
+
+=======  ==============  ======  ===========  ===================================================
+offset   name            access  reset        fields
+=======  ==============  ======  ===========  ===================================================
+0x0000   ID              RO      0x42474E31
+0x0004   CTRL            RW      0x00000002   [0] early-stop disable, [1] fallback enable
+0x0008   HDD_ITER        RW      16           [4:0] fast-path iteration budget, 1 to 16
+0x000C   EMS_ITER        RW      8            [4:0] soft iteration budget, 1 to 16
+0x0010   CYCLE_LIMIT     RW      0            [31:0] cycles from header acceptance, 0 disables
+0x0014   ERASED_THR      RW      64           [15:0] zero-bit threshold for an erased page
+0x0018   ABORT           WO      -            [4:0] tag to abort; reads as zero
+0x001C   STATUS          RO      -            [5:0] active tags, [11:8] free read pages, [16] stopped by the Q-channel
+0x0020   IRQ_STATUS      RW1C    0            [0] CPL (read only, completion queue not empty), [1] DUP, [2] ABORT, [3] LOAD
+0x0024   IRQ_ENABLE      RW      0x00000001   [3:0] enables of the IRQ_STATUS bits
+0x0100+  STAT[i]         RW      0            statistics counter i at 0x0100 + 4 i, see below
+=======  ==============  ======  ===========  ===================================================
+
+``irq`` is high while any IRQ_STATUS bit is set together with its enable. Writing 1 to IRQ_STATUS bits 1 to 3 clears them. Illegal values are 0 and 17 to 31 in HDD_ITER and EMS_ITER.
+
+Budgets, control bits, the erased threshold and the LLR tables are sampled when a job is dispatched to its decoder, and the cycle limit when its header is accepted. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts exactly as an abort header.
+
+Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value.
+
+=====  ============  ====================================================
+index  name          counts
+=====  ============  ====================================================
+0-11   CPL[status]   completions accepted on the port, by status code
+16     FAST_ITER     iterations of completions with path fast
+17     SOFT_ITER     iterations of completions with path soft
+18     SOFT_CYCLES   cycles with the soft engine's clock enable on
+19     FLIP01        flips01 of completions
+20     FLIP10        flips10 of completions
+21     DUP_TAG       duplicate-tag headers dropped
+22     ABORT_IGN     aborts and timeouts of tags that were not active
+=====  ============  ====================================================
+
+Other offsets between 0x0100 and 0x01FF are unmapped.
+
+Code table
+----------
+
+Code c (0 to 7) sits at 0x1000 + 0x400 c.
+
+=============================  ======  =====================================================
+offset                         access  fields
+=============================  ======  =====================================================
+0x000 CODE_CTRL                RW      [0] VALID, [1] LOAD_ERROR (RO), [23:16] load error reason (RO)
+0x004 CODE_GEOM                RW      [7:0] Z, [13:8] Nb, [19:16] layer 0 start group, [23:20] layer 1 start group
+0x100 + 0x100 i + 4 j          RW      entry (i, j): [5:0] coefficient, [13:6] shift, [14] nonzero
+=============================  ======  =====================================================
+
+CODE_GEOM and the entries can be written only while VALID is clear. Entries with j >= Nb are ignored. Writing 1 to VALID while it is clear runs the loader's checks of the algorithm specification (section Field and code), with PREADY low for at most 512 cycles. The write itself always completes without error. On success VALID is set, and on failure VALID stays clear, LOAD_ERROR is set with a reason and IRQ bit LOAD is set. Writing 1 to VALID while it is set has no effect.
+
+======  ============================================
+reason  rule broken
+======  ============================================
+1       Z outside 32 to 192
+2       Nb outside 3 to 36
+3       parity entries in neither allowed form
+4       a shift of a nonzero entry at least Z
+5       a nonzero entry with coefficient 0
+6       a data column with no nonzero entry
+7       a layer with fewer than two nonzero entries
+8       a starting group at least ceil(Z / 16)
+9       full parity block not invertible
+======  ============================================
+
+Writing 0 to VALID while it is set clears it, unless a job that uses the code is active (accepted and not yet completed), in which case the write is refused with PSLVERR. A header for the code accepted in the same cycle counts as active. A job keeps the code it was accepted with, because the code cannot change while the job is active.
+
+LLR tables
+----------
+
+Die d (0 to 15) has ten entries at 0x4000 + 0x40 d + 4 k. Entries 0 to 7 hold the LLR of read level k = 4 hard + 2 soft A + soft B, and entries 8 and 9 those of a hard read of 0 and 1. Each is a signed 6-bit value in bits [5:0] (RW). A write of -32 is stored as -31. Reset values are +12 for entries 0 to 3 and 8, and -12 for entries 4 to 7 and 9.
+
+Power
+-----
+
+Each engine (encoder, fast path, soft engine, output path) has its own clock enable, which drops within 16 cycles once the engine is idle and its queue is empty. The register file, the command unit and the power unit stay ungated.
+
+Q-channel. When ``qreq_n`` falls, the command port stops accepting headers at the next header boundary (a frame in progress is received to its TLAST). From the next cycle on, the instance accepts (``qaccept_n`` low) once no tag is active, no AXI transaction is outstanding, the completion queue is empty and no token is held. It denies instead (``qdeny`` high) if a header was accepted in the closing cycle or ``s_cmd_tvalid`` is high while it waits. While stopped, ``s_cmd_tready`` stays low and every engine clock enable is off. The handshake is the four-phase AMBA Q-channel: after an accept, ``qreq_n`` rising makes ``qaccept_n`` rise and normal operation resume; after a deny, ``qreq_n`` rising makes ``qdeny`` fall. ``qactive`` is high whenever work is pending or a command is offered.
+
+Soft token. The soft engine raises ``tok_req`` when a codeword is ready and touches no soft-engine SRAM until ``tok_gnt`` is high. It drops ``tok_req`` after that codeword's last write and asks again only after ``tok_gnt`` has fallen. The arbiter may hold ``tok_gnt`` low for any time.
+
+Ordering where requests meet
+----------------------------
+
+=========================================================  ==============================================================================
+case                                                       outcome
+=========================================================  ==============================================================================
+abort of a job still loading                               remaining beats consumed, completes ABORTED (path parser)
+abort of a queued job                                      completes ABORTED when dequeued
+abort of a job in the fast decoder                         stops at the next column pass, completes ABORTED (path fast)
+abort in the output pass before the first write            completes ABORTED, the output slot is released
+abort after the first write was issued                     completes ABORTED after the last write response; buffer bytes old or new
+abort of a tag whose completion is already queued          ignored and counted; the queued completion leaves unchanged
+abort of a tag that is not active                          ignored and counted
+timeout                                                    as an abort with status TIMEOUT, within 32 cycles after the limit is reached
+completion and abort of the same tag in one cycle          the completion wins; the abort is ignored and counted
+header for a tag whose completion is accepted that cycle   the header is a duplicate and is dropped
+VALID clear and a header for that code in one cycle        the clear is refused with PSLVERR
+budget write and dispatch of a job in one cycle            the job uses either value (order free)
+QREQn falling while a header is offered                    the header is accepted only if the port is not yet closed; see Power
+two completions ready in one cycle                         both are queued; the order across paths is free
+reset with bursts outstanding                              all in-flight transfers are dropped on both sides; see Reset
+=========================================================  ==============================================================================
+
+For ABORTED and TIMEOUT completions the iteration count and the flip counts are zero, and the path field names the stage that stopped the job. A test that cannot know that stage must accept either path.
