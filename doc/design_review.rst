@@ -1,0 +1,105 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each row below is a fault they could show with a concrete case, the fix now in the design, and the test or run that covers it. A row whose test is not built yet says so.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - One hard job followed by silence. Its decisions reached an output slot only during the next job's initialization pass, so it never completed, its page stayed held and the fast path never went idle. A 36-column job followed by an 8-column job could not carry its output either.
+     - high
+     - The output pass starts as soon as a decode ends and merges with the next initialization pass only when a job is waiting. The fast path counts as idle only once its output is in a slot.
+     - Top-level directed tests (make test-top): single job then silence, 36-column job then 8-column job.
+   * - 2
+     - First-touch flags kept per column. Group 0's read of column j set the flag, so groups 1 to 11 read posterior memory that the codeword never wrote.
+     - high
+     - First touch is every read of column j in the first iteration's first layer that contains j.
+     - Not built yet (soft engine). Planned: two soft codewords back to back on one code, and a soft job right after reset, against the model.
+   * - 3
+     - An abort header for an active tag was dropped as a duplicate, and an abort for an idle tag was accepted as a job and took the tag.
+     - high
+     - An abort header is a command. It takes no tag check, tracker entry, page or completion.
+     - Top-level directed tests (make test-top): abort at every stage and for an idle tag, each followed by a job on the same tag.
+   * - 4
+     - The soft token was held while the soft queue was not empty, so two instances with steady fallbacks never released it.
+     - high
+     - The token is taken per codeword and requested again only after the grant has fallen.
+     - Not built yet (soft engine). Planned: arbiter model that withholds the grant and checks the release between codewords.
+   * - 5
+     - The power arithmetic divided by 864 cycles per codeword while a never-idle source delivers one every 289 cycles, which leaves less than one EMS iteration per fallback.
+     - medium
+     - The power test's stream is one default codeword every 819 cycles (2.0 GB/s of 4,096-byte sectors), and the full command-rate figure is reported beside it. The output pass runs under the output path's own enable.
+     - Not built yet (power test needs the soft engine).
+   * - 6
+     - An abort of the next codeword while the previous one's write-backs were in flight cleared the whole soft engine, so the previous codeword was judged on stale syndromes.
+     - high
+     - Codewords never share the CNU lanes, and an abort clears only its own codeword's state.
+     - Not built yet (soft engine).
+   * - 7
+     - Reset with read bursts and write data outstanding. Old read beats arrived as a new job's data and new W beats paired with old AW addresses.
+     - high
+     - ``rst_n`` is also the interface reset of the stream and AXI ports, and the far side drops in-flight transfers with it.
+     - Top-level directed test (make test-top): reset with write bursts outstanding, then new jobs against the model. Read bursts: not built yet (encoder).
+   * - 8
+     - QREQn falls in the cycle a header is accepted. The accept logic saw an empty tracker and stopped the instance with a live tag.
+     - high
+     - The command port closes at the next header boundary and the accept is decided a cycle later on registered state, denied if a header was taken or TVALID is high.
+     - Bound checker of the power unit, top-level directed test of QREQn falling with a header offered. SymbiYosys proof not built yet.
+   * - 9
+     - User data is the 4,096-byte sector, so 250 MB/s needs 6,553 cycles per codeword, and an exposed layer turnaround gives 6,860.
+     - high
+     - Budgets use 4,096 bytes. A per-(column, group) scoreboard, alternating column direction and a default code whose first two groups of each layer do not depend on the last groups of the previous layer hide the turnaround.
+     - Model test of the default code's turnaround rule (make test-model). Soft throughput test not built yet.
+   * - 10
+     - Column-parity banking on a degree-31 layer gives 32 accesses in 31 cycles to one half, so the write backlog grows without bound.
+     - medium
+     - Groups are padded to an even slot count, the read-to-write distance is odd, stalls come in pairs, and a two-entry write buffer covers the rest. The default code now has degree 32 in both layers.
+     - Not built yet (soft engine). Planned: bound assertion on every one-port macro and the write buffer.
+   * - 11
+     - c2v messages were stored with all 16 entries per edge (2.74 Mbit), not in the required compressed form.
+     - medium
+     - Per-check records of 16 symbols and 15 saturating 3-bit cost increments (141 bits). The model uses the same format bit for bit.
+     - Model tests of compression (make test-model) and the width study (make widths).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 12
+     - With a lower staircase the last parity column has weight 1. Any two symbols of a layer 0 check that cancel each other, plus the two private p1 symbols of their layer 1 checks, form a 4-symbol codeword, whatever the coefficients, and the default code has millions of them.
+     - high
+     - The parity block may be full (all four entries nonzero), solved by rotate, scale and add steps, with an invertibility check in the loader. The default code uses the full form, so every column has weight 2 and the code has 12,288 edges.
+     - Model tests of the default code's structure and of encoding in both forms (make test-model), and the galois check (make test-galois).
+   * - 13
+     - An aborted or timed-out encode job leaves read data outstanding on the shared read ID. The next encode job takes it as its own sector, and the aborted frame has no TLAST.
+     - high
+     - An aborted encode job accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job start.
+     - Rule in the interface specification (Encoder stream). Not built yet (encoder); the case is in the test plan.
+   * - 14
+     - The next layer's decision writes reach the output slot before the early-stop test of the previous layer returns, so a good codeword can fail its CRC, or a wrong one can pass with a nonzero syndrome.
+     - high
+     - The stop test sees the decisions exactly at the layer boundary, and decisions of a later layer never reach the output.
+     - Rule in the algorithm specification (Layered schedule). Not built yet (soft engine); the case is in the test plan.
+   * - 15
+     - The loader accepted only multiples of 16 for Z, 11 of the 161 sizes the requirements allow, and the soft engine's banking could not serve a wrapping window of any other size.
+     - medium
+     - Every Z from 32 to 192 is legal. The fast path, the command unit and the output path handle any Z. The soft engine will mask the unused lanes of the last group, split a wrapping window that hits a bank twice into two slots, and track three source groups in its scoreboard.
+     - Top-level tests with Z not a multiple of 16 (make test-top). Soft engine part not built yet.
