@@ -1,0 +1,22 @@
+// Latch-based integrated clock gate.
+module bgn_clk_gate (
+    input  wire clk,
+    input  wire cg_en,
+    input  wire cg_test_en,
+    output wire cg_gclk
+);
+
+  reg cg_en_latch;
+
+  // Transparent while clk is low, so the enable is stable through the high phase
+  // verilator lint_off LATCH
+  always @(clk or cg_en or cg_test_en) begin
+    if (!clk) begin
+      cg_en_latch = cg_en | cg_test_en;
+    end
+  end
+  // verilator lint_on LATCH
+
+  assign cg_gclk = clk & cg_en_latch;
+
+endmodule

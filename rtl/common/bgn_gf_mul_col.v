@@ -1,0 +1,23 @@
+// Scales every symbol lane of a column word by one GF(64) coefficient.
+module bgn_gf_mul_col #(
+    parameter integer LANES = 192
+) (
+    input  wire [6*LANES-1:0] gf_col_in,
+    input  wire [        5:0] gf_coef,
+    output wire [6*LANES-1:0] gf_col_out
+);
+
+  localparam integer SYM_W = 6;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      bgn_gf_mul u_mul (
+          .gf_a(gf_col_in[lane*SYM_W+:SYM_W]),
+          .gf_b(gf_coef),
+          .gf_p(gf_col_out[lane*SYM_W+:SYM_W])
+      );
+    end
+  endgenerate
+
+endmodule
