@@ -35,6 +35,34 @@ struct Code {
 // Loader rules of the algorithm specification; empty string when the code is legal.
 std::string check_code(const Code& c);
 
+// LOAD_ERROR reason of the code table registers, 0 when legal. When several
+// rules are broken the lowest reason number is reported.
+enum LoadError : int {
+  kLoadOk = 0,
+  kLoadZ = 1,
+  kLoadNb = 2,
+  kLoadParityForm = 3,
+  kLoadShift = 4,
+  kLoadCoef = 5,
+  kLoadDataColumn = 6,
+  kLoadLayerWeight = 7,
+  kLoadStartGroup = 8,
+  kLoadNotInvertible = 9,
+};
+int check_code_reason(const Code& c);
+
+// Full-form parity constants: g = h_B h_C / (h_E h_A), d and L = Z / gcd(d, Z).
+struct ParityLoop {
+  uint8_t g = 0;
+  int d = 0;
+  int length = 1;
+};
+ParityLoop parity_loop(const Code& c);
+
+// Plain table: "Nb Z start0 start1", then one "i j nz shift coef" line per entry.
+std::string code_table_text(const Code& c);
+bool parse_code_table(const std::string& text, Code& c);
+
 // The generated default code (2 x 32, Z = 192).
 const Code& default_code();
 

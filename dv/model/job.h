@@ -45,7 +45,12 @@ struct Regs {
   bool fallback_enable = true;
   int erased_threshold = 64;        // zero bits, inclusive
   uint32_t cycle_limit = 0;         // 0 disables; the harness applies it
-  int8_t llr[kDies][kLlrEntries] = {};  // stored values, -31..31
+  int8_t llr[kDies][kLlrEntries];  // stored values, -31..31
+
+  Regs() {
+    for (auto& die : llr)
+      for (int k = 0; k < kLlrEntries; ++k) die[k] = (k < 4 || k == 8) ? 12 : -12;
+  }
 };
 
 // Read level of one bit: 4 * hard + 2 * soft A + soft B for soft jobs.
