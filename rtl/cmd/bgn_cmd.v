@@ -1,0 +1,240 @@
+// Command unit: parser, page pool, tag tracker and completion queue.
+module bgn_cmd (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          s_cmd_tvalid,
+    output wire          s_cmd_tready,
+    input  wire [ 127:0] s_cmd_tdata,
+    input  wire          s_cmd_tlast,
+    output wire          m_cpl_tvalid,
+    input  wire          m_cpl_tready,
+    output wire [  63:0] m_cpl_tdata,
+    input  wire [   7:0] reg_code_valid,
+    input  wire [  63:0] reg_code_z,
+    input  wire [  47:0] reg_code_nb,
+    input  wire [  31:0] reg_cycle_limit,
+    input  wire          reg_abort_valid,
+    input  wire [   4:0] reg_abort_tag,
+    output wire          cmd_col_valid,
+    output wire          cmd_col_first,
+    output wire          cmd_col_last,
+    output wire [   5:0] cmd_col_idx,
+    output wire [   2:0] cmd_col_page,
+    output wire [   2:0] cmd_col_code,
+    output wire [1151:0] cmd_col_data,
+    input  wire          syn_page_valid,
+    input  wire [   2:0] syn_page_idx,
+    input  wire          syn_page_zero,
+    input  wire          syn_page_erased,
+    input  wire          hdd_pg_rd_en,
+    input  wire [   8:0] hdd_pg_rd_addr,
+    output wire [1151:0] cmd_pg_rd_data,
+    output wire          cmd_hdd_valid,
+    input  wire          hdd_cmd_ready,
+    output wire [  51:0] cmd_hdd_job,
+    output wire          cmd_hdd_zero,
+    output wire          cmd_hdd_erased,
+    input  wire          hdd_pg_free_valid,
+    input  wire [   2:0] hdd_pg_free_idx,
+    output wire [  31:0] cmd_kill_mask,
+    output wire [  31:0] cmd_kill_timeout,
+    input  wire          dma_cpl_valid,
+    output wire          cmd_dma_cpl_ready,
+    input  wire [  63:0] dma_cpl_data,
+    output wire [   7:0] cmd_code_busy,
+    output wire          cmd_cpl_pending,
+    output wire          cmd_cpl_fire,
+    output wire          cmd_busy,
+    output wire          cmd_dup_tag,
+    output wire          cmd_abort_ignored,
+    output wire [   5:0] cmd_active_tags,
+    output wire [   3:0] cmd_free_pages,
+    output wire          cmd_hdr_fire,
+    output wire          cmd_hdr_idle,
+    input  wire          pwr_cmd_close
+);
+
+  // Guard cleared for a module-local copy of the shared localparams
+  `undef BGN_DEFS_VH
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off WIDTHEXPAND
+  `include "bgn_defs.vh"
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on UNUSEDPARAM
+
+  // PARSER OUTPUTS
+  wire                        prs_alloc_valid;
+  wire [       BGN_TAG_W-1:0] prs_alloc_tag;
+  wire [  BGN_CODE_IDX_W-1:0] prs_alloc_code;
+  wire                        prs_start;
+  wire [BGN_JOB_PAGE_LSB-1:0] prs_start_job;
+  wire                        prs_page_free_valid;
+  wire [      BGN_PAGE_W-1:0] prs_page_free_idx;
+  wire                        prs_abort_valid;
+  wire [       BGN_TAG_W-1:0] prs_abort_tag;
+  wire                        prs_cpl_commit;
+  wire [       BGN_TAG_W-1:0] prs_cpl_commit_tag;
+  wire                        prs_cpl_valid;
+  wire [       BGN_CPL_W-1:0] prs_cpl_data;
+
+  // GEARBOX BEAT
+  wire                        gbx_beat_valid;
+  wire [       BGN_CMD_W-1:0] gbx_beat_data;
+  wire [                10:0] gbx_beat_fill;
+  wire [                 7:0] gbx_beat_rem;
+  wire                        gbx_beat_end;
+  wire [       BGN_COL_W-1:0] gbx_beat_col;
+  wire                        gbx_beat_first;
+  wire                        gbx_beat_last;
+  wire [      BGN_PAGE_W-1:0] gbx_beat_page;
+  wire [  BGN_CODE_IDX_W-1:0] gbx_beat_code;
+  wire [         BGN_Z_W-1:0] gbx_beat_z;
+
+  // POOL, TRACKER AND QUEUE
+  wire                        pool_avail;
+  wire [      BGN_PAGE_W-1:0] pool_alloc_page;
+  wire [        BGN_TAGS-1:0] trk_active;
+  wire                        cpq_dma_commit;
+  wire                        cpq_free_valid;
+  wire [       BGN_TAG_W-1:0] cpq_free_tag;
+
+  bgn_cmd_parser u_parser (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_cmd_tvalid       (s_cmd_tvalid),
+      .s_cmd_tready       (s_cmd_tready),
+      .s_cmd_tdata        (s_cmd_tdata),
+      .s_cmd_tlast        (s_cmd_tlast),
+      .pwr_cmd_close      (pwr_cmd_close),
+      .reg_code_valid     (reg_code_valid),
+      .reg_code_z         (reg_code_z),
+      .reg_code_nb        (reg_code_nb),
+      .trk_active         (trk_active),
+      .trk_kill_mask      (cmd_kill_mask),
+      .trk_kill_timeout   (cmd_kill_timeout),
+      .pool_avail         (pool_avail),
+      .pool_alloc_page    (pool_alloc_page),
+      .prs_alloc_valid    (prs_alloc_valid),
+      .prs_alloc_tag      (prs_alloc_tag),
+      .prs_alloc_code     (prs_alloc_code),
+      .prs_start          (prs_start),
+      .prs_start_job      (prs_start_job),
+      .prs_page_free_valid(prs_page_free_valid),
+      .prs_page_free_idx  (prs_page_free_idx),
+      .prs_abort_valid    (prs_abort_valid),
+      .prs_abort_tag      (prs_abort_tag),
+      .prs_dup_tag        (cmd_dup_tag),
+      .prs_cpl_commit     (prs_cpl_commit),
+      .prs_cpl_commit_tag (prs_cpl_commit_tag),
+      .prs_cpl_valid      (prs_cpl_valid),
+      .prs_cpl_data       (prs_cpl_data),
+      .prs_hdr_fire       (cmd_hdr_fire),
+      .prs_hdr_idle       (cmd_hdr_idle),
+      .gbx_beat_valid     (gbx_beat_valid),
+      .gbx_beat_data      (gbx_beat_data),
+      .gbx_beat_fill      (gbx_beat_fill),
+      .gbx_beat_rem       (gbx_beat_rem),
+      .gbx_beat_end       (gbx_beat_end),
+      .gbx_beat_col       (gbx_beat_col),
+      .gbx_beat_first     (gbx_beat_first),
+      .gbx_beat_last      (gbx_beat_last),
+      .gbx_beat_page      (gbx_beat_page),
+      .gbx_beat_code      (gbx_beat_code),
+      .gbx_beat_z         (gbx_beat_z)
+  );
+
+  bgn_cmd_gearbox u_gearbox (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .gbx_beat_valid(gbx_beat_valid),
+      .gbx_beat_data (gbx_beat_data),
+      .gbx_beat_fill (gbx_beat_fill),
+      .gbx_beat_rem  (gbx_beat_rem),
+      .gbx_beat_end  (gbx_beat_end),
+      .gbx_beat_col  (gbx_beat_col),
+      .gbx_beat_first(gbx_beat_first),
+      .gbx_beat_last (gbx_beat_last),
+      .gbx_beat_page (gbx_beat_page),
+      .gbx_beat_code (gbx_beat_code),
+      .gbx_beat_z    (gbx_beat_z),
+      .cmd_col_valid (cmd_col_valid),
+      .cmd_col_first (cmd_col_first),
+      .cmd_col_last  (cmd_col_last),
+      .cmd_col_idx   (cmd_col_idx),
+      .cmd_col_page  (cmd_col_page),
+      .cmd_col_code  (cmd_col_code),
+      .cmd_col_data  (cmd_col_data),
+      .hdd_pg_rd_en  (hdd_pg_rd_en),
+      .hdd_pg_rd_addr(hdd_pg_rd_addr),
+      .cmd_pg_rd_data(cmd_pg_rd_data)
+  );
+
+  bgn_cmd_pool u_pool (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .prs_start          (prs_start),
+      .prs_start_job      (prs_start_job),
+      .pool_avail         (pool_avail),
+      .pool_alloc_page    (pool_alloc_page),
+      .pool_free_count    (cmd_free_pages),
+      .prs_page_free_valid(prs_page_free_valid),
+      .prs_page_free_idx  (prs_page_free_idx),
+      .hdd_pg_free_valid  (hdd_pg_free_valid),
+      .hdd_pg_free_idx    (hdd_pg_free_idx),
+      .syn_page_valid     (syn_page_valid),
+      .syn_page_idx       (syn_page_idx),
+      .syn_page_zero      (syn_page_zero),
+      .syn_page_erased    (syn_page_erased),
+      .cmd_hdd_valid      (cmd_hdd_valid),
+      .hdd_cmd_ready      (hdd_cmd_ready),
+      .cmd_hdd_job        (cmd_hdd_job),
+      .cmd_hdd_zero       (cmd_hdd_zero),
+      .cmd_hdd_erased     (cmd_hdd_erased)
+  );
+
+  bgn_cmd_tracker u_tracker (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .prs_alloc_valid   (prs_alloc_valid),
+      .prs_alloc_tag     (prs_alloc_tag),
+      .prs_alloc_code    (prs_alloc_code),
+      .prs_abort_valid   (prs_abort_valid),
+      .prs_abort_tag     (prs_abort_tag),
+      .reg_abort_valid   (reg_abort_valid),
+      .reg_abort_tag     (reg_abort_tag),
+      .reg_cycle_limit   (reg_cycle_limit),
+      .prs_cpl_commit    (prs_cpl_commit),
+      .prs_cpl_commit_tag(prs_cpl_commit_tag),
+      .cpq_dma_commit    (cpq_dma_commit),
+      .cpq_dma_commit_tag(dma_cpl_data[BGN_CPL_TAG_LSB+:BGN_TAG_W]),
+      .cpq_free_valid    (cpq_free_valid),
+      .cpq_free_tag      (cpq_free_tag),
+      .trk_active        (trk_active),
+      .trk_kill_mask     (cmd_kill_mask),
+      .trk_kill_timeout  (cmd_kill_timeout),
+      .trk_code_busy     (cmd_code_busy),
+      .trk_active_count  (cmd_active_tags),
+      .trk_abort_ignored (cmd_abort_ignored)
+  );
+
+  bgn_cmd_cplq u_cplq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .prs_cpl_valid    (prs_cpl_valid),
+      .prs_cpl_data     (prs_cpl_data),
+      .dma_cpl_valid    (dma_cpl_valid),
+      .cmd_dma_cpl_ready(cmd_dma_cpl_ready),
+      .dma_cpl_data     (dma_cpl_data),
+      .m_cpl_tvalid     (m_cpl_tvalid),
+      .m_cpl_tready     (m_cpl_tready),
+      .m_cpl_tdata      (m_cpl_tdata),
+      .cpq_dma_commit   (cpq_dma_commit),
+      .cpq_free_valid   (cpq_free_valid),
+      .cpq_free_tag     (cpq_free_tag),
+      .cmd_cpl_pending  (cmd_cpl_pending)
+  );
+
+  assign cmd_busy     = |trk_active;
+  assign cmd_cpl_fire = cpq_free_valid;
+
+endmodule

@@ -1,0 +1,55 @@
+// Completion queue and completion port.
+module bgn_cmd_cplq (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        prs_cpl_valid,
+    input  wire [63:0] prs_cpl_data,
+    input  wire        dma_cpl_valid,
+    output wire        cmd_dma_cpl_ready,
+    input  wire [63:0] dma_cpl_data,
+    output wire        m_cpl_tvalid,
+    input  wire        m_cpl_tready,
+    output wire [63:0] m_cpl_tdata,
+    output wire        cpq_dma_commit,
+    output wire        cpq_free_valid,
+    output wire [ 4:0] cpq_free_tag,
+    output wire        cmd_cpl_pending
+);
+
+  // Guard cleared for a module-local copy of the shared localparams
+  `undef BGN_DEFS_VH
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off WIDTHEXPAND
+  `include "bgn_defs.vh"
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on UNUSEDPARAM
+
+  wire               cpq_in_ready;
+  wire [BGN_TAG_W:0] cpq_count;
+
+  // Parser completions win the write port. They come at most once a frame,
+  // so the output path waits at most one cycle for each of them.
+  assign cmd_dma_cpl_ready = cpq_in_ready && !prs_cpl_valid;
+  assign cpq_dma_commit    = dma_cpl_valid && cmd_dma_cpl_ready;
+
+  bgn_fifo #(
+      .WIDTH (BGN_CPL_W),
+      .DEPTH (BGN_TAGS),
+      .ADDR_W(BGN_TAG_W)
+  ) u_cpl_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (prs_cpl_valid || dma_cpl_valid),
+      .fifo_in_ready (cpq_in_ready),
+      .fifo_in_data  (prs_cpl_valid ? prs_cpl_data : dma_cpl_data),
+      .fifo_out_valid(m_cpl_tvalid),
+      .fifo_out_ready(m_cpl_tready),
+      .fifo_out_data (m_cpl_tdata),
+      .fifo_count    (cpq_count)
+  );
+
+  assign cpq_free_valid  = m_cpl_tvalid && m_cpl_tready;
+  assign cpq_free_tag    = m_cpl_tdata[BGN_CPL_TAG_LSB+:BGN_TAG_W];
+  assign cmd_cpl_pending = (cpq_count != {(BGN_TAG_W + 1) {1'b0}});
+
+endmodule

@@ -1,0 +1,140 @@
+// Power unit: Q-channel device side and the per-engine clock enables.
+module bgn_pwr (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire qreq_n,
+    output wire qaccept_n,
+    output wire qdeny,
+    output wire qactive,
+    input  wire s_cmd_tvalid,
+    input  wire cmd_hdr_fire,
+    input  wire cmd_hdr_idle,
+    input  wire cmd_busy,
+    input  wire cmd_cpl_pending,
+    input  wire cmd_hdd_valid,
+    input  wire dma_idle,
+    input  wire hdd_idle,
+    input  wire hdd_res_valid,
+    input  wire sch_busy,
+    input  wire tok_req,
+    input  wire tok_gnt,
+    output wire pwr_cmd_close,
+    output wire pwr_stopped,
+    output wire pwr_hdd_en,
+    output wire pwr_out_en,
+    output wire pwr_soft_en
+);
+
+  localparam [2:0] Q_RUN = 3'd0;
+  localparam [2:0] Q_CLOSING = 3'd1;  // waiting for the header boundary
+  localparam [2:0] Q_WAIT = 3'd2;  // closed, waiting for the instance to drain
+  localparam [2:0] Q_STOPPED = 3'd3;
+  localparam [2:0] Q_DENIED = 3'd4;
+
+  localparam integer ENGINES = 3;
+  localparam integer ENG_HDD = 0;
+  localparam integer ENG_OUT = 1;
+  localparam integer ENG_SOFT = 2;
+  localparam [3:0] IDLE_CYCLES = 4'd15;  // enable stays on this long after busy drops
+
+  // Q-CHANNEL
+  reg  [2:0] pwr_state_q;
+  reg        pwr_accept_n_q;
+  reg        pwr_deny_q;
+  reg        pwr_active_q;
+  reg        pwr_hdr_taken_q;  // header accepted in the closing cycle
+
+  wire       pwr_token_held = tok_req || tok_gnt;
+  wire       pwr_drained = !cmd_busy && !cmd_cpl_pending && dma_idle && !pwr_token_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_state_q     <= Q_RUN;
+      pwr_accept_n_q  <= 1'b1;
+      pwr_deny_q      <= 1'b0;
+      pwr_hdr_taken_q <= 1'b0;
+    end else begin
+      case (pwr_state_q)
+        Q_RUN: begin
+          if (!qreq_n) begin
+            pwr_state_q     <= Q_CLOSING;
+            pwr_hdr_taken_q <= cmd_hdr_fire;
+          end
+        end
+        Q_CLOSING: begin
+          if (cmd_hdr_idle) begin
+            pwr_state_q <= Q_WAIT;
+          end
+        end
+        Q_WAIT: begin
+          if (pwr_hdr_taken_q || s_cmd_tvalid) begin
+            pwr_state_q <= Q_DENIED;
+            pwr_deny_q  <= 1'b1;
+          end else if (pwr_drained) begin
+            pwr_state_q    <= Q_STOPPED;
+            pwr_accept_n_q <= 1'b0;
+          end
+        end
+        Q_STOPPED: begin
+          if (qreq_n) begin
+            pwr_state_q    <= Q_RUN;
+            pwr_accept_n_q <= 1'b1;
+          end
+        end
+        default: begin
+          if (qreq_n) begin
+            pwr_state_q <= Q_RUN;
+            pwr_deny_q  <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_active_q <= 1'b0;
+    end else begin
+      pwr_active_q <= !pwr_drained || s_cmd_tvalid;
+    end
+  end
+
+  assign qaccept_n     = pwr_accept_n_q;
+  assign qdeny         = pwr_deny_q;
+  assign qactive       = pwr_active_q;
+  assign pwr_cmd_close = (pwr_state_q != Q_RUN);
+  assign pwr_stopped   = (pwr_state_q == Q_STOPPED);
+
+  // CLOCK ENABLES
+  // Busy terms are combinational into the gates, so an engine is clocked in
+  // the very cycle a request reaches it and no handshake edge is missed.
+  wire [ENGINES-1:0] pwr_busy;
+  reg  [        3:0] pwr_idle_q[0:ENGINES-1];
+  wire [ENGINES-1:0] pwr_en;
+
+  assign pwr_busy[ENG_HDD]  = !hdd_idle || cmd_hdd_valid;
+  assign pwr_busy[ENG_OUT]  = !dma_idle || !hdd_idle || hdd_res_valid;
+  assign pwr_busy[ENG_SOFT] = sch_busy;
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pwr_idle_q[engine] <= IDLE_CYCLES;
+        end else if (pwr_busy[engine]) begin
+          pwr_idle_q[engine] <= 4'd0;
+        end else if (pwr_idle_q[engine] != IDLE_CYCLES) begin
+          pwr_idle_q[engine] <= pwr_idle_q[engine] + 1'b1;
+        end
+      end
+      assign pwr_en[engine] = !pwr_stopped
+          && (pwr_busy[engine] || (pwr_idle_q[engine] != IDLE_CYCLES));
+    end
+  endgenerate
+
+  assign pwr_hdd_en  = pwr_en[ENG_HDD];
+  assign pwr_out_en  = pwr_en[ENG_OUT];
+  assign pwr_soft_en = pwr_en[ENG_SOFT];
+
+endmodule
