@@ -1,0 +1,137 @@
+#include "test_ems_common.h"
+
+using namespace bgn;
+using ems_test::make_message;
+
+namespace {
+
+bool same_message(const Message& a, const Message& b) {
+  for (int k = 0; k < kMsgLen; ++k)
+    if (a[k].sym != b[k].sym || a[k].cost != b[k].cost) return false;
+  return true;
+}
+
+Message reference_compact(const std::vector<MsgEntry>& entries) {
+  Message out{};
+  std::vector<int> kept;
+  for (const MsgEntry& entry : entries) {
+    if (kept.size() == 16) break;
+    if (std::find(kept.begin(), kept.end(), entry.sym) != kept.end()) continue;
+    out[kept.size()] = entry;
+    kept.push_back(entry.sym);
+  }
+  for (size_t k = kept.size(); k < 16; ++k) out[k] = {static_cast<uint8_t>(kept.back()), 127};
+  return out;
+}
+
+// Forward-backward written out again on the merge reference
+std::vector<Message> reference_check(const std::vector<Message>& u) {
+  const int dc = static_cast<int>(u.size());
+  std::vector<Message> f(dc), b(dc), c2v(dc);
+  auto chain = [](const Message& p, const Message& q) {
+    const std::vector<MsgEntry> list = ems_test::merge_reference(p, q, 16);
+    Message out{};
+    std::copy(list.begin(), list.end(), out.begin());
+    return out;
+  };
+  f[0] = u[0];
+  for (int k = 1; k + 1 < dc; ++k) f[k] = chain(f[k - 1], u[k]);
+  b[dc - 1] = u[dc - 1];
+  for (int k = dc - 2; k >= 1; --k) b[k] = chain(b[k + 1], u[k]);
+  c2v[0] = reference_compact(std::vector<MsgEntry>(b[1].begin(), b[1].end()));
+  c2v[dc - 1] = reference_compact(std::vector<MsgEntry>(f[dc - 2].begin(), f[dc - 2].end()));
+  for (int k = 1; k + 1 < dc; ++k) c2v[k] = reference_compact(ems_test::merge_reference(b[k + 1], f[k - 1], 20));
+  return c2v;
+}
+
+void degree_two() {
+  std::mt19937 rng(0xD2);
+  const Message u0 = ems_test::random_message(rng, false, 5);
+  const Message u1 = ems_test::random_message(rng, false, 5);
+  const std::vector<Message> c2v = cnu_check({u0, u1});
+  EXPECT(c2v.size() == 2, "degree 2 output count");
+  EXPECT(same_message(c2v[0], u1) && same_message(c2v[1], u0), "degree 2 swaps its inputs");
+}
+
+void random_degrees() {
+  std::mt19937 rng(0xC4EC);
+  for (int trial = 0; trial < 700; ++trial) {
+    const int dc = 2 + trial % 35;
+    const int max_step = trial % 5 == 0 ? 0 : 3 + trial % 20;
+    std::vector<Message> u(dc);
+    for (Message& msg : u) msg = ems_test::random_message(rng, false, max_step);
+    const std::vector<Message> c2v = cnu_check(u);
+    const std::vector<Message> expect = reference_check(u);
+    for (int k = 0; k < dc; ++k)
+      EXPECT(same_message(c2v[k], expect[k]), "random check trial %d degree %d edge %d", trial, dc, k);
+
+    // Entry 0 of every output is the sum of the other edges' best symbols
+    for (int k = 0; k < dc; ++k) {
+      uint8_t sum = 0;
+      for (int m = 0; m < dc; ++m)
+        if (m != k) sum ^= u[m][0].sym;
+      EXPECT(c2v[k][0].sym == sum && c2v[k][0].cost == 0, "trial %d edge %d best symbol", trial, k);
+      bool sorted = true;
+      for (int e = 1; e < kMsgLen; ++e) sorted = sorted && c2v[k][e].cost >= c2v[k][e - 1].cost;
+      EXPECT(sorted, "trial %d edge %d sorted", trial, k);
+    }
+  }
+}
+
+void compression() {
+  // Small steps survive exactly
+  const Message fine = make_message({3, 1, 4, 15, 9, 2, 6, 5, 35, 8, 7, 32, 38, 46, 26, 43},
+                                    {0, 0, 1, 3, 7, 14, 21, 21, 22, 29, 36, 40, 47, 54, 61, 61});
+  EXPECT(same_message(decompress(compress(fine)), fine), "3-bit round trip");
+  const C2vWord fine_word = compress(fine);
+  EXPECT(fine_word.sym[15] == 43 && fine_word.inc[0] == 0 && fine_word.inc[3] == 4, "word fields");
+
+  // Large steps saturate at 7 and the costs come back lower
+  const Message coarse = make_message({0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15},
+                                      {0, 10, 11, 30, 30, 31, 127, 127, 127, 127, 127, 127, 127, 127, 127, 127});
+  const C2vWord word = compress(coarse);
+  const int inc[15] = {7, 1, 7, 0, 1, 7, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  for (int k = 0; k < 15; ++k) EXPECT(word.inc[k] == inc[k], "increment %d is %d", k, word.inc[k]);
+  const Message back = decompress(word);
+  const int cost[16] = {0, 7, 8, 15, 15, 16, 23, 23, 23, 23, 23, 23, 23, 23, 23, 23};
+  for (int k = 0; k < 16; ++k) EXPECT(back[k].cost == cost[k] && back[k].sym == k, "decompressed %d", k);
+
+  // A filled tail after compaction decompresses to its last kept cost
+  std::vector<MsgEntry> few;
+  for (int k = 0; k < 16; ++k) few.push_back({static_cast<uint8_t>(k % 4), static_cast<uint8_t>(3 * k)});
+  const Message filled = decompress(compress(compact(few)));
+  EXPECT(filled[3].cost == 9 && filled[4].cost == 16 && filled[5].cost == 16 && filled[15].cost == 16,
+         "filled tail %d %d %d %d", filled[3].cost, filled[4].cost, filled[5].cost, filled[15].cost);
+
+  // Other increment widths, and the clamp at 127 on read back
+  EmsConfig wide;
+  wide.inc_bits = 4;
+  const Message steep = make_message({0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15},
+                                     {0, 15, 30, 45, 60, 75, 90, 105, 120, 127, 127, 127, 127, 127, 127, 127});
+  EXPECT(same_message(decompress(compress(steep, wide), wide), steep), "4-bit round trip");
+  EmsConfig wide_sum;
+  wide_sum.inc_bits = 4;
+  const Message ramp = make_message({0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15},
+                                    {0, 15, 30, 45, 60, 75, 90, 105, 120, 121, 122, 123, 124, 125, 126, 127});
+  EXPECT(decompress(compress(ramp, wide_sum), wide_sum)[15].cost == 127, "4-bit read back stays within 127");
+  EmsConfig narrow;
+  narrow.inc_bits = 2;
+  const Message narrow_back = decompress(compress(fine, narrow), narrow);
+  EXPECT(narrow_back[4].cost == 6 && narrow_back[15].cost == 31, "2-bit read back %d %d", narrow_back[4].cost,
+         narrow_back[15].cost);
+
+  std::mt19937 rng(0xC0DE);
+  for (int trial = 0; trial < 2000; ++trial) {
+    const Message msg = ems_test::random_message(rng, false, 7);
+    EXPECT(same_message(decompress(compress(msg)), msg), "random round trip %d", trial);
+  }
+}
+
+}  // namespace
+
+int main() {
+  degree_two();
+  random_degrees();
+  compression();
+  return ems_test::finish("test_ems_check");
+}
