@@ -1,0 +1,449 @@
+// Output path of the fast decoder: output slots, CRC pass, DRAM writes and completions.
+module bgn_dma (
+    input  wire          clk,
+    input  wire          rst_n,
+    // fast slot writes from the decoder
+    input  wire          hdd_slot_wr_en,
+    input  wire          hdd_slot_wr_slot,
+    input  wire [   5:0] hdd_slot_wr_col,
+    input  wire [1151:0] hdd_slot_wr_data,
+    output wire [   1:0] dma_slot_free,
+    input  wire [   1:0] hdd_slot_claim,     // one-hot pulse
+    // results from the decoder
+    input  wire          hdd_res_valid,
+    output wire          dma_res_ready,
+    input  wire [  85:0] hdd_res_data,
+    // code geometry
+    input  wire [  63:0] reg_code_z,
+    input  wire [  47:0] reg_code_nb,
+    // abort and timeout marks
+    input  wire [  31:0] cmd_kill_mask,
+    input  wire [  31:0] cmd_kill_timeout,
+    // CRC check
+    output wire          syn_crc_in_valid,
+    output wire [ 255:0] syn_crc_in_data,
+    output wire [   5:0] syn_crc_in_bytes,
+    output wire          syn_crc_in_first,
+    output wire          syn_crc_in_last,
+    input  wire          syn_crc_done,
+    input  wire          syn_crc_ok,
+    // completions
+    output wire          dma_cpl_valid,
+    input  wire          cmd_dma_cpl_ready,
+    output wire [  63:0] dma_cpl_data,
+    output wire          dma_idle,
+    // AXI4 master
+    output wire [   3:0] m_axi_awid,
+    output wire [  39:0] m_axi_awaddr,
+    output wire [   7:0] m_axi_awlen,
+    output wire [   2:0] m_axi_awsize,
+    output wire [   1:0] m_axi_awburst,
+    output wire          m_axi_awlock,
+    output wire [   3:0] m_axi_awcache,
+    output wire [   2:0] m_axi_awprot,
+    output wire [   3:0] m_axi_awqos,
+    output wire          m_axi_awvalid,
+    input  wire          m_axi_awready,
+    output wire [ 255:0] m_axi_wdata,
+    output wire [  31:0] m_axi_wstrb,
+    output wire          m_axi_wlast,
+    output wire          m_axi_wvalid,
+    input  wire          m_axi_wready,
+    input  wire [   3:0] m_axi_bid,
+    input  wire [   1:0] m_axi_bresp,
+    input  wire          m_axi_bvalid,
+    output wire          m_axi_bready,
+    output wire [   3:0] m_axi_arid,
+    output wire [  39:0] m_axi_araddr,
+    output wire [   7:0] m_axi_arlen,
+    output wire [   2:0] m_axi_arsize,
+    output wire [   1:0] m_axi_arburst,
+    output wire          m_axi_arlock,
+    output wire [   3:0] m_axi_arcache,
+    output wire [   2:0] m_axi_arprot,
+    output wire [   3:0] m_axi_arqos,
+    output wire          m_axi_arvalid,
+    input  wire          m_axi_arready,
+    input  wire [   3:0] m_axi_rid,
+    input  wire [ 255:0] m_axi_rdata,
+    input  wire [   1:0] m_axi_rresp,
+    input  wire          m_axi_rlast,
+    input  wire          m_axi_rvalid,
+    output wire          m_axi_rready
+);
+
+  `undef BGN_DEFS_VH
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off WIDTHEXPAND
+  `include "bgn_defs.vh"
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer SLOTS = BGN_FAST_SLOTS;
+  localparam integer COL_W = BGN_COL_BITS;
+  localparam integer K_W = 14;  // (Nb - 2) Z <= 6528
+  localparam integer D_W = 13;  // D <= 4896
+  localparam integer BEATS_W = 8;
+  localparam integer BYTES_W = 6;
+
+  // Write queue entry fields
+  localparam integer WQ_LAST_LSB = 0;
+  localparam integer WQ_BEATS_LSB = WQ_LAST_LSB + BYTES_W;
+  localparam integer WQ_COLS_LSB = WQ_BEATS_LSB + BEATS_W;
+  localparam integer WQ_Z_LSB = WQ_COLS_LSB + BGN_NB_W;
+  localparam integer WQ_ADDR_LSB = WQ_Z_LSB + BGN_Z_W;
+  localparam integer WQ_SLOT_BIT = WQ_ADDR_LSB + BGN_BUF_ADDR_W;
+  localparam integer WQ_TAG_LSB = WQ_SLOT_BIT + 1;
+  localparam integer WQ_F10_LSB = WQ_TAG_LSB + BGN_TAG_W;
+  localparam integer WQ_F01_LSB = WQ_F10_LSB + BGN_FLIP_W;
+  localparam integer WQ_ITER_LSB = WQ_F01_LSB + BGN_FLIP_W;
+  localparam integer WQ_STAT_LSB = WQ_ITER_LSB + BGN_ITER_W;
+  localparam integer WQ_CRC_BIT = WQ_STAT_LSB + BGN_CPL_STATUS_W;
+  localparam integer WQ_WRITE_BIT = WQ_CRC_BIT + 1;
+  localparam integer WQ_W = WQ_WRITE_BIT + 1;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_GEOM = 3'd1;
+  localparam [2:0] ST_SIZE = 3'd2;
+  localparam [2:0] ST_CRC = 3'd3;
+  localparam [2:0] ST_WAIT = 3'd4;
+  localparam [2:0] ST_PUSH = 3'd5;
+
+  reg dma_alive_q;  // low until the first edge after reset
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_alive_q <= 1'b0;
+    end else begin
+      dma_alive_q <= 1'b1;
+    end
+  end
+
+  // RESULT QUEUE
+  wire                 res_valid;
+  wire                 res_pop;
+  wire [BGN_RES_W-1:0] res_data;
+  wire                 res_in_ready;
+  wire [          1:0] res_count;
+
+  bgn_fifo #(
+      .WIDTH (BGN_RES_W),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_res_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (hdd_res_valid && dma_alive_q),
+      .fifo_in_ready (res_in_ready),
+      .fifo_in_data  (hdd_res_data),
+      .fifo_out_valid(res_valid),
+      .fifo_out_ready(res_pop),
+      .fifo_out_data (res_data),
+      .fifo_count    (res_count)
+  );
+
+  assign dma_res_ready = res_in_ready && dma_alive_q;
+
+  wire [BGN_TAG_W-1:0] res_tag = res_data[BGN_RES_TAG_LSB+:BGN_TAG_W];
+  wire [BGN_CODE_IDX_W-1:0] res_code = res_data[BGN_RES_CODE_LSB+:BGN_CODE_IDX_W];
+  wire [BGN_BUF_ADDR_W-1:0] res_addr = res_data[BGN_RES_ADDR_LSB+:BGN_BUF_ADDR_W];
+  wire res_slot = res_data[BGN_RES_SLOT_BIT];
+  wire res_has_data = res_data[BGN_RES_DATA_BIT];
+  wire [BGN_CPL_STATUS_W-1:0] res_status = res_data[BGN_RES_STAT_LSB+:BGN_CPL_STATUS_W];
+  wire [BGN_ITER_W-1:0] res_iter = res_data[BGN_RES_ITER_LSB+:BGN_ITER_W];
+  wire [BGN_FLIP_W-1:0] res_flips01 = res_data[BGN_RES_F01_LSB+:BGN_FLIP_W];
+  wire [BGN_FLIP_W-1:0] res_flips10 = res_data[BGN_RES_F10_LSB+:BGN_FLIP_W];
+  wire res_killed = cmd_kill_mask[res_tag];
+
+  // CRC STAGE
+  reg [2:0] crc_state_q;
+  reg [BGN_Z_W-1:0] crc_z_q;
+  reg [BGN_NB_W-1:0] crc_cols_q;
+  reg [K_W-1:0] crc_k_q;
+  reg [7:0] crc_beats_q;
+  reg [5:0] crc_last_bytes_q;
+  reg crc_ok_q;
+  reg crc_done_q;
+  wire wq_in_ready;
+  wire crc_gb_busy;
+  wire crc_gb_active;
+  wire crc_gb_release;
+
+  // Results without data, and killed jobs, pass straight to the DRAM stage to keep their order
+  wire crc_bypass = (crc_state_q == ST_IDLE) && res_valid && (!res_has_data || res_killed);
+  wire crc_push = (crc_bypass || (crc_state_q == ST_PUSH)) && wq_in_ready;
+  assign res_pop = crc_push;
+
+  wire [BGN_Z_W-1:0] res_z = reg_code_z[res_code*BGN_Z_W+:BGN_Z_W];
+  wire [BGN_NB_W-1:0] res_nb = reg_code_nb[res_code*BGN_NB_W+:BGN_NB_W];
+
+  // D = floor(6 K / 8) = floor(3 K / 4)
+  wire [K_W+1:0] crc_three_k = {2'b00, crc_k_q} + {1'b0, crc_k_q, 1'b0};
+  wire [D_W-1:0] crc_d = crc_three_k[D_W+1:2];
+  wire [D_W-1:0] crc_d_round = crc_d + 13'd31;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_state_q      <= ST_IDLE;
+      crc_z_q          <= {BGN_Z_W{1'b0}};
+      crc_cols_q       <= {BGN_NB_W{1'b0}};
+      crc_k_q          <= {K_W{1'b0}};
+      crc_beats_q      <= 8'd0;
+      crc_last_bytes_q <= 6'd0;
+      crc_ok_q         <= 1'b0;
+      crc_done_q       <= 1'b0;
+    end else begin
+      case (crc_state_q)
+        ST_IDLE: begin
+          if (res_valid && res_has_data && !res_killed) begin
+            crc_z_q     <= res_z;
+            crc_cols_q  <= res_nb - 6'd2;
+            crc_state_q <= ST_GEOM;
+          end
+        end
+        ST_GEOM: begin
+          crc_k_q     <= crc_cols_q * crc_z_q;
+          crc_state_q <= ST_SIZE;
+        end
+        ST_SIZE: begin
+          crc_beats_q      <= crc_d_round[D_W-1:5];
+          crc_last_bytes_q <= (crc_d[4:0] == 5'd0) ? 6'd32 : {1'b0, crc_d[4:0]};
+          crc_state_q      <= ST_CRC;
+        end
+        ST_CRC: begin
+          crc_done_q  <= 1'b0;
+          crc_state_q <= ST_WAIT;
+        end
+        ST_WAIT: begin
+          if (syn_crc_done) begin
+            crc_done_q <= 1'b1;
+            crc_ok_q   <= syn_crc_ok;
+          end
+          if (crc_done_q && !crc_gb_busy) begin
+            crc_state_q <= ST_PUSH;
+          end
+        end
+        default: begin
+          if (wq_in_ready) begin
+            crc_state_q <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  wire                 crc_rd_en;
+  wire [BGN_COL_W-1:0] crc_rd_col;
+  wire [    COL_W-1:0] crc_rd_data;
+  wire                 crc_out_valid;
+  wire                 crc_burst_last;
+
+  bgn_dma_gearbox u_crc_gearbox (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .gb_start         (crc_state_q == ST_CRC),
+      .gb_z             (crc_z_q),
+      .gb_cols          (crc_cols_q),
+      .gb_beats         (crc_beats_q),
+      .gb_last_bytes    (crc_last_bytes_q),
+      .gb_addr_lo       (4'd0),
+      .gb_active        (crc_gb_active),
+      .gb_busy          (crc_gb_busy),
+      .gb_release       (crc_gb_release),
+      .gb_rd_en         (crc_rd_en),
+      .gb_rd_col        (crc_rd_col),
+      .gb_rd_data       (crc_rd_data),
+      .gb_out_valid     (crc_out_valid),
+      .gb_out_ready     (1'b1),
+      .gb_out_data      (syn_crc_in_data),
+      .gb_out_bytes     (syn_crc_in_bytes),
+      .gb_out_first     (syn_crc_in_first),
+      .gb_out_last      (syn_crc_in_last),
+      .gb_out_burst_last(crc_burst_last)
+  );
+
+  assign syn_crc_in_valid = crc_out_valid;
+
+  // A mismatch or a kill ends the job here and frees its slot
+  wire crc_drop = crc_push && ((crc_state_q == ST_PUSH) ? !crc_ok_q : res_has_data);
+
+  // WRITE QUEUE
+  wire crc_write = (crc_state_q == ST_PUSH) && crc_ok_q;
+  wire crc_mismatch = (crc_state_q == ST_PUSH) && !crc_ok_q;
+  wire [BGN_CPL_STATUS_W-1:0] wq_status_in = crc_mismatch ? BGN_ST_UNCORRECTABLE : res_status;
+
+  wire [WQ_W-1:0] wq_in = {
+    crc_write,
+    crc_mismatch,
+    wq_status_in,
+    res_iter,
+    res_flips01,
+    res_flips10,
+    res_tag,
+    res_slot,
+    res_addr,
+    crc_z_q,
+    crc_cols_q,
+    crc_beats_q,
+    crc_last_bytes_q
+  };
+  wire [WQ_W-1:0] wq_out;
+  wire wq_valid;
+  wire wq_ready;
+  wire [1:0] wq_count;
+
+  bgn_fifo #(
+      .WIDTH (WQ_W),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_wq_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (crc_push),
+      .fifo_in_ready (wq_in_ready),
+      .fifo_in_data  (wq_in),
+      .fifo_out_valid(wq_valid),
+      .fifo_out_ready(wq_ready),
+      .fifo_out_data (wq_out),
+      .fifo_count    (wq_count)
+  );
+
+  // DRAM STAGE
+  wire                 wr_rd_en;
+  wire [BGN_COL_W-1:0] wr_rd_col;
+  wire                 wr_rd_slot;
+  wire [    COL_W-1:0] wr_rd_data;
+  wire                 wr_release;
+  wire                 wr_release_slot;
+  wire                 wr_idle;
+
+  bgn_dma_wr u_wr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wq_valid         (wq_valid),
+      .wq_ready         (wq_ready),
+      .wq_write         (wq_out[WQ_WRITE_BIT]),
+      .wq_tag           (wq_out[WQ_TAG_LSB+:BGN_TAG_W]),
+      .wq_status        (wq_out[WQ_STAT_LSB+:BGN_CPL_STATUS_W]),
+      .wq_iter          (wq_out[WQ_ITER_LSB+:BGN_ITER_W]),
+      .wq_flips01       (wq_out[WQ_F01_LSB+:BGN_FLIP_W]),
+      .wq_flips10       (wq_out[WQ_F10_LSB+:BGN_FLIP_W]),
+      .wq_crc           (wq_out[WQ_CRC_BIT]),
+      .wq_slot          (wq_out[WQ_SLOT_BIT]),
+      .wq_addr          (wq_out[WQ_ADDR_LSB+:BGN_BUF_ADDR_W]),
+      .wq_z             (wq_out[WQ_Z_LSB+:BGN_Z_W]),
+      .wq_cols          (wq_out[WQ_COLS_LSB+:BGN_NB_W]),
+      .wq_beats         (wq_out[WQ_BEATS_LSB+:BEATS_W]),
+      .wq_last_bytes    (wq_out[WQ_LAST_LSB+:BYTES_W]),
+      .cmd_kill_mask    (cmd_kill_mask),
+      .cmd_kill_timeout (cmd_kill_timeout),
+      .wr_rd_en         (wr_rd_en),
+      .wr_rd_col        (wr_rd_col),
+      .wr_rd_slot       (wr_rd_slot),
+      .wr_rd_data       (wr_rd_data),
+      .wr_release       (wr_release),
+      .wr_release_slot  (wr_release_slot),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awqos      (m_axi_awqos),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .dma_cpl_valid    (dma_cpl_valid),
+      .cmd_dma_cpl_ready(cmd_dma_cpl_ready),
+      .dma_cpl_data     (dma_cpl_data),
+      .wr_idle          (wr_idle)
+  );
+
+  // FAST SLOTS
+  // A slot is written only between its claim and its result, and read only after its result,
+  // so one port per slot is enough.
+  reg  [SLOTS-1:0] slot_busy_q;
+  reg              crc_slot_q;
+  wire [SLOTS-1:0] slot_release;
+  wire [COL_W-1:0] slot_rdata   [0:SLOTS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_slot_q <= 1'b0;
+    end else if ((crc_state_q == ST_IDLE) && res_valid) begin
+      crc_slot_q <= res_slot;
+    end
+  end
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      wire slot_wr = hdd_slot_wr_en && (hdd_slot_wr_slot == s);
+      wire slot_crc_rd = crc_rd_en && (crc_slot_q == s);
+      wire slot_wr_rd = wr_rd_en && (wr_rd_slot == s);
+
+      assign slot_release[s] = (crc_drop && (res_slot == s)) ||
+          (wr_release && (wr_release_slot == s));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_busy_q[s] <= 1'b0;
+        end else if (hdd_slot_claim[s]) begin
+          slot_busy_q[s] <= 1'b1;
+        end else if (slot_release[s]) begin
+          slot_busy_q[s] <= 1'b0;
+        end
+      end
+
+      bgn_ram_1p #(
+          .WIDTH (COL_W),
+          .DEPTH (BGN_NB_MAX),
+          .ADDR_W(BGN_COL_W)
+      ) u_slot_ram (
+          .clk      (clk),
+          .ram_ce   (slot_wr || slot_crc_rd || slot_wr_rd),
+          .ram_we   (slot_wr),
+          .ram_addr (slot_wr ? hdd_slot_wr_col : (slot_crc_rd ? crc_rd_col : wr_rd_col)),
+          .ram_wdata(hdd_slot_wr_data),
+          .ram_rdata(slot_rdata[s])
+      );
+    end
+  endgenerate
+
+  assign crc_rd_data = slot_rdata[crc_slot_q];
+  assign wr_rd_data = slot_rdata[wr_rd_slot];
+  assign dma_slot_free = ~slot_busy_q & {SLOTS{dma_alive_q}};
+
+  // ENCODER READ CHANNEL
+  // The encoder's reads are not built yet, so AR stays idle and R is always accepted.
+  assign m_axi_arid = BGN_AXI_RD_ID[3:0];
+  assign m_axi_araddr = {BGN_AXI_ADDR_W{1'b0}};
+  assign m_axi_arlen = 8'd0;
+  assign m_axi_arsize = 3'd5;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arlock = 1'b0;
+  assign m_axi_arcache = 4'b0010;
+  assign m_axi_arprot = 3'b000;
+  assign m_axi_arqos = 4'd0;
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_rready = dma_alive_q;
+
+  // IDLE
+  assign dma_idle = (res_count == 2'd0) && (crc_state_q == ST_IDLE) && !crc_gb_busy &&
+      (wq_count == 2'd0) && wr_idle;
+
+  wire dma_unused = ^{m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_rvalid,
+      crc_gb_active, crc_gb_release, crc_burst_last, crc_three_k[K_W+1], crc_three_k[1:0],
+      crc_d_round[4:0]};
+
+endmodule

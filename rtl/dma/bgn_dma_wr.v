@@ -1,0 +1,382 @@
+// DRAM pass of the output path: AXI4 write bursts, responses and in-order completions.
+module bgn_dma_wr (
+    input  wire          clk,
+    input  wire          rst_n,
+    // job from the CRC stage
+    input  wire          wq_valid,
+    output wire          wq_ready,
+    input  wire          wq_write,           // 1: CRC matched, write the slot to DRAM
+    input  wire [   4:0] wq_tag,
+    input  wire [   3:0] wq_status,
+    input  wire [   4:0] wq_iter,
+    input  wire [  15:0] wq_flips01,
+    input  wire [  15:0] wq_flips10,
+    input  wire          wq_crc,             // completion carries the CRC flag
+    input  wire          wq_slot,
+    input  wire [  34:0] wq_addr,            // buffer address in 32-byte units
+    input  wire [   7:0] wq_z,
+    input  wire [   5:0] wq_cols,
+    input  wire [   7:0] wq_beats,
+    input  wire [   5:0] wq_last_bytes,
+    input  wire [  31:0] cmd_kill_mask,
+    input  wire [  31:0] cmd_kill_timeout,
+    // slot read port
+    output wire          wr_rd_en,
+    output wire [   5:0] wr_rd_col,
+    output wire          wr_rd_slot,
+    input  wire [1151:0] wr_rd_data,
+    output wire          wr_release,
+    output wire          wr_release_slot,
+    // AXI4 write channels
+    output wire [   3:0] m_axi_awid,
+    output wire [  39:0] m_axi_awaddr,
+    output wire [   7:0] m_axi_awlen,
+    output wire [   2:0] m_axi_awsize,
+    output wire [   1:0] m_axi_awburst,
+    output wire          m_axi_awlock,
+    output wire [   3:0] m_axi_awcache,
+    output wire [   2:0] m_axi_awprot,
+    output wire [   3:0] m_axi_awqos,
+    output wire          m_axi_awvalid,
+    input  wire          m_axi_awready,
+    output wire [ 255:0] m_axi_wdata,
+    output wire [  31:0] m_axi_wstrb,
+    output wire          m_axi_wlast,
+    output wire          m_axi_wvalid,
+    input  wire          m_axi_wready,
+    input  wire [   3:0] m_axi_bid,
+    input  wire [   1:0] m_axi_bresp,
+    input  wire          m_axi_bvalid,
+    output wire          m_axi_bready,
+    // completions to the command unit
+    output wire          dma_cpl_valid,
+    input  wire          cmd_dma_cpl_ready,
+    output wire [  63:0] dma_cpl_data,
+    output wire          wr_idle
+);
+
+  `undef BGN_DEFS_VH
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off WIDTHEXPAND
+  `include "bgn_defs.vh"
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer BEAT_ADDR_W = BGN_BUF_ADDR_W;  // 35
+  localparam integer LEN_W = BGN_AXI_LEN_W;
+  localparam integer CNT_W = 5;  // 0..16
+  localparam integer TRK_DEPTH = 16;
+  localparam integer TRK_ADDR_W = 4;
+  localparam integer TRK_W = BGN_TAG_W + BGN_CPL_STATUS_W + BGN_ITER_W + 2 * BGN_FLIP_W + 2;
+  localparam [CNT_W-1:0] BURST_MAX = BGN_AXI_MAX_BEATS[CNT_W-1:0];
+
+  localparam [2:0] AW_SIZE_32 = 3'd5;
+  localparam [1:0] AW_BURST_INCR = 2'b01;
+  localparam [3:0] AW_CACHE = 4'b0010;  // normal, non-cacheable, non-bufferable
+  localparam [2:0] AW_PROT = 3'b000;
+
+  reg  wr_alive_q;  // low until the first edge after reset
+  wire gb_release;
+
+  // JOB START
+  wire trk_in_ready;
+  wire gb_active;
+  wire gb_busy;
+  reg  aw_active_q;
+  wire wq_killed = cmd_kill_mask[wq_tag];
+  wire wq_do_write = wq_write && !wq_killed;
+  wire wq_engine_free = !gb_active && !aw_active_q;
+
+  assign wq_ready = trk_in_ready && (!wq_do_write || wq_engine_free);
+
+  wire wq_fire = wq_valid && wq_ready;
+  wire wq_start = wq_fire && wq_do_write;
+  reg  wr_slot_q;
+
+  // A job killed before its first AW gives its slot back without writing
+  assign wr_release      = (wq_fire && wq_write && wq_killed) || gb_release;
+  assign wr_release_slot = (wq_fire && wq_write && wq_killed) ? wq_slot : wr_slot_q;
+  assign wr_rd_slot      = wr_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_slot_q <= 1'b0;
+    end else if (wq_start) begin
+      wr_slot_q <= wq_slot;
+    end
+  end
+
+  // SLOT READ AND PACKING
+  wire         gb_out_valid;
+  wire         gb_out_ready;
+  wire [255:0] gb_out_data;
+  wire [  5:0] gb_out_bytes;
+  wire         gb_out_first;
+  wire         gb_out_last;
+  wire         gb_out_burst_last;
+
+  bgn_dma_gearbox u_gearbox (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .gb_start         (wq_start),
+      .gb_z             (wq_z),
+      .gb_cols          (wq_cols),
+      .gb_beats         (wq_beats),
+      .gb_last_bytes    (wq_last_bytes),
+      .gb_addr_lo       (wq_addr[3:0]),
+      .gb_active        (gb_active),
+      .gb_busy          (gb_busy),
+      .gb_release       (gb_release),
+      .gb_rd_en         (wr_rd_en),
+      .gb_rd_col        (wr_rd_col),
+      .gb_rd_data       (wr_rd_data),
+      .gb_out_valid     (gb_out_valid),
+      .gb_out_ready     (gb_out_ready),
+      .gb_out_data      (gb_out_data),
+      .gb_out_bytes     (gb_out_bytes),
+      .gb_out_first     (gb_out_first),
+      .gb_out_last      (gb_out_last),
+      .gb_out_burst_last(gb_out_burst_last)
+  );
+
+  // BURST SPLITTING
+  // A burst runs to the next 16-beat (512-byte) boundary or to the end of the job
+  reg [BEAT_ADDR_W-1:0] aw_addr_q;
+  reg [8-1:0] aw_left_q;
+  reg awvalid_q;
+  reg [BEAT_ADDR_W-1:0] awaddr_q;
+  reg [LEN_W-1:0] awlen_q;
+  wire burst_in_ready;
+
+  wire [CNT_W-1:0] aw_to_boundary = BURST_MAX - {1'b0, aw_addr_q[3:0]};
+  wire [CNT_W-1:0] aw_len = (aw_left_q < {3'd0, aw_to_boundary}) ? aw_left_q[CNT_W-1:0] :
+      aw_to_boundary;
+  wire aw_job_last = (aw_left_q == {3'd0, aw_len});
+  wire aw_fire = awvalid_q && m_axi_awready;
+  wire aw_load = aw_active_q && (!awvalid_q || m_axi_awready) && burst_in_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_active_q <= 1'b0;
+      aw_addr_q   <= {BEAT_ADDR_W{1'b0}};
+      aw_left_q   <= 8'd0;
+      awvalid_q   <= 1'b0;
+      awaddr_q    <= {BEAT_ADDR_W{1'b0}};
+      awlen_q     <= {LEN_W{1'b0}};
+    end else begin
+      if (wq_start) begin
+        aw_active_q <= 1'b1;
+        aw_addr_q   <= wq_addr;
+        aw_left_q   <= wq_beats;
+      end else if (aw_load) begin
+        aw_addr_q <= aw_addr_q + {{(BEAT_ADDR_W - CNT_W) {1'b0}}, aw_len};
+        aw_left_q <= aw_left_q - {3'd0, aw_len};
+        if (aw_job_last) begin
+          aw_active_q <= 1'b0;
+        end
+      end
+
+      if (aw_load) begin
+        awvalid_q <= 1'b1;
+        awaddr_q  <= aw_addr_q;
+        awlen_q   <= {3'd0, aw_len - 5'd1};
+      end else if (aw_fire) begin
+        awvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign m_axi_awid    = BGN_AXI_WR_ID[3:0];
+  assign m_axi_awaddr  = {awaddr_q, 5'd0};
+  assign m_axi_awlen   = awlen_q;
+  assign m_axi_awsize  = AW_SIZE_32;
+  assign m_axi_awburst = AW_BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = AW_CACHE;
+  assign m_axi_awprot  = AW_PROT;
+  assign m_axi_awqos   = 4'd0;
+  assign m_axi_awvalid = awvalid_q;
+
+  // OUTSTANDING BURSTS
+  // A burst is counted from the cycle its AW is raised, so the limit holds before the handshake
+  wire       b_fire = m_axi_bvalid && m_axi_bready;
+  wire       burst_out_valid;
+  wire       burst_out_last;
+  wire [4:0] burst_count;
+
+  bgn_fifo #(
+      .WIDTH (1),
+      .DEPTH (BGN_AXI_OUTSTANDING),
+      .ADDR_W(4)
+  ) u_burst_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (aw_load),
+      .fifo_in_ready (burst_in_ready),
+      .fifo_in_data  (aw_job_last),
+      .fifo_out_valid(burst_out_valid),
+      .fifo_out_ready(b_fire),
+      .fifo_out_data (burst_out_last),
+      .fifo_count    (burst_count)
+  );
+
+  // W CHANNEL
+  // W beats of a burst leave only after its AW handshake
+  reg  [CNT_W-1:0] w_credit_q;
+  wire             w_open = (w_credit_q != {CNT_W{1'b0}});
+  wire             w_fire = m_axi_wvalid && m_axi_wready;
+  wire             w_burst_done = w_fire && m_axi_wlast;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_credit_q <= {CNT_W{1'b0}};
+    end else begin
+      w_credit_q <= w_credit_q + {{(CNT_W - 1) {1'b0}}, aw_fire} - {{(CNT_W - 1) {1'b0}}, w_burst_done};
+    end
+  end
+
+  reg [BGN_AXI_STRB_W-1:0] w_strb;
+  integer s;
+  always @(*) begin
+    for (s = 0; s < BGN_AXI_STRB_W; s = s + 1) begin
+      w_strb[s] = (s < gb_out_bytes);
+    end
+  end
+
+  assign m_axi_wvalid = gb_out_valid && w_open;
+  assign gb_out_ready = m_axi_wready && w_open;
+  assign m_axi_wdata  = gb_out_data;
+  assign m_axi_wstrb  = w_strb;
+  assign m_axi_wlast  = gb_out_burst_last;
+
+  // WRITE RESPONSES
+  reg  b_error_q;  // an error response so far in the job at the head of the responses
+  wire b_error = m_axi_bresp[1];  // SLVERR or DECERR
+  wire b_job_done = b_fire && burst_out_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_alive_q <= 1'b0;
+      b_error_q  <= 1'b0;
+    end else begin
+      wr_alive_q <= 1'b1;
+      if (b_job_done) begin
+        b_error_q <= 1'b0;
+      end else if (b_fire && b_error) begin
+        b_error_q <= 1'b1;
+      end
+    end
+  end
+
+  assign m_axi_bready = wr_alive_q;
+
+  // COMPLETION ORDER
+  wire [TRK_W-1:0] trk_in = {
+    wq_do_write, wq_crc, wq_flips10, wq_flips01, wq_iter, wq_status, wq_tag
+  };
+  wire [TRK_W-1:0] trk_out;
+  wire trk_valid;
+  wire [4:0] trk_count;
+  wire cpl_take;
+  reg cpl_valid_q;
+  reg [BGN_CPL_W-1:0] cpl_data_q;
+
+  bgn_fifo #(
+      .WIDTH (TRK_W),
+      .DEPTH (TRK_DEPTH),
+      .ADDR_W(TRK_ADDR_W)
+  ) u_trk_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (wq_fire),
+      .fifo_in_ready (trk_in_ready),
+      .fifo_in_data  (trk_in),
+      .fifo_out_valid(trk_valid),
+      .fifo_out_ready(cpl_take),
+      .fifo_out_data (trk_out),
+      .fifo_count    (trk_count)
+  );
+
+  wire [BGN_TAG_W-1:0] trk_tag = trk_out[BGN_TAG_W-1:0];
+  wire [BGN_CPL_STATUS_W-1:0] trk_status = trk_out[BGN_TAG_W+:BGN_CPL_STATUS_W];
+  wire [BGN_ITER_W-1:0] trk_iter = trk_out[BGN_TAG_W+BGN_CPL_STATUS_W+:BGN_ITER_W];
+  wire [BGN_FLIP_W-1:0] trk_flips01 = trk_out[BGN_TAG_W+BGN_CPL_STATUS_W+BGN_ITER_W+:BGN_FLIP_W];
+  wire [BGN_FLIP_W-1:0] trk_flips10 = trk_out[BGN_TAG_W+BGN_CPL_STATUS_W+BGN_ITER_W+BGN_FLIP_W+:BGN_FLIP_W];
+  wire trk_crc = trk_out[TRK_W-2];
+  wire trk_bursts = trk_out[TRK_W-1];
+
+  // Jobs whose last response is in and whose completion is not yet formed
+  wire done_out_valid;
+  wire done_out_error;
+  wire done_in_ready;
+  wire [4:0] done_count;
+
+  bgn_fifo #(
+      .WIDTH (1),
+      .DEPTH (TRK_DEPTH),
+      .ADDR_W(TRK_ADDR_W)
+  ) u_done_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (b_job_done),
+      .fifo_in_ready (done_in_ready),
+      .fifo_in_data  (b_error_q || b_error),
+      .fifo_out_valid(done_out_valid),
+      .fifo_out_ready(cpl_take && trk_bursts),
+      .fifo_out_data (done_out_error),
+      .fifo_count    (done_count)
+  );
+
+  // COMPLETION WORD
+  assign cpl_take = trk_valid && (!trk_bursts || done_out_valid) && (!cpl_valid_q || cmd_dma_cpl_ready);
+
+  // A kill mark overrides everything, a response error overrides success
+  wire trk_killed = cmd_kill_mask[trk_tag];
+  wire trk_timeout = cmd_kill_timeout[trk_tag];
+  reg [BGN_CPL_STATUS_W-1:0] cpl_status;
+  always @(*) begin
+    if (trk_killed) begin
+      cpl_status = trk_timeout ? BGN_ST_TIMEOUT : BGN_ST_ABORTED;
+    end else if (trk_bursts) begin
+      cpl_status = done_out_error ? BGN_ST_DMA_ERROR : BGN_ST_OK_FAST;
+    end else begin
+      cpl_status = trk_status;
+    end
+  end
+
+  wire cpl_ok = (cpl_status == BGN_ST_OK_FAST);
+  reg [BGN_CPL_W-1:0] cpl_word;
+  always @(*) begin
+    cpl_word = {BGN_CPL_W{1'b0}};
+    cpl_word[BGN_CPL_TAG_LSB+:BGN_TAG_W] = trk_tag;
+    cpl_word[BGN_CPL_STATUS_LSB+:BGN_CPL_STATUS_W] = cpl_status;
+    cpl_word[BGN_CPL_PATH_LSB+:BGN_CPL_PATH_W] = BGN_PATH_FAST;
+    cpl_word[BGN_CPL_CRC_BIT] = trk_crc && !trk_killed;
+    cpl_word[BGN_CPL_ITER_LSB+:BGN_ITER_W] = trk_killed ? {BGN_ITER_W{1'b0}} : trk_iter;
+    cpl_word[BGN_CPL_F01_LSB+:BGN_FLIP_W] = cpl_ok ? trk_flips01 : {BGN_FLIP_W{1'b0}};
+    cpl_word[BGN_CPL_F10_LSB+:BGN_FLIP_W] = cpl_ok ? trk_flips10 : {BGN_FLIP_W{1'b0}};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid_q <= 1'b0;
+      cpl_data_q  <= {BGN_CPL_W{1'b0}};
+    end else begin
+      if (cpl_take) begin
+        cpl_valid_q <= 1'b1;
+        cpl_data_q  <= cpl_word;
+      end else if (cmd_dma_cpl_ready) begin
+        cpl_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign dma_cpl_valid = cpl_valid_q;
+  assign dma_cpl_data = cpl_data_q;
+
+  assign wr_idle = !aw_active_q && !awvalid_q && !w_open && (burst_count == 5'd0) && !gb_busy &&
+      (trk_count == 5'd0) && !cpl_valid_q;
+
+  wire wr_unused = ^{m_axi_bid, m_axi_bresp[0], burst_out_valid, gb_out_first, gb_out_last, done_in_ready, done_count};
+
+endmodule

@@ -1,0 +1,464 @@
+// APB4 register file of the instance: control, interrupts, statistics, code table and LLR tables.
+module bgn_reg (
+    input  wire        clk,
+    input  wire        rst_n,
+    // APB4 slave
+    input  wire        reg_psel,
+    input  wire        reg_penable,
+    input  wire        reg_pwrite,
+    input  wire [15:0] reg_paddr,
+    input  wire [31:0] reg_pwdata,
+    input  wire [ 3:0] reg_pstrb,
+    input  wire [ 2:0] reg_pprot,
+    output wire [31:0] reg_prdata,
+    output wire        reg_pready,
+    output wire        reg_pslverr,
+    // control outputs
+    output wire        reg_esd,
+    output wire        reg_fallback_en,
+    output wire [ 4:0] reg_hdd_max_iter,
+    output wire [ 4:0] reg_ems_max_iter,
+    output wire [31:0] reg_cycle_limit,
+    output wire [15:0] reg_erased_thr,
+    output wire        reg_abort_valid,
+    output wire [ 4:0] reg_abort_tag,
+    output wire        reg_irq,
+    // code geometry
+    output wire [ 7:0] reg_code_valid,
+    output wire [63:0] reg_code_z,
+    output wire [47:0] reg_code_nb,
+    output wire [63:0] reg_code_start,
+    // column read ports
+    input  wire [ 2:0] syn_col_code,
+    input  wire [ 5:0] syn_col_idx,
+    output wire [29:0] reg_syn_col_desc,
+    input  wire [ 2:0] hdd_col_code,
+    input  wire [ 5:0] hdd_col_idx,
+    output wire [29:0] reg_hdd_col_desc,
+    input  wire [ 2:0] enc_col_code,
+    input  wire [ 5:0] enc_col_idx,
+    output wire [29:0] reg_enc_col_desc,
+    input  wire [ 2:0] sch_col_code,
+    input  wire [ 5:0] sch_col_idx,
+    output wire [29:0] reg_sch_col_desc,
+    // LLR table port
+    input  wire [ 3:0] llr_die,
+    output wire [59:0] reg_llr_table,
+    // status and events
+    input  wire [ 7:0] cmd_code_busy,
+    input  wire        cmd_cpl_pending,
+    input  wire [ 5:0] cmd_active_tags,
+    input  wire [ 3:0] cmd_free_pages,
+    input  wire        pwr_stopped,
+    input  wire        cmd_cpl_fire,
+    input  wire [63:0] cmd_cpl_data,
+    input  wire        cmd_dup_tag,
+    input  wire        cmd_abort_ignored,
+    input  wire        pwr_soft_en
+);
+
+  // Cleared so that this module gets its own copy of the shared localparams, most unused here
+  `undef BGN_DEFS_VH
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off WIDTHEXPAND
+  `include "bgn_defs.vh"
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer DATA_W = BGN_APB_DATA_W;
+  localparam integer IRQ_BITS = 4;
+
+  // ADDRESS CLASSES
+  localparam [3:0] CLS_NONE = 4'd0;
+  localparam [3:0] CLS_ID = 4'd1;
+  localparam [3:0] CLS_CTRL = 4'd2;
+  localparam [3:0] CLS_HDD_ITER = 4'd3;
+  localparam [3:0] CLS_EMS_ITER = 4'd4;
+  localparam [3:0] CLS_CYCLE_LIMIT = 4'd5;
+  localparam [3:0] CLS_ERASED_THR = 4'd6;
+  localparam [3:0] CLS_ABORT = 4'd7;
+  localparam [3:0] CLS_STATUS = 4'd8;
+  localparam [3:0] CLS_IRQ_STATUS = 4'd9;
+  localparam [3:0] CLS_IRQ_ENABLE = 4'd10;
+  localparam [3:0] CLS_STAT = 4'd11;
+  localparam [3:0] CLS_CODE_CTRL = 4'd12;
+  localparam [3:0] CLS_CODE_GEOM = 4'd13;
+  localparam [3:0] CLS_CODE_ENTRY = 4'd14;
+  localparam [3:0] CLS_LLR = 4'd15;
+
+  localparam [15:0] CODE_END = BGN_REG_CODE_BASE + 16'h2000;
+  localparam [15:0] LLR_END = BGN_REG_LLR_BASE + 16'h0400;
+  localparam [9:0] CODE_CTRL_OFS = 10'h000;
+  localparam [9:0] CODE_GEOM_OFS = 10'h004;
+
+  localparam [5:0] STATUSES = BGN_STATUSES[5:0];
+  localparam [5:0] STAT_FAST_ITER = BGN_STAT_FAST_ITER[5:0];
+  localparam [5:0] STATS = BGN_STATS[5:0];
+  localparam [5:0] NB_MAX = BGN_NB_MAX[5:0];
+  localparam [3:0] LLR_ENTRIES = BGN_LLR_ENTRIES[3:0];
+  localparam [BGN_ITER_W-1:0] ITER_MAX = BGN_ITER_MAX[BGN_ITER_W-1:0];
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_LOAD = 2'd1;
+  localparam [1:0] ST_CLEAR = 2'd2;
+
+  // ADDRESS DECODE
+  reg [3:0] dec_class;
+  reg [2:0] dec_code;
+  reg dec_layer;
+  reg [5:0] dec_col;
+  reg [4:0] dec_stat;
+  reg [3:0] dec_die;
+  reg [3:0] dec_entry;
+  wire [15:0] dec_code_ofs = reg_paddr - BGN_REG_CODE_BASE;
+  wire [5:0] dec_stat_idx = reg_paddr[7:2];
+
+  always @(*) begin
+    dec_class = CLS_NONE;
+    dec_code  = dec_code_ofs[12:10];
+    dec_layer = dec_code_ofs[9];
+    dec_col   = dec_code_ofs[7:2];
+    dec_stat  = dec_stat_idx[4:0];
+    dec_die   = reg_paddr[9:6];
+    dec_entry = reg_paddr[5:2];
+    if (reg_paddr[1:0] == 2'b00) begin
+      case (reg_paddr)
+        BGN_REG_ID:          dec_class = CLS_ID;
+        BGN_REG_CTRL:        dec_class = CLS_CTRL;
+        BGN_REG_HDD_ITER:    dec_class = CLS_HDD_ITER;
+        BGN_REG_EMS_ITER:    dec_class = CLS_EMS_ITER;
+        BGN_REG_CYCLE_LIMIT: dec_class = CLS_CYCLE_LIMIT;
+        BGN_REG_ERASED_THR:  dec_class = CLS_ERASED_THR;
+        BGN_REG_ABORT:       dec_class = CLS_ABORT;
+        BGN_REG_STATUS:      dec_class = CLS_STATUS;
+        BGN_REG_IRQ_STATUS:  dec_class = CLS_IRQ_STATUS;
+        BGN_REG_IRQ_ENABLE:  dec_class = CLS_IRQ_ENABLE;
+        default: begin
+          if (reg_paddr[15:8] == BGN_REG_STAT_BASE[15:8]) begin
+            if ((dec_stat_idx < STATUSES) ||
+                ((dec_stat_idx >= STAT_FAST_ITER) && (dec_stat_idx < STATS))) begin
+              dec_class = CLS_STAT;
+            end
+          end else if ((reg_paddr >= BGN_REG_CODE_BASE) && (reg_paddr < CODE_END)) begin
+            if (dec_code_ofs[9:0] == CODE_CTRL_OFS) begin
+              dec_class = CLS_CODE_CTRL;
+            end else if (dec_code_ofs[9:0] == CODE_GEOM_OFS) begin
+              dec_class = CLS_CODE_GEOM;
+            end else if ((dec_code_ofs[9:8] != 2'b00) && (dec_code_ofs[9:8] != 2'b11) &&
+                         (dec_col < NB_MAX)) begin
+              dec_class = CLS_CODE_ENTRY;
+              dec_layer = dec_code_ofs[9];
+            end
+          end else if ((reg_paddr >= BGN_REG_LLR_BASE) && (reg_paddr < LLR_END)) begin
+            if (dec_entry < LLR_ENTRIES) begin
+              dec_class = CLS_LLR;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // REGISTERS
+  reg ctrl_esd_q;
+  reg ctrl_fallback_q;
+  reg [BGN_ITER_W-1:0] ctrl_hdd_iter_q;
+  reg [BGN_ITER_W-1:0] ctrl_ems_iter_q;
+  reg [DATA_W-1:0] ctrl_cycle_limit_q;
+  reg [BGN_ZCOUNT_W-1:0] ctrl_erased_thr_q;
+  reg [IRQ_BITS-1:1] irq_sticky_q;
+  reg [IRQ_BITS-1:0] irq_enable_q;
+  reg irq_q;
+  reg abort_valid_q;
+  reg [BGN_TAG_W-1:0] abort_tag_q;
+
+  // Code table, LLR tables and statistics
+  wire [BGN_COLDESC_W-1:0] tbl_rd_desc;
+  wire tbl_load_busy;
+  wire tbl_load_done;
+  wire tbl_load_fail;
+  wire [BGN_CODES-1:0] tbl_valid;
+  wire [BGN_CODES-1:0] tbl_load_error;
+  wire [BGN_CODES*8-1:0] tbl_reason;
+  wire [BGN_LLR_W-1:0] llr_rd_value;
+  wire [DATA_W-1:0] stat_rd_value;
+
+  // APB ACCESS STATE
+  reg [1:0] apb_state_q;
+  reg apb_alive_q;  // low until the first edge after reset
+  reg [3:0] acc_class_q;
+  reg [2:0] acc_code_q;
+  reg acc_layer_q;
+  reg [5:0] acc_col_q;
+  reg [4:0] acc_stat_q;
+  reg [3:0] acc_die_q;
+  reg [3:0] acc_entry_q;
+  reg [DATA_W-1:0] acc_rdata_q;
+
+  wire apb_access = reg_psel && reg_penable && apb_alive_q;
+  wire apb_complete;
+  wire apb_capture = reg_psel && !apb_complete;
+
+  // WRITE CHECKS
+  wire acc_full_strobe = (reg_pstrb == 4'b1111);
+  wire acc_code_valid = tbl_valid[acc_code_q];
+  wire acc_code_busy = cmd_code_busy[acc_code_q];
+  wire [BGN_ITER_W-1:0] acc_iter_value = reg_pwdata[BGN_ITER_W-1:0];
+  wire acc_iter_bad = (acc_iter_value == {BGN_ITER_W{1'b0}}) || (acc_iter_value > ITER_MAX);
+
+  reg acc_write_bad;
+  always @(*) begin
+    case (acc_class_q)
+      CLS_NONE, CLS_ID, CLS_STATUS: acc_write_bad = 1'b1;
+      CLS_HDD_ITER, CLS_EMS_ITER: acc_write_bad = acc_iter_bad;
+      CLS_CODE_GEOM, CLS_CODE_ENTRY: acc_write_bad = acc_code_valid;
+      CLS_CODE_CTRL: acc_write_bad = acc_code_valid && !reg_pwdata[0] && acc_code_busy;
+      default: acc_write_bad = 1'b0;
+    endcase
+    if (!acc_full_strobe) begin
+      acc_write_bad = 1'b1;
+    end
+  end
+
+  wire acc_read_bad = (acc_class_q == CLS_NONE);
+  wire acc_is_ctrl = (acc_class_q == CLS_CODE_CTRL) && reg_pwrite && acc_full_strobe;
+  wire acc_start_load = acc_is_ctrl && reg_pwdata[0] && !acc_code_valid;
+  wire acc_start_clear = acc_is_ctrl && !reg_pwdata[0] && acc_code_valid && !acc_code_busy;
+
+  wire idle_access = apb_access && (apb_state_q == ST_IDLE);
+  wire idle_done = idle_access && !acc_start_load && !acc_start_clear;
+  wire idle_error = reg_pwrite ? acc_write_bad : acc_read_bad;
+  wire clear_refused = acc_code_busy;
+
+  assign apb_complete = idle_done ||
+      (apb_access && (apb_state_q == ST_LOAD) && tbl_load_done) ||
+      (apb_access && (apb_state_q == ST_CLEAR));
+
+  wire apb_error = (idle_done && idle_error) ||
+      (apb_access && (apb_state_q == ST_CLEAR) && clear_refused);
+  wire wr_commit = idle_done && reg_pwrite && !acc_write_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_state_q <= ST_IDLE;
+      apb_alive_q <= 1'b0;
+    end else begin
+      apb_alive_q <= 1'b1;
+      case (apb_state_q)
+        ST_IDLE: begin
+          if (idle_access && acc_start_load) begin
+            apb_state_q <= ST_LOAD;
+          end else if (idle_access && acc_start_clear) begin
+            apb_state_q <= ST_CLEAR;
+          end
+        end
+        ST_LOAD: begin
+          if (tbl_load_done) begin
+            apb_state_q <= ST_IDLE;
+          end
+        end
+        default: begin
+          apb_state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // READ DATA
+  reg [DATA_W-1:0] rd_value;
+  always @(*) begin
+    rd_value = {DATA_W{1'b0}};
+    case (dec_class)
+      CLS_ID: rd_value = BGN_ID_VALUE;
+      CLS_CTRL: rd_value[BGN_CTRL_FALLBACK_BIT:0] = {ctrl_fallback_q, ctrl_esd_q};
+      CLS_HDD_ITER: rd_value[BGN_ITER_W-1:0] = ctrl_hdd_iter_q;
+      CLS_EMS_ITER: rd_value[BGN_ITER_W-1:0] = ctrl_ems_iter_q;
+      CLS_CYCLE_LIMIT: rd_value = ctrl_cycle_limit_q;
+      CLS_ERASED_THR: rd_value[BGN_ZCOUNT_W-1:0] = ctrl_erased_thr_q;
+      CLS_STATUS: begin
+        rd_value[5:0]  = cmd_active_tags;
+        rd_value[11:8] = cmd_free_pages;
+        rd_value[16]   = pwr_stopped;
+      end
+      CLS_IRQ_STATUS: rd_value[IRQ_BITS-1:0] = {irq_sticky_q, cmd_cpl_pending};
+      CLS_IRQ_ENABLE: rd_value[IRQ_BITS-1:0] = irq_enable_q;
+      CLS_STAT: rd_value = stat_rd_value;
+      CLS_CODE_CTRL: begin
+        rd_value[0]     = tbl_valid[dec_code];
+        rd_value[1]     = tbl_load_error[dec_code];
+        rd_value[23:16] = tbl_reason[dec_code*8+:8];
+      end
+      CLS_CODE_GEOM: begin
+        rd_value[7:0]   = reg_code_z[dec_code*BGN_Z_W+:BGN_Z_W];
+        rd_value[13:8]  = reg_code_nb[dec_code*BGN_NB_W+:BGN_NB_W];
+        rd_value[23:16] = reg_code_start[dec_code*2*BGN_GROUP_W+:2*BGN_GROUP_W];
+      end
+      CLS_LLR: rd_value = {{(DATA_W - BGN_LLR_W) {llr_rd_value[BGN_LLR_W-1]}}, llr_rd_value};
+      default: rd_value = {DATA_W{1'b0}};
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_class_q <= CLS_NONE;
+      acc_code_q  <= 3'd0;
+      acc_layer_q <= 1'b0;
+      acc_col_q   <= 6'd0;
+      acc_stat_q  <= 5'd0;
+      acc_die_q   <= 4'd0;
+      acc_entry_q <= 4'd0;
+      acc_rdata_q <= {DATA_W{1'b0}};
+    end else if (apb_capture) begin
+      acc_class_q <= dec_class;
+      acc_code_q  <= dec_code;
+      acc_layer_q <= dec_layer;
+      acc_col_q   <= dec_col;
+      acc_stat_q  <= dec_stat;
+      acc_die_q   <= dec_die;
+      acc_entry_q <= dec_entry;
+      acc_rdata_q <= rd_value;
+    end
+  end
+
+  wire [BGN_ENTRY_W-1:0] acc_entry = acc_layer_q ? tbl_rd_desc[2*BGN_ENTRY_W-1:BGN_ENTRY_W] :
+      tbl_rd_desc[BGN_ENTRY_W-1:0];
+  wire [DATA_W-1:0] acc_entry_value = {{(DATA_W - BGN_ENTRY_W) {1'b0}}, acc_entry};
+
+  assign reg_prdata = (!apb_complete || reg_pwrite || apb_error) ? {DATA_W{1'b0}} :
+      (acc_class_q == CLS_CODE_ENTRY) ? acc_entry_value : acc_rdata_q;
+  assign reg_pready = apb_complete;
+  assign reg_pslverr = apb_error;
+
+  // CONTROL REGISTERS
+  wire irq_clear_write = wr_commit && (acc_class_q == CLS_IRQ_STATUS);
+  wire [IRQ_BITS-1:1] irq_set = {tbl_load_fail, cmd_abort_ignored, cmd_dup_tag};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_esd_q         <= 1'b0;
+      ctrl_fallback_q    <= 1'b1;
+      ctrl_hdd_iter_q    <= BGN_HDD_ITER_RST[BGN_ITER_W-1:0];
+      ctrl_ems_iter_q    <= BGN_EMS_ITER_RST[BGN_ITER_W-1:0];
+      ctrl_cycle_limit_q <= {DATA_W{1'b0}};
+      ctrl_erased_thr_q  <= BGN_ERASED_THR_RST[BGN_ZCOUNT_W-1:0];
+      irq_sticky_q       <= {(IRQ_BITS - 1) {1'b0}};
+      irq_enable_q       <= {{(IRQ_BITS - 1) {1'b0}}, 1'b1};
+      irq_q              <= 1'b0;
+      abort_valid_q      <= 1'b0;
+      abort_tag_q        <= {BGN_TAG_W{1'b0}};
+    end else begin
+      abort_valid_q <= 1'b0;
+      if (wr_commit) begin
+        case (acc_class_q)
+          CLS_CTRL: begin
+            ctrl_esd_q      <= reg_pwdata[BGN_CTRL_ESD_BIT];
+            ctrl_fallback_q <= reg_pwdata[BGN_CTRL_FALLBACK_BIT];
+          end
+          CLS_HDD_ITER:    ctrl_hdd_iter_q <= acc_iter_value;
+          CLS_EMS_ITER:    ctrl_ems_iter_q <= acc_iter_value;
+          CLS_CYCLE_LIMIT: ctrl_cycle_limit_q <= reg_pwdata;
+          CLS_ERASED_THR:  ctrl_erased_thr_q <= reg_pwdata[BGN_ZCOUNT_W-1:0];
+          CLS_IRQ_ENABLE:  irq_enable_q <= reg_pwdata[IRQ_BITS-1:0];
+          CLS_ABORT: begin
+            abort_valid_q <= 1'b1;
+            abort_tag_q   <= reg_pwdata[BGN_TAG_W-1:0];
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // A new event wins over a clear in the same cycle
+      irq_sticky_q <= (irq_sticky_q & ~({(IRQ_BITS - 1) {irq_clear_write}} & reg_pwdata[IRQ_BITS-1:1])) |
+          irq_set;
+      irq_q <= |({irq_sticky_q, cmd_cpl_pending} & irq_enable_q);
+    end
+  end
+
+  assign reg_esd          = ctrl_esd_q;
+  assign reg_fallback_en  = ctrl_fallback_q;
+  assign reg_hdd_max_iter = ctrl_hdd_iter_q;
+  assign reg_ems_max_iter = ctrl_ems_iter_q;
+  assign reg_cycle_limit  = ctrl_cycle_limit_q;
+  assign reg_erased_thr   = ctrl_erased_thr_q;
+  assign reg_abort_valid  = abort_valid_q;
+  assign reg_abort_tag    = abort_tag_q;
+  assign reg_irq          = irq_q;
+
+  // CODE TABLE
+  wire [BGN_CODES-1:0] tbl_valid_hold = (apb_state_q == ST_CLEAR) ?
+      ({{(BGN_CODES - 1) {1'b0}}, 1'b1} << acc_code_q) : {BGN_CODES{1'b0}};
+
+  bgn_reg_code u_code (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tbl_code        (apb_capture ? dec_code : acc_code_q),
+      .tbl_rd_en       (apb_capture && (dec_class == CLS_CODE_ENTRY)),
+      .tbl_rd_col      (dec_col),
+      .tbl_rd_desc     (tbl_rd_desc),
+      .tbl_entry_wr    (wr_commit && (acc_class_q == CLS_CODE_ENTRY)),
+      .tbl_entry_layer (acc_layer_q),
+      .tbl_entry_col   (acc_col_q),
+      .tbl_entry_data  (reg_pwdata[BGN_ENTRY_W-1:0]),
+      .tbl_geom_wr     (wr_commit && (acc_class_q == CLS_CODE_GEOM)),
+      .tbl_geom_data   (reg_pwdata[23:0]),
+      .tbl_load_start  (idle_access && acc_start_load),
+      .tbl_load_busy   (tbl_load_busy),
+      .tbl_load_done   (tbl_load_done),
+      .tbl_load_fail   (tbl_load_fail),
+      .tbl_valid_clear (apb_access && (apb_state_q == ST_CLEAR) && !clear_refused),
+      .tbl_valid_hold  (tbl_valid_hold),
+      .tbl_valid       (tbl_valid),
+      .tbl_load_error  (tbl_load_error),
+      .tbl_reason      (tbl_reason),
+      .reg_code_valid  (reg_code_valid),
+      .reg_code_z      (reg_code_z),
+      .reg_code_nb     (reg_code_nb),
+      .reg_code_start  (reg_code_start),
+      .syn_col_code    (syn_col_code),
+      .syn_col_idx     (syn_col_idx),
+      .reg_syn_col_desc(reg_syn_col_desc),
+      .hdd_col_code    (hdd_col_code),
+      .hdd_col_idx     (hdd_col_idx),
+      .reg_hdd_col_desc(reg_hdd_col_desc),
+      .enc_col_code    (enc_col_code),
+      .enc_col_idx     (enc_col_idx),
+      .reg_enc_col_desc(reg_enc_col_desc),
+      .sch_col_code    (sch_col_code),
+      .sch_col_idx     (sch_col_idx),
+      .reg_sch_col_desc(reg_sch_col_desc)
+  );
+
+  // LLR TABLES
+  bgn_reg_llr u_llr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .llr_wr_en    (wr_commit && (acc_class_q == CLS_LLR)),
+      .llr_wr_die   (acc_die_q),
+      .llr_wr_entry (acc_entry_q),
+      .llr_wr_value (reg_pwdata[BGN_LLR_W-1:0]),
+      .llr_rd_die   (dec_die),
+      .llr_rd_entry (dec_entry),
+      .llr_rd_value (llr_rd_value),
+      .llr_die      (llr_die),
+      .reg_llr_table(reg_llr_table)
+  );
+
+  // STATISTICS
+  bgn_reg_stats u_stats (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_cpl_fire     (cmd_cpl_fire),
+      .cmd_cpl_data     (cmd_cpl_data),
+      .cmd_dup_tag      (cmd_dup_tag),
+      .cmd_abort_ignored(cmd_abort_ignored),
+      .pwr_soft_en      (pwr_soft_en),
+      .stat_clear       (wr_commit && (acc_class_q == CLS_STAT)),
+      .stat_clear_idx   (acc_stat_q),
+      .stat_rd_idx      (dec_stat),
+      .stat_rd_value    (stat_rd_value)
+  );
+
+  wire reg_unused = ^{reg_pprot, tbl_load_busy, dec_code_ofs[15:13]};
+
+endmodule

@@ -1,0 +1,64 @@
+// Per-die LLR tables, written over APB and read by the demapper.
+module bgn_reg_llr (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        llr_wr_en,
+    input  wire [ 3:0] llr_wr_die,
+    input  wire [ 3:0] llr_wr_entry,
+    input  wire [ 5:0] llr_wr_value,
+    input  wire [ 3:0] llr_rd_die,
+    input  wire [ 3:0] llr_rd_entry,
+    output wire [ 5:0] llr_rd_value,
+    input  wire [ 3:0] llr_die,
+    output wire [59:0] reg_llr_table
+);
+
+  // Cleared so that this module gets its own copy of the shared localparams, most unused here
+  `undef BGN_DEFS_VH
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off WIDTHEXPAND
+  `include "bgn_defs.vh"
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer TABLE_W = BGN_LLR_ENTRIES * BGN_LLR_W;
+  localparam [BGN_LLR_W-1:0] LLR_PLUS = 6'sd12;
+  localparam [BGN_LLR_W-1:0] LLR_MINUS = -6'sd12;
+  localparam [BGN_LLR_W-1:0] LLR_MOST_NEGATIVE = 6'b100000;
+  localparam [BGN_LLR_W-1:0] LLR_CLAMPED = 6'b100001;  // -31
+
+  // Levels 0 to 3 and hard 0 read as a 0 bit, the rest as a 1 bit
+  localparam [TABLE_W-1:0] TABLE_RESET = {
+    LLR_MINUS,
+    LLR_PLUS,
+    LLR_MINUS,
+    LLR_MINUS,
+    LLR_MINUS,
+    LLR_MINUS,
+    LLR_PLUS,
+    LLR_PLUS,
+    LLR_PLUS,
+    LLR_PLUS
+  };
+
+  reg [TABLE_W-1:0] llr_table_q[0:BGN_DIES-1];
+
+  wire [BGN_LLR_W-1:0] llr_store = (llr_wr_value == LLR_MOST_NEGATIVE) ? LLR_CLAMPED : llr_wr_value;
+
+  integer d;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (d = 0; d < BGN_DIES; d = d + 1) begin
+        llr_table_q[d] <= TABLE_RESET;
+      end
+    end else if (llr_wr_en) begin
+      llr_table_q[llr_wr_die][llr_wr_entry*BGN_LLR_W+:BGN_LLR_W] <= llr_store;
+    end
+  end
+
+  wire [TABLE_W-1:0] llr_rd_table = llr_table_q[llr_rd_die];
+
+  assign llr_rd_value  = llr_rd_table[llr_rd_entry*BGN_LLR_W+:BGN_LLR_W];
+  assign reg_llr_table = llr_table_q[llr_die];
+
+endmodule
