@@ -7,19 +7,19 @@
 
 namespace bgn {
 
-Demapped demap(const std::array<int8_t, 6>& llr) {
-  uint8_t hard = 0;
-  for (int b = 0; b < 6; ++b)
-    if (llr[b] < 0) hard |= static_cast<uint8_t>(1u << b);
+int demap_cost(const std::array<int8_t, 6>& llr, uint8_t symbol) {
+  int cost = 0;
+  for (int b = 0; b < 6; ++b) {
+    const int hard_bit = llr[b] < 0;
+    if (((symbol >> b) & 1) != hard_bit) cost += std::abs(static_cast<int>(llr[b]));
+  }
+  return std::min(cost, kCostMax);
+}
 
+Demapped demap(const std::array<int8_t, 6>& llr) {
   // key = cost * 64 + symbol, so one sort gives the (cost, symbol) order
   std::array<int, 64> key;
-  for (int x = 0; x < 64; ++x) {
-    int cost = 0;
-    for (int b = 0; b < 6; ++b)
-      if (((x ^ hard) >> b) & 1) cost += std::abs(static_cast<int>(llr[b]));
-    key[x] = std::min(cost, kCostMax) * 64 + x;
-  }
+  for (int x = 0; x < 64; ++x) key[x] = demap_cost(llr, static_cast<uint8_t>(x)) * 64 + x;
   std::sort(key.begin(), key.end());
 
   Demapped out;

@@ -17,4 +17,7 @@ struct Demapped {
 // Six signed bit LLRs (bit i of the symbol), each -31..31.
 Demapped demap(const std::array<int8_t, 6>& llr);
 
+// Cost of any candidate, saturated at 127; beyond the 17th it never reaches the output.
+int demap_cost(const std::array<int8_t, 6>& llr, uint8_t symbol);
+
 }  // namespace bgn
