@@ -1,0 +1,232 @@
+// Column pipeline of the fast-path decoder, from descriptor to updated state.
+module bgn_hdd_col (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [   7:0] col_z,
+    input  wire [1151:0] col_syn0,
+    input  wire [1151:0] col_syn1,
+    input  wire          col_valid_s1,
+    input  wire          col_init_s1,
+    input  wire          col_first_s1,
+    input  wire          col_last_s1,
+    input  wire [   5:0] col_idx_s1,
+    input  wire [  29:0] col_desc_s1,
+    output reg           col_valid_s3,
+    output reg           col_init_s3,
+    output reg  [   5:0] col_idx_s3,
+    input  wire [1535:0] col_state_s4,
+    input  wire [1151:0] col_page_s4,
+    output reg           col_valid_s4,
+    output reg           col_init_s4,
+    output reg           col_first_s4,
+    output reg           col_last_s4,
+    output reg  [   5:0] col_idx_s4,
+    output reg  [  29:0] col_desc_s4,
+    output wire [1535:0] col_next_s4
+);
+
+  `undef BGN_DEFS_VH
+  `include "bgn_defs.vh"
+
+  localparam integer SYM_W = BGN_GF_BITS;
+  localparam integer LANES = BGN_Z_MAX;
+  localparam integer DEC_W = BGN_COL_BITS;
+  localparam integer REL_W = BGN_HDD_REL_W;
+  localparam [REL_W-1:0] REL_MAX = BGN_HDD_REL_MAX[REL_W-1:0];
+  localparam [REL_W-1:0] REL_INIT = BGN_HDD_REL_INIT[REL_W-1:0];
+
+  // S1 DESCRIPTOR DECODE
+  // Rotating the syndrome by Z - s brings check (c - s) mod Z to lane c
+  reg  [BGN_SHIFT_W-1:0] back_shift_s1[0:BGN_LAYERS-1];
+  wire [      SYM_W-1:0] coef_inv_s1  [0:BGN_LAYERS-1];
+  reg  [      SYM_W-1:0] coef_s1      [0:BGN_LAYERS-1];
+
+  genvar layer;
+  generate
+    for (layer = 0; layer < BGN_LAYERS; layer = layer + 1) begin : g_desc
+      wire [BGN_ENTRY_W-1:0] entry_s1 = col_desc_s1[layer*BGN_ENTRY_W+:BGN_ENTRY_W];
+      wire [BGN_SHIFT_W-1:0] shift_s1 = entry_s1[BGN_ENTRY_SHIFT_LSB+:BGN_SHIFT_W];
+
+      always @(*) begin
+        back_shift_s1[layer] = (shift_s1 == {BGN_SHIFT_W{1'b0}}) ? {BGN_SHIFT_W{1'b0}} :
+            col_z - shift_s1;
+        coef_s1[layer] = entry_s1[BGN_ENTRY_NZ_BIT] ? entry_s1[BGN_ENTRY_COEF_LSB+:SYM_W] :
+            {SYM_W{1'b0}};
+      end
+
+      // A zero entry gets coefficient 0, so its vote equals the decision
+      bgn_gf_inv u_inv (
+          .gf_a  (coef_s1[layer]),
+          .gf_inv(coef_inv_s1[layer])
+      );
+    end
+  endgenerate
+
+  // S2 SYNDROME ROTATION
+  reg                    col_valid_s2;
+  reg                    col_init_s2;
+  reg                    col_first_s2;
+  reg                    col_last_s2;
+  reg  [            5:0] col_idx_s2;
+  reg  [           29:0] col_desc_s2;
+  reg  [BGN_SHIFT_W-1:0] back_shift_s2[0:BGN_LAYERS-1];
+  reg  [      SYM_W-1:0] coef_inv_s2  [0:BGN_LAYERS-1];
+  wire [      DEC_W-1:0] syn_rot_s2   [0:BGN_LAYERS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_valid_s2 <= 1'b0;
+    end else begin
+      col_valid_s2 <= col_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (col_valid_s1) begin
+      col_init_s2      <= col_init_s1;
+      col_first_s2     <= col_first_s1;
+      col_last_s2      <= col_last_s1;
+      col_idx_s2       <= col_idx_s1;
+      col_desc_s2      <= col_desc_s1;
+      back_shift_s2[0] <= back_shift_s1[0];
+      back_shift_s2[1] <= back_shift_s1[1];
+      coef_inv_s2[0]   <= coef_inv_s1[0];
+      coef_inv_s2[1]   <= coef_inv_s1[1];
+    end
+  end
+
+  bgn_rot_col #(
+      .LANES(LANES)
+  ) u_rot0 (
+      .rot_in   (col_syn0),
+      .rot_z    (col_z),
+      .rot_shift(back_shift_s2[0]),
+      .rot_out  (syn_rot_s2[0])
+  );
+
+  bgn_rot_col #(
+      .LANES(LANES)
+  ) u_rot1 (
+      .rot_in   (col_syn1),
+      .rot_z    (col_z),
+      .rot_shift(back_shift_s2[1]),
+      .rot_out  (syn_rot_s2[1])
+  );
+
+  // S3 SCALE BY INVERSE COEFFICIENT
+  reg              col_first_s3;
+  reg              col_last_s3;
+  reg  [     29:0] col_desc_s3;
+  reg  [SYM_W-1:0] coef_inv_s3  [0:BGN_LAYERS-1];
+  reg  [DEC_W-1:0] syn_rot_s3   [0:BGN_LAYERS-1];
+  wire [DEC_W-1:0] offset_s3    [0:BGN_LAYERS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_valid_s3 <= 1'b0;
+    end else begin
+      col_valid_s3 <= col_valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (col_valid_s2) begin
+      col_init_s3    <= col_init_s2;
+      col_first_s3   <= col_first_s2;
+      col_last_s3    <= col_last_s2;
+      col_idx_s3     <= col_idx_s2;
+      col_desc_s3    <= col_desc_s2;
+      coef_inv_s3[0] <= coef_inv_s2[0];
+      coef_inv_s3[1] <= coef_inv_s2[1];
+      syn_rot_s3[0]  <= syn_rot_s2[0];
+      syn_rot_s3[1]  <= syn_rot_s2[1];
+    end
+  end
+
+  bgn_gf_mul_col #(
+      .LANES(LANES)
+  ) u_scale0 (
+      .gf_col_in (syn_rot_s3[0]),
+      .gf_coef   (coef_inv_s3[0]),
+      .gf_col_out(offset_s3[0])
+  );
+
+  bgn_gf_mul_col #(
+      .LANES(LANES)
+  ) u_scale1 (
+      .gf_col_in (syn_rot_s3[1]),
+      .gf_coef   (coef_inv_s3[1]),
+      .gf_col_out(offset_s3[1])
+  );
+
+  // S4 VOTES AND UPDATE
+  // The vote of layer i differs from the decision by offset i, so a zero
+  // offset is an agreeing vote.
+  reg [DEC_W-1:0] offset_s4[0:BGN_LAYERS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_valid_s4 <= 1'b0;
+    end else begin
+      col_valid_s4 <= col_valid_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (col_valid_s3) begin
+      col_init_s4  <= col_init_s3;
+      col_first_s4 <= col_first_s3;
+      col_last_s4  <= col_last_s3;
+      col_idx_s4   <= col_idx_s3;
+      col_desc_s4  <= col_desc_s3;
+      offset_s4[0] <= offset_s3[0];
+      offset_s4[1] <= offset_s3[1];
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [SYM_W-1:0] dec = col_state_s4[lane*SYM_W+:SYM_W];
+      wire [REL_W-1:0] rel = col_state_s4[DEC_W+lane*REL_W+:REL_W];
+      wire [SYM_W-1:0] offset0 = offset_s4[0][lane*SYM_W+:SYM_W];
+      wire [SYM_W-1:0] offset1 = offset_s4[1][lane*SYM_W+:SYM_W];
+      wire             agree0 = (offset0 == {SYM_W{1'b0}});
+      wire             agree1 = (offset1 == {SYM_W{1'b0}});
+      wire             votes_equal = (offset0 == offset1);
+      reg  [SYM_W-1:0] dec_next;
+      reg  [REL_W-1:0] rel_next;
+
+      always @(*) begin
+        dec_next = dec;
+        rel_next = rel;
+        if (agree0 && agree1) begin
+          if (rel != REL_MAX) begin
+            rel_next = rel + 1'b1;
+          end
+        end else if (agree0 || agree1) begin
+          // One offset is zero, so the sum of both is the disagreeing vote
+          if (rel == {REL_W{1'b0}}) begin
+            dec_next = dec ^ offset0 ^ offset1;
+          end else begin
+            rel_next = rel - 1'b1;
+          end
+        end else if (votes_equal) begin
+          if (rel <= 2'd1) begin
+            dec_next = dec ^ offset0;
+            rel_next = {REL_W{1'b0}};
+          end else begin
+            rel_next = rel - 2'd2;
+          end
+        end else if (rel != {REL_W{1'b0}}) begin
+          rel_next = rel - 1'b1;
+        end
+      end
+
+      assign col_next_s4[lane*SYM_W+:SYM_W] = col_init_s4 ?
+          col_page_s4[lane*SYM_W+:SYM_W] : dec_next;
+      assign col_next_s4[DEC_W+lane*REL_W+:REL_W] = col_init_s4 ? REL_INIT : rel_next;
+    end
+  endgenerate
+
+endmodule

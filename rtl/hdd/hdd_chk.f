@@ -1,0 +1,1 @@
+rtl/hdd/bgn_hdd_chk.sv
