@@ -1,0 +1,424 @@
+#include "tb_bus.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "tb_env.h"
+
+namespace tb {
+
+template <typename Wide>
+static void load_wide(Wide& pins, const uint32_t* words, int count) {
+  for (int i = 0; i < count; ++i) pins[i] = words[i];
+}
+
+// FLASH SEQUENCER
+void CmdSource::sample(const Vbgn_top& top) {
+  if (!valid_ || !top.s_cmd_tready) return;
+  Frame& frame = frames_.front();
+  if (beat_ == 0) {
+    last_header_cycle = env_.cycle();
+    if (frame.job >= 0) env_.sb.on_header(frame.job, env_.cycle());
+  }
+  ++beats_accepted;
+  valid_ = false;
+  if (++beat_ == frame.beats.size()) {
+    if (frame.job >= 0) env_.sb.job(frame.job).loaded = true;
+    frames_.pop_front();
+    beat_ = 0;
+  }
+}
+
+void CmdSource::drive(Vbgn_top& top) {
+  if (!valid_ && !frames_.empty() && !hold && !env_.chance(gap)) valid_ = true;
+  top.s_cmd_tvalid = valid_;
+  if (valid_) {
+    const Frame& frame = frames_.front();
+    load_wide(top.s_cmd_tdata, frame.beats[beat_].data(), 4);
+    top.s_cmd_tlast = frame.last[beat_];
+  } else {
+    for (int i = 0; i < 4; ++i) top.s_cmd_tdata[i] = static_cast<uint32_t>(env_.rng());
+    top.s_cmd_tlast = env_.rng() & 1;
+  }
+}
+
+void CmdSource::reset() {
+  frames_.clear();
+  beat_ = 0;
+  valid_ = false;
+}
+
+// DRAM BUFFER
+uint8_t AxiDram::read_byte(uint64_t address) const {
+  auto page = pages_.find(address >> 12);
+  if (page == pages_.end()) return static_cast<uint8_t>((address * 0x9Du) ^ (address >> 9));
+  return page->second[address & 4095];
+}
+
+void AxiDram::write_byte(uint64_t address, uint8_t value) {
+  auto page = pages_.find(address >> 12);
+  if (page == pages_.end()) {
+    std::vector<uint8_t> bytes(4096);
+    for (uint64_t i = 0; i < 4096; ++i) {
+      const uint64_t a = (address & ~4095ull) + i;
+      bytes[i] = static_cast<uint8_t>((a * 0x9Du) ^ (a >> 9));
+    }
+    page = pages_.emplace(address >> 12, std::move(bytes)).first;
+  }
+  page->second[address & 4095] = value;
+}
+
+void AxiDram::fill(uint64_t address, const std::vector<uint8_t>& bytes) {
+  for (size_t i = 0; i < bytes.size(); ++i) write_byte(address + i, bytes[i]);
+}
+
+int AxiDram::take_error(std::map<uint64_t, int>& errors, uint64_t address, int beats) {
+  auto it = errors.lower_bound(address);
+  if (it == errors.end() || it->first >= address + 32ull * beats) return 0;
+  const int resp = it->second;
+  errors.erase(it);
+  return resp;
+}
+
+static void check_burst(Env& env, const char* channel, int id, int want_id, uint64_t address, int len, int size,
+                        int burst) {
+  char text[160];
+  std::snprintf(text, sizeof text, "%s 0x%010llx id %d len %d size %d burst %d: ", channel,
+                static_cast<unsigned long long>(address), id, len, size, burst);
+  const std::string head(text);
+  if (id != want_id) env.fail(head + "wrong ID");
+  if (burst != 1) env.fail(head + "not INCR");
+  if (size != 5) env.fail(head + "size is not 32 bytes");
+  if (len >= kAxiMaxBeats) env.fail(head + "more than 16 beats");
+  if (address & 31) env.fail(head + "address not 32-byte aligned");
+  if ((address % kAxiBoundary) + 32ull * (len + 1) > kAxiBoundary) env.fail(head + "crosses a 512-byte boundary");
+}
+
+void AxiDram::accept_w(const WBeat& beat) {
+  WriteBurst& burst = aw_open_.front();
+  const bool want_last = burst.received == burst.beats - 1;
+  if (beat.last != want_last) {
+    char text[120];
+    std::snprintf(text, sizeof text, "WLAST %d on beat %d of a %d-beat burst at 0x%llx", beat.last, burst.received,
+                  burst.beats, static_cast<unsigned long long>(burst.address));
+    env_.fail(text);
+  }
+  const uint64_t base = burst.address + 32ull * burst.received;
+  for (int byte = 0; byte < 32; ++byte) {
+    if (!((beat.strb >> byte) & 1)) continue;
+    const uint8_t value = (beat.data[byte / 4] >> (8 * (byte % 4))) & 0xFF;
+    env_.sb.on_write_byte(base + byte, value);
+    write_byte(base + byte, value);
+    ++bytes_written;
+  }
+  if (++burst.received == burst.beats) {
+    const uint64_t due = std::max<uint64_t>(env_.cycle() + env_.uniform(0, config.b_latency_max), last_b_due_);
+    last_b_due_ = due;
+    b_queue_.push_back({burst.address, burst.beats, burst.resp, due});
+    aw_open_.pop_front();
+  }
+}
+
+void AxiDram::sample(const Vbgn_top& top) {
+  // AXI stability of master outputs
+  if (aw_hold_ && (!top.m_axi_awvalid || top.m_axi_awaddr != aw_snap_.address || top.m_axi_awlen != aw_snap_.len))
+    env_.fail("AW dropped or changed before AWREADY");
+  if (ar_hold_ && (!top.m_axi_arvalid || top.m_axi_araddr != ar_snap_.address || top.m_axi_arlen != ar_snap_.len))
+    env_.fail("AR dropped or changed before ARREADY");
+  if (w_hold_) {
+    bool same = top.m_axi_wvalid && top.m_axi_wstrb == w_snap_.strb && top.m_axi_wlast == w_snap_.last;
+    for (int i = 0; i < 8; ++i) same = same && top.m_axi_wdata[i] == w_snap_.data[i];
+    if (!same) env_.fail("W dropped or changed before WREADY");
+  }
+
+  // Write address
+  if (top.m_axi_awvalid && aw_ready_) {
+    check_burst(env_, "AW", top.m_axi_awid, kAxiWriteId, top.m_axi_awaddr, top.m_axi_awlen, top.m_axi_awsize,
+                top.m_axi_awburst);
+    WriteBurst burst;
+    burst.address = top.m_axi_awaddr;
+    burst.beats = top.m_axi_awlen + 1;
+    burst.resp = take_error(write_errors_, burst.address, burst.beats);
+    env_.sb.on_aw(burst.address, burst.beats);
+    aw_open_.push_back(burst);
+    ++write_bursts;
+    const int open = writes_outstanding();
+    max_writes_outstanding = std::max(max_writes_outstanding, open);
+    if (open > kAxiOutstanding) env_.fail("more than 16 write bursts outstanding");
+    while (!w_early_.empty() && !aw_open_.empty()) {
+      accept_w(w_early_.front());
+      w_early_.pop_front();
+    }
+  }
+
+  // Write data, which may run ahead of its address
+  if (top.m_axi_wvalid && w_ready_) {
+    WBeat beat;
+    for (int i = 0; i < 8; ++i) beat.data[i] = top.m_axi_wdata[i];
+    beat.strb = top.m_axi_wstrb;
+    beat.last = top.m_axi_wlast;
+    if (aw_open_.empty())
+      w_early_.push_back(beat);
+    else
+      accept_w(beat);
+  }
+
+  // Write response
+  if (b_valid_ && top.m_axi_bready) {
+    const BResp resp = b_queue_.front();
+    b_queue_.pop_front();
+    b_valid_ = false;
+    env_.sb.on_b(resp.address, resp.beats, resp.resp);
+  }
+
+  // Read address
+  if (top.m_axi_arvalid && ar_ready_) {
+    check_burst(env_, "AR", top.m_axi_arid, kAxiReadId, top.m_axi_araddr, top.m_axi_arlen, top.m_axi_arsize,
+                top.m_axi_arburst);
+    ReadBurst burst;
+    burst.address = top.m_axi_araddr;
+    burst.beats = top.m_axi_arlen + 1;
+    burst.sent = 0;
+    burst.id = top.m_axi_arid;
+    burst.resp = take_error(read_errors_, burst.address, burst.beats);
+    burst.due = std::max<uint64_t>(env_.cycle() + 1 + env_.uniform(0, config.r_latency_max), last_r_due_);
+    last_r_due_ = burst.due;
+    env_.sb.on_ar(burst.address, burst.beats);
+    if (burst.resp) env_.sb.on_r_error(burst.address);
+    r_queue_.push_back(burst);
+    ++read_bursts;
+    if (reads_outstanding() > kAxiOutstanding) env_.fail("more than 16 read bursts outstanding");
+  }
+
+  // Read data
+  if (r_valid_ && top.m_axi_rready) {
+    ReadBurst& burst = r_queue_.front();
+    r_valid_ = false;
+    if (++burst.sent == burst.beats) r_queue_.pop_front();
+  }
+
+  aw_hold_ = top.m_axi_awvalid && !aw_ready_;
+  aw_snap_ = {top.m_axi_awaddr, static_cast<int>(top.m_axi_awlen)};
+  ar_hold_ = top.m_axi_arvalid && !ar_ready_;
+  ar_snap_ = {top.m_axi_araddr, static_cast<int>(top.m_axi_arlen)};
+  w_hold_ = top.m_axi_wvalid && !w_ready_;
+  for (int i = 0; i < 8; ++i) w_snap_.data[i] = top.m_axi_wdata[i];
+  w_snap_.strb = top.m_axi_wstrb;
+  w_snap_.last = top.m_axi_wlast;
+}
+
+void AxiDram::drive(Vbgn_top& top) {
+  const uint64_t now = env_.cycle();
+  aw_ready_ = env_.chance(config.aw_ready);
+  w_ready_ = env_.chance(config.w_ready);
+  ar_ready_ = env_.chance(config.ar_ready);
+  top.m_axi_awready = aw_ready_;
+  top.m_axi_wready = w_ready_;
+  top.m_axi_arready = ar_ready_;
+
+  if (!b_valid_ && !b_queue_.empty() && b_queue_.front().due <= now) b_valid_ = true;
+  top.m_axi_bvalid = b_valid_;
+  top.m_axi_bid = b_valid_ ? kAxiWriteId : (env_.rng() & 15);
+  top.m_axi_bresp = b_valid_ ? b_queue_.front().resp : (env_.rng() & 3);
+
+  if (!r_valid_ && !r_queue_.empty() && r_queue_.front().due <= now && !env_.chance(config.r_gap)) r_valid_ = true;
+  top.m_axi_rvalid = r_valid_;
+  if (r_valid_) {
+    const ReadBurst& burst = r_queue_.front();
+    const uint64_t base = burst.address + 32ull * burst.sent;
+    for (int i = 0; i < 8; ++i) {
+      uint32_t word = 0;
+      for (int b = 0; b < 4; ++b) word |= static_cast<uint32_t>(read_byte(base + 4 * i + b)) << (8 * b);
+      top.m_axi_rdata[i] = word;
+    }
+    top.m_axi_rid = burst.id;
+    top.m_axi_rresp = burst.resp;
+    top.m_axi_rlast = burst.sent == burst.beats - 1;
+  } else {
+    for (int i = 0; i < 8; ++i) top.m_axi_rdata[i] = static_cast<uint32_t>(env_.rng());
+    top.m_axi_rid = env_.rng() & 15;
+    top.m_axi_rresp = env_.rng() & 3;
+    top.m_axi_rlast = env_.rng() & 1;
+  }
+}
+
+void AxiDram::reset() {
+  aw_open_.clear();
+  w_early_.clear();
+  b_queue_.clear();
+  r_queue_.clear();
+  aw_ready_ = w_ready_ = ar_ready_ = false;
+  b_valid_ = r_valid_ = false;
+  aw_hold_ = ar_hold_ = w_hold_ = false;
+  last_b_due_ = last_r_due_ = 0;
+}
+
+// APB4 MASTER
+void ApbMaster::start(bool write, uint16_t address, uint32_t data, uint32_t strobe) {
+  if (busy()) env_.fail("APB transfer started while another is open");
+  pending_ = true;
+  idle_left_ = env_.uniform(0, idle_max);
+  write_ = write;
+  address_ = address;
+  data_ = data;
+  strobe_ = strobe;
+  result_ = Result();
+}
+
+void ApbMaster::sample(const Vbgn_top& top) {
+  if (state_ == kSetup) {
+    state_ = kAccess;
+    return;
+  }
+  if (state_ != kAccess) return;
+  if (top.s_apb_pready) {
+    result_.data = top.s_apb_prdata;
+    result_.error = top.s_apb_pslverr;
+    result_.done_cycle = env_.cycle();
+    state_ = kIdle;
+  } else if (++result_.wait_states > wait_limit) {
+    char text[80];
+    std::snprintf(text, sizeof text, "APB access to 0x%04x waits more than %d cycles", address_, wait_limit);
+    env_.fail(text);
+  }
+}
+
+void ApbMaster::drive(Vbgn_top& top) {
+  if (state_ == kIdle && pending_ && idle_left_-- <= 0) {
+    pending_ = false;
+    state_ = kSetup;
+  }
+  const bool selected = state_ != kIdle;
+  top.s_apb_psel = selected;
+  top.s_apb_penable = state_ == kAccess;
+  top.s_apb_pprot = env_.rng() & 7;
+  if (selected) {
+    top.s_apb_pwrite = write_;
+    top.s_apb_paddr = address_;
+    top.s_apb_pwdata = write_ ? data_ : static_cast<uint32_t>(env_.rng());
+    top.s_apb_pstrb = write_ ? strobe_ : 0;
+  } else {
+    top.s_apb_pwrite = env_.rng() & 1;
+    top.s_apb_paddr = env_.rng() & 0xFFFF;
+    top.s_apb_pwdata = static_cast<uint32_t>(env_.rng());
+    top.s_apb_pstrb = env_.rng() & 15;
+  }
+}
+
+void ApbMaster::reset() {
+  state_ = kIdle;
+  pending_ = false;
+}
+
+// COMPLETION SINK
+void CplSink::sample(const Vbgn_top& top) {
+  if (held_ && (!top.m_cpl_tvalid || top.m_cpl_tdata != held_data_))
+    env_.fail("completion dropped or changed before TREADY");
+  if (top.m_cpl_tvalid && ready_) {
+    ++accepted;
+    env_.sb.on_completion(top.m_cpl_tdata, env_.cycle());
+  }
+  held_ = top.m_cpl_tvalid && !ready_;
+  held_data_ = top.m_cpl_tdata;
+}
+
+void CplSink::drive(Vbgn_top& top) {
+  ready_ = !stall && env_.chance(ready_chance);
+  top.m_cpl_tready = ready_;
+}
+
+// ENCODER SINK
+void EncSink::sample(const Vbgn_top& top) {
+  if (held_) {
+    bool same = top.m_enc_tvalid && top.m_enc_tuser == held_user_ && top.m_enc_tlast == held_last_;
+    for (int i = 0; i < 8; ++i) same = same && top.m_enc_tdata[i] == held_data_[i];
+    if (!same) env_.fail("encoder beat dropped or changed before TREADY");
+  }
+  if (top.m_enc_tvalid && ready_) {
+    Word256 beat;
+    for (int i = 0; i < 8; ++i) beat[i] = top.m_enc_tdata[i];
+    const int tag = top.m_enc_tuser & 31;
+    if (tag_ >= 0 && tag != tag_) env_.fail("encoder TUSER tag changes inside a frame");
+    tag_ = tag;
+    beats_.push_back(beat);
+    if (beats_.size() > 256) env_.fail("encoder frame without TLAST");
+    if (top.m_enc_tlast) {
+      ++frames;
+      env_.sb.on_enc_frame(tag, beats_, (top.m_enc_tuser >> 5) & 1);
+      beats_.clear();
+      tag_ = -1;
+    }
+  }
+  held_ = top.m_enc_tvalid && !ready_;
+  for (int i = 0; i < 8; ++i) held_data_[i] = top.m_enc_tdata[i];
+  held_user_ = top.m_enc_tuser;
+  held_last_ = top.m_enc_tlast;
+}
+
+void EncSink::drive(Vbgn_top& top) {
+  ready_ = env_.chance(ready_chance);
+  top.m_enc_tready = ready_;
+}
+
+void EncSink::reset() {
+  ready_ = false;
+  held_ = false;
+  beats_.clear();
+  tag_ = -1;
+}
+
+// POWER-BUDGET ARBITER
+void TokenArbiter::sample(const Vbgn_top& top) {
+  const bool req = top.tok_req;
+  if (req && !req_q_ && gnt_) env_.fail("tok_req raised again before tok_gnt fell");
+  if (!req && req_q_ && !gnt_) env_.fail("tok_req withdrawn before tok_gnt");
+  if (gnt_) ++held_cycles;
+  req_q_ = req;
+}
+
+void TokenArbiter::drive(Vbgn_top& top) {
+  const bool want = req_q_ && !withhold;
+  if (want != gnt_ && !(gnt_ && req_q_)) {
+    if (countdown_ < 0) countdown_ = env_.uniform(0, gnt_ ? release_delay_max : grant_delay_max);
+    if (countdown_-- == 0) {
+      gnt_ = want;
+      grants += gnt_;
+      countdown_ = -1;
+    }
+  } else {
+    countdown_ = -1;
+  }
+  top.tok_gnt = gnt_;
+}
+
+void TokenArbiter::reset() {
+  gnt_ = false;
+  req_q_ = false;
+  countdown_ = -1;
+}
+
+// Q-CHANNEL CONTROLLER
+void QChannel::sample(const Vbgn_top& top) {
+  const bool accept_n = top.qaccept_n;
+  const bool deny = top.qdeny;
+  const bool req_n = top.qreq_n;
+  if (!accept_n && deny) env_.fail("QACCEPTn and QDENY asserted together");
+  if (seen_) {
+    if (accept_n != qaccept_n_ && accept_n != req_n) env_.fail("QACCEPTn moved against QREQn");
+    if (deny != qdeny_ && deny == req_n) env_.fail("QDENY moved against QREQn");
+  }
+  if (!accept_n && top.s_cmd_tready) env_.fail("command TREADY high while the Q-channel is stopped");
+  qaccept_n_ = accept_n;
+  qdeny_ = deny;
+  seen_ = true;
+}
+
+void QChannel::drive(Vbgn_top& top) { top.qreq_n = qreq_n_; }
+
+void QChannel::reset() {
+  qaccept_n_ = true;
+  qdeny_ = false;
+  seen_ = false;
+}
+
+}  // namespace tb

@@ -1,0 +1,254 @@
+#pragma once
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <unordered_map>
+#include <vector>
+
+#include "Vbgn_top.h"
+
+namespace tb {
+
+class Env;
+
+using Word128 = std::array<uint32_t, 4>;
+using Word256 = std::array<uint32_t, 8>;
+
+// FLASH SEQUENCER
+struct Frame {
+  std::vector<Word128> beats;
+  std::vector<bool> last;
+  int job = -1;  // scoreboard record, -1 for none
+};
+
+class CmdSource {
+ public:
+  explicit CmdSource(Env& env) : env_(env) {}
+  void push(Frame frame) { frames_.push_back(std::move(frame)); }
+  bool idle() const { return frames_.empty(); }
+  size_t frames_pending() const { return frames_.size(); }
+  size_t beat_in_frame() const { return beat_; }
+  bool offering() const { return valid_; }
+
+  void sample(const Vbgn_top& top);
+  void drive(Vbgn_top& top);
+  void reset();
+
+  double gap = 0.0;        // chance of an idle cycle before each beat
+  bool hold = false;       // start no further beat
+  uint64_t beats_accepted = 0;
+  uint64_t last_header_cycle = 0;
+
+ private:
+  Env& env_;
+  std::deque<Frame> frames_;
+  size_t beat_ = 0;
+  bool valid_ = false;
+};
+
+// DRAM BUFFER (AXI4 SLAVE)
+struct AxiConfig {
+  double aw_ready = 1.0;   // chance of ready each cycle
+  double w_ready = 1.0;
+  double ar_ready = 1.0;
+  int b_latency_max = 0;   // cycles after the last W beat
+  int r_latency_max = 0;   // cycles after AR before the first beat
+  double r_gap = 0.0;      // chance of an idle cycle between R beats
+};
+
+class AxiDram {
+ public:
+  explicit AxiDram(Env& env) : env_(env) {}
+  AxiConfig config;
+
+  void sample(const Vbgn_top& top);
+  void drive(Vbgn_top& top);
+  void reset();
+
+  // Backing store: bytes never written read as a pattern of the address.
+  void write_byte(uint64_t address, uint8_t value);
+  uint8_t read_byte(uint64_t address) const;
+  void fill(uint64_t address, const std::vector<uint8_t>& bytes);
+
+  // The next burst covering address gets this response (2 SLVERR, 3 DECERR).
+  void inject_write_error(uint64_t address, int resp) { write_errors_[address] = resp; }
+  void inject_read_error(uint64_t address, int resp) { read_errors_[address] = resp; }
+
+  int writes_outstanding() const { return static_cast<int>(aw_open_.size() + b_queue_.size()); }
+  int reads_outstanding() const { return static_cast<int>(r_queue_.size()); }
+  bool quiet() const { return aw_open_.empty() && b_queue_.empty() && r_queue_.empty() && w_early_.empty(); }
+  uint64_t write_bursts = 0;
+  uint64_t read_bursts = 0;
+  uint64_t bytes_written = 0;
+  int max_writes_outstanding = 0;
+
+ private:
+  struct WriteBurst {
+    uint64_t address = 0;
+    int beats = 0;
+    int received = 0;
+    int resp = 0;
+  };
+  struct WBeat {
+    Word256 data;
+    uint32_t strb;
+    bool last;
+  };
+  struct BResp {
+    uint64_t address;
+    int beats;
+    int resp;
+    uint64_t due;
+  };
+  struct ReadBurst {
+    uint64_t address;
+    int beats;
+    int sent;
+    int id;
+    int resp;
+    uint64_t due;
+  };
+
+  void accept_w(const WBeat& beat);
+  int take_error(std::map<uint64_t, int>& errors, uint64_t address, int beats);
+
+  Env& env_;
+  std::unordered_map<uint64_t, std::vector<uint8_t>> pages_;  // 4 KiB pages
+  std::map<uint64_t, int> write_errors_;
+  std::map<uint64_t, int> read_errors_;
+  std::deque<WriteBurst> aw_open_;  // address accepted, data incomplete
+  std::deque<WBeat> w_early_;       // data ahead of its address
+  std::deque<BResp> b_queue_;
+  std::deque<ReadBurst> r_queue_;
+  uint64_t last_b_due_ = 0;
+  uint64_t last_r_due_ = 0;
+
+  struct Snap {
+    uint64_t address;
+    int len;
+  };
+  Snap aw_snap_{}, ar_snap_{};
+  WBeat w_snap_{};
+  bool aw_hold_ = false, ar_hold_ = false, w_hold_ = false;
+  bool aw_ready_ = false, w_ready_ = false, ar_ready_ = false;
+  bool b_valid_ = false, r_valid_ = false;
+  bool r_gap_ = false;
+};
+
+// APB4 MASTER
+class ApbMaster {
+ public:
+  explicit ApbMaster(Env& env) : env_(env) {}
+  struct Result {
+    uint32_t data = 0;
+    bool error = false;
+    int wait_states = 0;
+    uint64_t done_cycle = 0;
+  };
+  void start(bool write, uint16_t address, uint32_t data, uint32_t strobe = 0xF);
+  bool busy() const { return state_ != kIdle || pending_; }
+  const Result& result() const { return result_; }
+
+  void sample(const Vbgn_top& top);
+  void drive(Vbgn_top& top);
+  void reset();
+
+  int idle_max = 3;        // idle cycles drawn before each transfer
+  int wait_limit = 600;    // PREADY low for longer fails the test
+
+ private:
+  enum State { kIdle, kSetup, kAccess };
+  Env& env_;
+  State state_ = kIdle;
+  bool pending_ = false;
+  int idle_left_ = 0;
+  bool write_ = false;
+  uint16_t address_ = 0;
+  uint32_t data_ = 0;
+  uint32_t strobe_ = 0xF;
+  Result result_;
+};
+
+// COMPLETION AND ENCODER SINKS
+class CplSink {
+ public:
+  explicit CplSink(Env& env) : env_(env) {}
+  void sample(const Vbgn_top& top);
+  void drive(Vbgn_top& top);
+  void reset() { ready_ = false; held_ = false; }
+  double ready_chance = 1.0;
+  bool stall = false;
+  uint64_t accepted = 0;
+
+ private:
+  Env& env_;
+  bool ready_ = false;
+  bool held_ = false;
+  uint64_t held_data_ = 0;
+};
+
+class EncSink {
+ public:
+  explicit EncSink(Env& env) : env_(env) {}
+  void sample(const Vbgn_top& top);
+  void drive(Vbgn_top& top);
+  void reset();
+  double ready_chance = 1.0;
+  uint64_t frames = 0;
+
+ private:
+  Env& env_;
+  bool ready_ = false;
+  bool held_ = false;
+  Word256 held_data_{};
+  int held_user_ = 0;
+  bool held_last_ = false;
+  std::vector<Word256> beats_;
+  int tag_ = -1;
+};
+
+// POWER-BUDGET ARBITER (FOUR-PHASE TOKEN)
+class TokenArbiter {
+ public:
+  explicit TokenArbiter(Env& env) : env_(env) {}
+  void sample(const Vbgn_top& top);
+  void drive(Vbgn_top& top);
+  void reset();
+  int grant_delay_max = 0;
+  int release_delay_max = 0;
+  bool withhold = false;   // never grant while set
+  uint64_t grants = 0;
+  uint64_t held_cycles = 0;
+  bool granted() const { return gnt_; }
+
+ private:
+  Env& env_;
+  bool gnt_ = false;
+  bool req_q_ = false;
+  int countdown_ = -1;
+};
+
+// Q-CHANNEL CONTROLLER
+class QChannel {
+ public:
+  explicit QChannel(Env& env) : env_(env) {}
+  void sample(const Vbgn_top& top);
+  void drive(Vbgn_top& top);
+  void reset();
+  void request_stop() { qreq_n_ = false; }
+  void request_run() { qreq_n_ = true; }
+  bool accepted() const { return !qaccept_n_; }
+  bool denied() const { return qdeny_; }
+  bool qreq_n() const { return qreq_n_; }
+
+ private:
+  Env& env_;
+  bool qreq_n_ = true;
+  bool qaccept_n_ = true;
+  bool qdeny_ = false;
+  bool seen_ = false;
+};
+
+}  // namespace tb

@@ -1,0 +1,62 @@
+#include <chrono>
+#include <cstdio>
+#include <cstring>
+#include <string>
+
+#include "tb_env.h"
+#include "tb_tests.h"
+
+static std::string plusarg(int argc, char** argv, const char* name) {
+  const std::string prefix = std::string("+") + name + "=";
+  for (int i = 1; i < argc; ++i)
+    if (std::strncmp(argv[i], prefix.c_str(), prefix.size()) == 0) return argv[i] + prefix.size();
+  return "";
+}
+
+int main(int argc, char** argv) {
+  const std::string list = plusarg(argc, argv, "list");
+  if (!list.empty()) {
+    bool any = false;
+    for (const auto& test : tb::all_tests())
+      if (test.group == list)
+        for (const auto& seed : test.seeds) {
+          std::printf("%s:%s\n", test.name, seed);
+          any = true;
+        }
+    return any ? 0 : 1;
+  }
+
+  const std::string name = plusarg(argc, argv, "test");
+  const std::string seed = plusarg(argc, argv, "seed");
+  const std::string soft = plusarg(argc, argv, "soft_engine");
+  const tb::TestInfo* test = nullptr;
+  for (const auto& t : tb::all_tests())
+    if (name == t.name) test = &t;
+  if (!test) {
+    std::fprintf(stderr, "unknown test '%s'\n", name.c_str());
+    return 2;
+  }
+  const std::string seed_name = seed.empty() ? test->seeds[0] : seed;
+
+  const auto start = std::chrono::steady_clock::now();
+  tb::Env env(name, seed_name, argc, argv);
+  env.soft_engine = soft != "0";
+  bool passed = true;
+  std::string reason;
+  try {
+    test->run(env);
+  } catch (const tb::TestFailure& failure) {
+    passed = false;
+    reason = failure.what();
+  } catch (const std::exception& error) {
+    passed = false;
+    reason = std::string("exception: ") + error.what();
+  }
+  const double seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  std::printf("%s %s %s: %llu cycles, %llu completions, %.1f s%s%s\n", passed ? "PASS" : "FAIL", name.c_str(),
+              seed_name.c_str(), static_cast<unsigned long long>(env.cycle()),
+              static_cast<unsigned long long>(env.sb.completions), seconds, passed ? "" : "\n  ",
+              reason.c_str());
+  return passed ? 0 : 1;
+}

@@ -1,0 +1,184 @@
+#include <algorithm>
+#include <cstdio>
+
+#include "tb_tests.h"
+
+namespace tb {
+
+void setup_default(Env& env, bool early_stop_disable);
+bgn::Code random_code(Env& env, int nb, int z, bool full);
+Channel light_channel(const bgn::Code& code, int errors);
+int crc_mismatch_job(Env& env, int code, int tag, int errors);
+
+// BACKPRESSURE ON EVERY PORT
+static void busy_ports(Env& env) {
+  env.cmd.gap = 0.2;
+  env.dram.config.aw_ready = 0.6;
+  env.dram.config.w_ready = 0.7;
+  env.dram.config.ar_ready = 0.6;
+  env.dram.config.b_latency_max = 300;
+  env.dram.config.r_latency_max = 200;
+  env.dram.config.r_gap = 0.2;
+  env.cpl.ready_chance = 0.6;
+  env.enc.ready_chance = 0.6;
+  env.apb_master.idle_max = 6;
+  env.token.grant_delay_max = 40;
+  env.token.release_delay_max = 10;
+}
+
+static void load_traffic_codes(Env& env) {
+  env.load_code(0, bgn::default_code());
+  env.load_code(1, random_code(env, 12, 100, true));
+  env.load_code(2, random_code(env, 36, 33, false));
+  env.load_code(3, random_code(env, 5, 192, false));
+  env.set_ctrl(false, env.soft_engine);
+}
+
+static int random_active_tag(Env& env) {
+  std::vector<int> tags;
+  for (int t = 0; t < kTags; ++t)
+    if (env.sb.active(t) >= 0) tags.push_back(t);
+  return tags.empty() ? -1 : tags[env.uniform(0, static_cast<int>(tags.size()) - 1)];
+}
+
+// One random frame on the command stream.
+static void random_frame(Env& env) {
+  const int code = env.uniform(0, 9) < 5 ? 0 : env.uniform(1, 3);
+  const bgn::Code& c = env.code(code);
+  const int roll = env.uniform(0, 99);
+  Shape shape;
+  shape.reserved_noise = static_cast<uint32_t>(env.rng());
+
+  if (roll < 3) {
+    const int tag = random_active_tag(env);
+    if (tag >= 0) {
+      env.decode_job(code, tag, false, light_channel(c, 2), 0, ~0ull, shape);
+      return;
+    }
+  }
+  if (roll < 6) {
+    const int tag = env.chance(0.7) ? random_active_tag(env) : env.uniform(0, kTags - 1);
+    if (tag >= 0) {
+      if (env.chance(0.5))
+        env.abort_header(tag);
+      else
+        env.apb_abort(tag);
+    }
+    return;
+  }
+
+  const int tag = env.take_tag();
+  if (roll < 8) {
+    env.raw_header(env.chance(0.5) ? 0 : env.uniform(5, 15), tag, code, env.uniform(0, 4));
+  } else if (roll < 10) {
+    Shape bad = shape;
+    if (env.chance(0.5)) {
+      bad.data_beats = env.uniform(0, (c.n() * 6 + 127) / 128 - 1);
+      bad.tlast_early = true;
+    } else {
+      bad.tlast_missing = true;
+      bad.extra_beats = env.uniform(1, 6);
+    }
+    env.decode_job(code, tag, false, Channel(), 0, ~0ull, bad);
+  } else if (roll < 25) {
+    env.decode_job(code, tag, false, Channel(), 0, ~0ull, shape);
+  } else if (roll < 75) {
+    env.decode_job(code, tag, false, light_channel(c, env.uniform(1, c.n() / 40)), 0, ~0ull, shape);
+  } else if (roll < 83) {
+    Channel heavy;
+    heavy.ber = 0.03;
+    env.decode_job(code, tag, false, heavy, 0, ~0ull, shape);
+  } else if (roll < 88) {
+    Channel erased;
+    erased.erased = true;
+    erased.erased_zeros = env.uniform(0, 64);
+    env.decode_job(code, tag, false, erased, 0, ~0ull, shape);
+  } else if (roll < 93) {
+    crc_mismatch_job(env, code, tag, env.uniform(0, 5));
+  } else {
+    const int id = env.decode_job(code, tag, false, light_channel(c, 3), 0, ~0ull, shape);
+    const Job& job = env.sb.job(id);
+    env.dram.inject_write_error(job.buffer + 32 * env.uniform(0, job.data_bytes / 32 - 1), env.uniform(2, 3));
+  }
+}
+
+static void random_traffic(Env& env, int frames, bool with_resets) {
+  busy_ports(env);
+  load_traffic_codes(env);
+  for (int sent = 0; sent < frames; ++sent) {
+    env.run_until([&] { return env.cmd.frames_pending() < 3; }, env.watchdog, "room in the sequencer");
+    random_frame(env);
+
+    // Budget changes only while drained, since dispatch time is not visible
+    if (sent % 25 == 24) {
+      env.wait_idle();
+      env.set_ctrl(env.chance(0.3), env.soft_engine);
+      env.set_hdd_iter(env.uniform(2, 16));
+    }
+    if (with_resets && sent % 15 == 14) {
+      env.run(env.uniform(0, 800));
+      env.assert_reset();
+      env.run(env.uniform(1, 5));
+      env.release_reset();
+      env.run(2);
+      load_traffic_codes(env);
+    }
+  }
+  env.finish();
+  env.check_statistics();
+}
+
+// THROUGHPUT
+static void perf_fast(Env& env) {
+  setup_default(env, true);
+  env.set_hdd_iter(16);
+  env.dram.config.b_latency_max = 200;
+  env.dram.config.aw_ready = 0.9;
+  env.dram.config.w_ready = 0.9;
+  env.watchdog = 20000;
+  const int words = 40;
+  const int warmup = 8;
+  for (int i = 0; i < words; ++i) {
+    env.run_until([&] { return env.cmd.frames_pending() < 3; }, env.watchdog, "room in the sequencer");
+    env.decode_job(0, env.take_tag(), false, light_channel(bgn::default_code(), env.uniform(0, 60)));
+  }
+  env.finish();
+
+  std::vector<uint64_t> done;
+  for (const Job& job : env.sb.jobs()) done.push_back(job.done_cycle);
+  std::sort(done.begin(), done.end());
+  for (const Job& job : env.sb.jobs())
+    if (((job.completion >> 16) & 31) != 16) env.fail("a codeword ran fewer than 16 iterations");
+  const double cycles = static_cast<double>(done.back() - done[warmup - 1]) / (words - warmup);
+  const double rate = 4096.0 * 400e6 / cycles / 1e9;
+  char text[160];
+  std::snprintf(text, sizeof text, "fast path: %.1f cycles per codeword, %.2f GB/s of 4,096-byte sectors at 400 MHz",
+                cycles, rate);
+  env.note(text);
+  if (cycles > 819.0) env.fail("fast path slower than 819 cycles per codeword");
+}
+
+void register_random(std::vector<TestInfo>& tests) {
+  tests.push_back({"random_traffic",
+                   "random",
+                   {"seed_busy_ports", "seed_mixed_codes", "seed_tag_churn"},
+                   [](Env& env) { random_traffic(env, 40, false); }});
+  tests.push_back(
+      {"random_reset", "random", {"seed_reset_storm"}, [](Env& env) { random_traffic(env, 45, true); }});
+  tests.push_back({"perf_fast", "perf", {"seed_full_stream"}, perf_fast});
+}
+
+static std::vector<TestInfo> build() {
+  std::vector<TestInfo> tests;
+  void register_directed(std::vector<TestInfo>&);
+  register_directed(tests);
+  register_random(tests);
+  return tests;
+}
+
+const std::vector<TestInfo>& all_tests() {
+  static const std::vector<TestInfo> tests = build();
+  return tests;
+}
+
+}  // namespace tb

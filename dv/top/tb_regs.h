@@ -1,0 +1,74 @@
+#pragma once
+#include <cstdint>
+
+namespace tb {
+
+// REGISTER MAP
+constexpr uint16_t kRegId = 0x0000;
+constexpr uint16_t kRegCtrl = 0x0004;
+constexpr uint16_t kRegHddIter = 0x0008;
+constexpr uint16_t kRegEmsIter = 0x000C;
+constexpr uint16_t kRegCycleLimit = 0x0010;
+constexpr uint16_t kRegErasedThr = 0x0014;
+constexpr uint16_t kRegAbort = 0x0018;
+constexpr uint16_t kRegStatus = 0x001C;
+constexpr uint16_t kRegIrqStatus = 0x0020;
+constexpr uint16_t kRegIrqEnable = 0x0024;
+constexpr uint16_t kRegStatBase = 0x0100;
+constexpr uint16_t kRegCodeBase = 0x1000;
+constexpr uint16_t kRegCodeStride = 0x0400;
+constexpr uint16_t kRegCodeCtrl = 0x000;
+constexpr uint16_t kRegCodeGeom = 0x004;
+constexpr uint16_t kRegCodeEntry = 0x100;
+constexpr uint16_t kRegLlrBase = 0x4000;
+
+constexpr uint32_t kIdValue = 0x42474E31;
+constexpr uint32_t kCtrlEsd = 1u << 0;
+constexpr uint32_t kCtrlFallback = 1u << 1;
+constexpr uint32_t kCtrlReset = kCtrlFallback;
+
+constexpr int kIrqCpl = 0;
+constexpr int kIrqDup = 1;
+constexpr int kIrqAbort = 2;
+constexpr int kIrqLoad = 3;
+
+constexpr int kStatCpl = 0;
+constexpr int kStatFastIter = 16;
+constexpr int kStatSoftIter = 17;
+constexpr int kStatSoftCycles = 18;
+constexpr int kStatFlip01 = 19;
+constexpr int kStatFlip10 = 20;
+constexpr int kStatDupTag = 21;
+constexpr int kStatAbortIgn = 22;
+constexpr int kStats = 23;
+
+inline uint16_t code_reg(int code, uint16_t offset) { return kRegCodeBase + kRegCodeStride * code + offset; }
+inline uint16_t entry_reg(int code, int layer, int column) {
+  return code_reg(code, kRegCodeEntry + 0x100 * layer + 4 * column);
+}
+inline uint16_t llr_reg(int die, int entry) { return kRegLlrBase + 0x40 * die + 4 * entry; }
+inline uint16_t stat_reg(int index) { return kRegStatBase + 4 * index; }
+
+// COMMAND HEADER
+constexpr int kOpDecodeHard = 1;
+constexpr int kOpDecodeSoft = 2;
+constexpr int kOpEncode = 3;
+constexpr int kOpAbort = 4;
+
+// AXI4
+constexpr int kAxiReadId = 0;
+constexpr int kAxiWriteId = 1;
+constexpr int kAxiMaxBeats = 16;
+constexpr int kAxiOutstanding = 16;
+constexpr int kAxiBoundary = 512;
+constexpr int kBeatBytes = 32;
+
+// LIMITS
+constexpr int kTags = 32;
+constexpr int kPages = 8;
+constexpr int kCodes = 8;
+constexpr int kLoadWaitMax = 512;
+constexpr int kSweepCycles = 32;
+constexpr int kIdleEnableCycles = 16;
+
+}  // namespace tb

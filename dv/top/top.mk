@@ -1,0 +1,50 @@
+# TOP-LEVEL TESTBENCH
+TOP_DIR      := dv/top
+TOP_FLIST    ?= rtl/bgn_top_chk.f
+TOP_SIM_DIR  := $(BUILD)/top-sim
+TOP_SIM      := $(TOP_SIM_DIR)/Vbgn_top
+TOP_SRCS     := $(sort $(wildcard $(TOP_DIR)/*.cpp))
+TOP_DEPS     := $(TOP_SRCS) $(wildcard $(TOP_DIR)/*.h) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh)
+
+# The soft-engine tests run only against a top that instantiates the scheduler.
+TOP_SOFT     := $(if $(shell grep -rls 'bgn_sch' rtl/*.f rtl/*/*.f 2>/dev/null),1,0)
+TOP_TIMEOUT  ?= 600
+TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT)
+
+$(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
+	@mkdir -p $(TOP_SIM_DIR)
+	$(VERILATOR) $(VFLAGS) -j 2 --top-module bgn_top -f $(TOP_FLIST) \
+	  --Mdir $(TOP_SIM_DIR)/obj -o $(abspath $(TOP_SIM)) \
+	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath $(TOP_DIR))" \
+	  -LDFLAGS "$(abspath $(MODEL_LIB))" \
+	  $(abspath $(TOP_SRCS)) > $(TOP_SIM_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(TOP_SIM_DIR)/build.log; exit 1; }
+
+# Runs every test:seed pair of a group, one process each, and fails on any failure.
+define top_group
+	@mkdir -p $(BUILD)/$(2)
+	@list=$$($(TOP_SIM) +list=$(1)) || { echo "$(2): no tests in group $(1)"; exit 1; }; \
+	fail=0; for entry in $$list; do \
+	  test=$${entry%%:*}; seed=$${entry#*:}; log=$(BUILD)/$(2)/$$test.$$seed.log; \
+	  timeout $(TOP_TIMEOUT) $(TOP_SIM) $(TOP_PLUSARGS) +test=$$test +seed=$$seed > $$log 2>&1; rc=$$?; \
+	  grep -E '^(PASS|FAIL|\[)' $$log | grep -v '^\[.*Verilator' ; \
+	  if [ $$rc -ne 0 ]; then fail=1; grep -q '^FAIL' $$log || { echo "FAIL $$test $$seed: exit $$rc"; tail -n 15 $$log; }; fi; \
+	done; \
+	[ $$fail -eq 0 ] || { echo "$(2): failures, logs in $(BUILD)/$(2)"; exit 1; }
+endef
+
+.PHONY: test-top test-top-random test-top-soft perf-fast
+test-top: $(TOP_SIM)
+	$(call top_group,directed,test-top)
+
+test-top-random: $(TOP_SIM)
+	$(call top_group,random,test-top-random)
+
+test-top-soft: $(TOP_SIM)
+	@[ $(TOP_SOFT) -eq 1 ] || { echo "test-top-soft: the soft engine is not in the top's file lists"; exit 1; }
+	$(call top_group,soft,test-top-soft)
+
+perf-fast: $(TOP_SIM)
+	$(call top_group,perf,perf-fast)
+
+TEST_TARGETS += test-top test-top-random perf-fast
