@@ -1,0 +1,14 @@
+# CNU UNIT TESTBENCH
+# Not yet in TEST_TARGETS: it joins once rtl/cnu builds.
+CNU_TB_DIR := $(BUILD)/test-cnu
+CNU_TB_BIN := $(CNU_TB_DIR)/Vbgn_cnu
+CNU_TB_SRC := dv/cnu/tb_cnu.cpp dv/model/ems.cpp
+
+$(CNU_TB_BIN): $(CNU_TB_SRC) dv/model/ems.h rtl/cnu/cnu.f $(wildcard rtl/cnu/*.v rtl/common/*.v rtl/include/*.vh)
+	@mkdir -p $(CNU_TB_DIR)
+	$(VERILATOR) $(VFLAGS) -f rtl/cnu/cnu.f --top-module bgn_cnu --Mdir $(CNU_TB_DIR) -o Vbgn_cnu \
+	  -CFLAGS -I$(abspath dv/model) $(abspath $(CNU_TB_SRC))
+
+.PHONY: test-cnu
+test-cnu: $(CNU_TB_BIN)
+	timeout 300 $(CNU_TB_BIN) +verilator+rand+reset+2 +verilator+seed+11
