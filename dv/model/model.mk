@@ -40,3 +40,9 @@ test-model: $(MODEL_TEST_BINS)
 	done; exit $$status
 
 TEST_TARGETS += test-model
+
+# Fast-path frame error rates on the default code, outside CI.
+.PHONY: model-hdd-rates
+model-hdd-rates: $(BUILD)/model/tools/hdd_rates
+	$(BUILD)/model/tools/hdd_rates $(HDD_RATE_FRAMES)
+HDD_RATE_FRAMES ?= 1000
