@@ -145,6 +145,9 @@ void AxiDram::sample(const Vbgn_top& top) {
     const int open = writes_outstanding();
     max_writes_outstanding = std::max(max_writes_outstanding, open);
     if (open > kAxiOutstanding) env_.fail("more than 16 write bursts outstanding");
+    if (open == kAxiOutstanding) env_.cover("write_bursts_outstanding_16");
+    if (burst.beats < kAxiMaxBeats && (burst.address + 32ull * burst.beats) % kAxiBoundary == 0)
+      env_.cover("write_burst_cut_at_512");
     while (!w_early_.empty() && !aw_open_.empty()) {
       accept_w(w_early_.front());
       w_early_.pop_front();
@@ -157,9 +160,11 @@ void AxiDram::sample(const Vbgn_top& top) {
     for (int i = 0; i < 8; ++i) beat.data[i] = top.m_axi_wdata[i];
     beat.strb = top.m_axi_wstrb;
     beat.last = top.m_axi_wlast;
-    if (aw_open_.empty())
+    if (beat.strb != 0xFFFFFFFFu) env_.cover("write_strobe_partial");
+    if (aw_open_.empty()) {
+      env_.cover("write_data_before_address");
       w_early_.push_back(beat);
-    else
+    } else
       accept_w(beat);
   }
 
@@ -168,6 +173,7 @@ void AxiDram::sample(const Vbgn_top& top) {
     const BResp resp = b_queue_.front();
     b_queue_.pop_front();
     b_valid_ = false;
+    if (resp.resp) env_.cover("write_error_response");
     env_.sb.on_b(resp.address, resp.beats, resp.resp);
   }
 
@@ -184,7 +190,10 @@ void AxiDram::sample(const Vbgn_top& top) {
     burst.due = std::max<uint64_t>(env_.cycle() + 1 + env_.uniform(0, config.r_latency_max), last_r_due_);
     last_r_due_ = burst.due;
     env_.sb.on_ar(burst.address, burst.beats);
-    if (burst.resp) env_.sb.on_r_error(burst.address);
+    if (burst.resp) {
+      env_.cover("read_error_response");
+      env_.sb.on_r_error(burst.address);
+    }
     r_queue_.push_back(burst);
     ++read_bursts;
     if (reads_outstanding() > kAxiOutstanding) env_.fail("more than 16 read bursts outstanding");
@@ -320,6 +329,7 @@ void CplSink::sample(const Vbgn_top& top) {
   }
   held_ = top.m_cpl_tvalid && !ready_;
   held_data_ = top.m_cpl_tdata;
+  if (held_) env_.cover("completion_stalled");
 }
 
 void CplSink::drive(Vbgn_top& top) {
@@ -383,6 +393,7 @@ void TokenArbiter::drive(Vbgn_top& top) {
     if (countdown_-- == 0) {
       gnt_ = want;
       grants += gnt_;
+      if (gnt_) env_.cover("token_granted");
       countdown_ = -1;
     }
   } else {
@@ -408,6 +419,8 @@ void QChannel::sample(const Vbgn_top& top) {
     if (deny != qdeny_ && deny == req_n) env_.fail("QDENY moved against QREQn");
   }
   if (!accept_n && top.s_cmd_tready) env_.fail("command TREADY high while the Q-channel is stopped");
+  if (!accept_n && qaccept_n_) env_.cover("qchannel_accept");
+  if (deny && !qdeny_) env_.cover("qchannel_deny");
   qaccept_n_ = accept_n;
   qdeny_ = deny;
   seen_ = true;

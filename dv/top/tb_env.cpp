@@ -147,6 +147,9 @@ void Env::run_until(const std::function<bool()>& done, uint64_t limit, const std
 }
 
 void Env::assert_reset() {
+  if (dram.writes_outstanding()) cover("reset_with_writes_outstanding");
+  if (dram.reads_outstanding()) cover("reset_with_reads_outstanding");
+  if (cmd.beat_in_frame()) cover("reset_with_frame_open");
   rst_n_ = false;
   top->rst_n = 0;
   top->eval();

@@ -1,6 +1,7 @@
 #pragma once
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -117,6 +118,10 @@ class Env {
 
   // Per-cycle checks that tests add
   std::vector<std::function<void()>> monitors;
+
+  // Cover points, printed at the end of a test
+  std::map<std::string, uint64_t> covers;
+  void cover(const char* name) { ++covers[name]; }
 
  private:
   void check_reset_quiet();

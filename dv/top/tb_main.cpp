@@ -58,5 +58,7 @@ int main(int argc, char** argv) {
               seed_name.c_str(), static_cast<unsigned long long>(env.cycle()),
               static_cast<unsigned long long>(env.sb.completions), seconds, passed ? "" : "\n  ",
               reason.c_str());
+  for (const auto& cover : env.covers)
+    std::printf("  cover %s %llu\n", cover.first.c_str(), static_cast<unsigned long long>(cover.second));
   return passed ? 0 : 1;
 }

@@ -130,7 +130,8 @@ static void random_traffic(Env& env, int frames, bool with_resets) {
 
 // THROUGHPUT
 static void perf_fast(Env& env) {
-  setup_default(env, true);
+  env.load_code(0, bgn::default_code());
+  env.set_ctrl(true, false);
   env.set_hdd_iter(16);
   env.dram.config.b_latency_max = 200;
   env.dram.config.aw_ready = 0.9;
@@ -140,7 +141,7 @@ static void perf_fast(Env& env) {
   const int warmup = 8;
   for (int i = 0; i < words; ++i) {
     env.run_until([&] { return env.cmd.frames_pending() < 3; }, env.watchdog, "room in the sequencer");
-    env.decode_job(0, env.take_tag(), false, light_channel(bgn::default_code(), env.uniform(0, 60)));
+    env.decode_job(0, env.take_tag(), false, light_channel(bgn::default_code(), env.uniform(0, 30)));
   }
   env.finish();
 
@@ -173,6 +174,8 @@ static std::vector<TestInfo> build() {
   void register_directed(std::vector<TestInfo>&);
   register_directed(tests);
   register_random(tests);
+  void register_soft(std::vector<TestInfo>&);
+  register_soft(tests);
   return tests;
 }
 

@@ -57,10 +57,13 @@ void Scoreboard::on_header(int id, uint64_t cycle) {
   }
   if (active_[job.tag] >= 0) {
     job.state = Job::kDuplicate;
+    dup_cycle_[job.tag] = cycle;
+    env_.cover("duplicate_dropped");
     ++dup_tag;
     return;
   }
 
+  if (last_done_[job.tag] && last_done_[job.tag] + 1 == cycle) env_.cover("tag_reused_next_cycle");
   job.state = Job::kActive;
   job.accept_cycle = cycle;
   job.cycle_limit = env_.regs.cycle_limit;
@@ -78,6 +81,7 @@ void Scoreboard::on_header(int id, uint64_t cycle) {
 void Scoreboard::on_abort(int tag) {
   const int id = active_[tag];
   if (id < 0) {
+    env_.cover("abort_idle_tag");
     ++abort_ign_min;
     ++abort_ign_max;
     return;
@@ -189,6 +193,15 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
   ++completions;
   last_completion_cycle = cycle;
 
+  if (stopped) {
+    static const char* const kStopCover[] = {"abort_path_parser", "abort_path_fast", "abort_path_soft",
+                                              "abort_path_encode"};
+    env_.cover(status == bgn::kStTimeout ? "timeout" : kStopCover[path]);
+    if (job.bytes_written) env_.cover("abort_after_writes");
+  }
+  if (job.aborts && !stopped) env_.cover("abort_lost_to_completion");
+  if (dup_cycle_[tag] == cycle) env_.cover("duplicate_at_completion");
+  last_done_[tag] = cycle;
   job.state = Job::kDone;
   job.done_cycle = cycle;
   job.written.clear();

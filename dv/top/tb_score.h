@@ -101,6 +101,8 @@ class Scoreboard {
   std::vector<Job> jobs_;
   std::array<int, 32> active_{};
   std::array<bool, 32> reserved_{};
+  std::array<uint64_t, 32> last_done_{};
+  std::array<uint64_t, 32> dup_cycle_{};
 };
 
 const char* status_name(int status);

@@ -6,8 +6,9 @@ TOP_SIM      := $(TOP_SIM_DIR)/Vbgn_top
 TOP_SRCS     := $(sort $(wildcard $(TOP_DIR)/*.cpp))
 TOP_DEPS     := $(TOP_SRCS) $(wildcard $(TOP_DIR)/*.h) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh)
 
-# The soft-engine tests run only against a top that instantiates the scheduler.
+# The soft-engine and encoder groups need those units in the top's file lists.
 TOP_SOFT     := $(if $(shell grep -rls 'bgn_sch' rtl/*.f rtl/*/*.f 2>/dev/null),1,0)
+TOP_ENC      := $(if $(shell grep -rls 'bgn_enc' rtl/*.f rtl/*/*.f 2>/dev/null),1,0)
 TOP_TIMEOUT  ?= 600
 TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT)
 
@@ -33,7 +34,7 @@ define top_group
 	[ $$fail -eq 0 ] || { echo "$(2): failures, logs in $(BUILD)/$(2)"; exit 1; }
 endef
 
-.PHONY: test-top test-top-random test-top-soft perf-fast
+.PHONY: test-top test-top-random test-top-soft test-top-encode perf-fast
 test-top: $(TOP_SIM)
 	$(call top_group,directed,test-top)
 
@@ -43,6 +44,10 @@ test-top-random: $(TOP_SIM)
 test-top-soft: $(TOP_SIM)
 	@[ $(TOP_SOFT) -eq 1 ] || { echo "test-top-soft: the soft engine is not in the top's file lists"; exit 1; }
 	$(call top_group,soft,test-top-soft)
+
+test-top-encode: $(TOP_SIM)
+	@[ $(TOP_ENC) -eq 1 ] || { echo "test-top-encode: the encoder is not in the top's file lists"; exit 1; }
+	$(call top_group,encode,test-top-encode)
 
 perf-fast: $(TOP_SIM)
 	$(call top_group,perf,perf-fast)
