@@ -1,0 +1,1 @@
+rtl/dma/bgn_dma_chk.sv

@@ -1,0 +1,1 @@
+rtl/reg/bgn_reg_chk.sv
