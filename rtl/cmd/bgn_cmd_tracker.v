@@ -34,6 +34,8 @@ module bgn_cmd_tracker (
 
   localparam integer TIME_W = 33;  // one bit above the limit, so the elapsed sign never wraps
   localparam integer DEADLINE_W = TIME_W + 1;  // {limited, deadline}
+  localparam integer BACKLOG_W = 6;
+  localparam [BACKLOG_W:0] BACKLOG_MAX = (1 << BACKLOG_W) - 1;
 
   // TAG STATE
   reg [BGN_TAGS-1:0] trk_active_q;
@@ -52,11 +54,11 @@ module bgn_cmd_tracker (
   wire trk_expire_s1;
 
   // ABORT COUNTING
-  reg [1:0] trk_ignored_q;
+  reg [BACKLOG_W-1:0] trk_ignored_q;
   wire trk_prs_hit;
   wire trk_reg_hit;
   wire [1:0] trk_ignored_new;
-  wire [2:0] trk_ignored_sum;
+  wire [BACKLOG_W:0] trk_ignored_sum;
 
   integer tag_index;
 
@@ -135,7 +137,7 @@ module bgn_cmd_tracker (
           trk_timeout_q[tag_index] <= 1'b0;
         end else if (trk_alloc[tag_index]) begin
           trk_active_q[tag_index]  <= 1'b1;
-          trk_queued_q[tag_index]  <= 1'b0;
+          trk_queued_q[tag_index]  <= trk_commit[tag_index];  // header-only error frame
           trk_killed_q[tag_index]  <= 1'b0;
           trk_timeout_q[tag_index] <= 1'b0;
           trk_code_q[tag_index]    <= prs_alloc_code;
@@ -158,21 +160,23 @@ module bgn_cmd_tracker (
 
   // IGNORED ABORTS
   // An abort header and an APB abort can both miss in one cycle, while the
-  // statistics input takes one pulse a cycle. The backlog saturates at three.
+  // statistics input takes one pulse a cycle, so misses wait in a backlog.
+  // It saturates only after 63 excess misses in a row.
   assign trk_ignored_new = {1'b0, prs_abort_valid && !trk_prs_hit}
       + {1'b0, reg_abort_valid && !trk_reg_hit};
-  assign trk_ignored_sum = {1'b0, trk_ignored_q} + {1'b0, trk_ignored_new}
-      - {2'b0, (trk_ignored_q != 2'd0)};
+  assign trk_ignored_sum = {1'b0, trk_ignored_q} + {{(BACKLOG_W - 1) {1'b0}}, trk_ignored_new}
+      - {{BACKLOG_W{1'b0}}, (trk_ignored_q != {BACKLOG_W{1'b0}})};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trk_ignored_q <= 2'd0;
+      trk_ignored_q <= {BACKLOG_W{1'b0}};
     end else begin
-      trk_ignored_q <= (trk_ignored_sum > 3'd3) ? 2'd3 : trk_ignored_sum[1:0];
+      trk_ignored_q <= (trk_ignored_sum > BACKLOG_MAX) ? BACKLOG_MAX[BACKLOG_W-1:0]
+          : trk_ignored_sum[BACKLOG_W-1:0];
     end
   end
 
-  assign trk_abort_ignored = (trk_ignored_q != 2'd0);
+  assign trk_abort_ignored = (trk_ignored_q != {BACKLOG_W{1'b0}});
 
   // SUMMARIES
   reg [7:0] trk_code_busy_c;
