@@ -1,0 +1,227 @@
+// Backward ring slot: a backward ECN, a merge ECN and the output compaction.
+module bgn_cnu_bwd_slot #(
+    parameter integer ADDR_W = 7
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              bwd_flush,
+    input  wire              bwd_arm,
+    input  wire [       1:0] bwd_arm_kind,
+    input  wire [ADDR_W-1:0] bwd_arm_fwd_addr,
+    input  wire [     207:0] bwd_msg_data,
+    input  wire [     207:0] bwd_bank_data,
+    input  wire [     207:0] bwd_p_msg,
+    output wire [     207:0] bwd_rows,
+    output wire              bwd_bank_rd_en,
+    output wire [       3:0] bwd_bank_rd_idx,
+    output wire [ADDR_W-1:0] bwd_bank_rd_addr,
+    output wire              bwd_carry,
+    output wire [     207:0] bwd_v2c,
+    output wire              bwd_done,
+    output wire [     207:0] bwd_done_c2v
+);
+
+  `undef BGN_DEFS_VH
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off WIDTHEXPAND
+  `include "bgn_defs.vh"
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer ENT_W = BGN_ENTRY_MSG_W;
+  localparam integer SYM_W = BGN_GF_BITS;
+  localparam integer SYMS = 1 << SYM_W;
+  localparam integer PH_W = 5;
+
+  localparam [1:0] KIND_MID = 2'd0;  // 0 < k < dc-1
+  localparam [1:0] KIND_SEED = 2'd1;  // k = dc-1, first out
+  localparam [1:0] KIND_TAIL = 2'd2;  // k = 0, last out
+
+  localparam [1:0] MODE_ECN = 2'd0;
+  localparam [1:0] MODE_PASS_P = 2'd1;
+  localparam [1:0] MODE_PASS_Q = 2'd2;
+
+  localparam integer MERGE_LAST = BGN_MERGE_STEPS - 1;
+
+  // OPERAND LOAD
+  // Phase e reads forward bank e, and phase e + 1 captures its entry, so the
+  // merge column message fills one entry a step ahead of its use.
+  reg                  bwd_ld_active_q;
+  reg  [     PH_W-1:0] bwd_ld_ph_q;
+  reg  [          1:0] bwd_kind_q;
+  reg  [   ADDR_W-1:0] bwd_fwd_addr_q;
+  reg  [BGN_MSG_W-1:0] bwd_q_msg_q;  // v2c of this edge
+  reg  [BGN_MSG_W-1:0] mrg_q_msg_q;  // forward message F(k-1)
+
+  wire                 ld_start = bwd_ld_active_q && (bwd_ld_ph_q == 5'd1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bwd_ld_active_q <= 1'b0;
+      bwd_ld_ph_q     <= {PH_W{1'b0}};
+      bwd_kind_q      <= KIND_MID;
+    end else if (bwd_flush) begin
+      bwd_ld_active_q <= 1'b0;
+    end else if (bwd_arm) begin
+      bwd_ld_active_q <= 1'b1;
+      bwd_ld_ph_q     <= 5'd1;
+      bwd_kind_q      <= bwd_arm_kind;
+    end else if (bwd_ld_active_q) begin
+      bwd_ld_active_q <= (bwd_ld_ph_q != BGN_NM[PH_W-1:0]);
+      bwd_ld_ph_q     <= bwd_ld_ph_q + 5'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bwd_arm) begin
+      bwd_fwd_addr_q <= bwd_arm_fwd_addr;
+    end
+    if (ld_start) begin
+      bwd_q_msg_q <= bwd_msg_data;
+    end
+  end
+
+  genvar e;
+  generate
+    for (e = 0; e < BGN_NM; e = e + 1) begin : g_mrg_q
+      always @(posedge clk) begin
+        localparam integer PH_CAPTURE = e + 1;
+        if (bwd_ld_active_q && bwd_ld_ph_q == PH_CAPTURE[PH_W-1:0]) begin
+          mrg_q_msg_q[e*ENT_W+:ENT_W] <= bwd_bank_data[e*ENT_W+:ENT_W];
+        end
+      end
+    end
+  endgenerate
+
+  assign bwd_bank_rd_en = bwd_arm ? (bwd_arm_kind != KIND_TAIL) :
+                          (bwd_ld_active_q && !bwd_ld_ph_q[PH_W-1] && bwd_kind_q != KIND_TAIL);
+  assign bwd_bank_rd_idx = bwd_arm ? {BGN_NM_W{1'b0}} : bwd_ld_ph_q[BGN_NM_W-1:0];
+  assign bwd_bank_rd_addr = bwd_arm ? bwd_arm_fwd_addr : bwd_fwd_addr_q;
+
+  // BACKWARD ECN
+  wire             bwd_ent_valid;
+  wire [      4:0] bwd_step;
+  wire [ENT_W-1:0] bwd_ent;
+  wire [     21:0] bwd_out_unused;
+
+  bgn_cnu_ecn #(
+      .STEPS(BGN_NM)
+  ) u_bwd_ecn (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ecn_flush    (bwd_flush),
+      .ecn_start    (ld_start && bwd_kind_q != KIND_TAIL),
+      .ecn_mode     ((bwd_kind_q == KIND_SEED) ? MODE_PASS_Q : MODE_ECN),
+      .ecn_p_msg    (bwd_p_msg),
+      .ecn_q_msg    (bwd_q_msg_q),
+      .ecn_busy     (bwd_out_unused[0]),
+      .ecn_step     (bwd_step),
+      .ecn_ent_valid(bwd_ent_valid),
+      .ecn_ent      (bwd_ent),
+      .ecn_out_busy (bwd_out_unused[1]),
+      .ecn_out_last (bwd_out_unused[2]),
+      .ecn_out_valid(bwd_out_unused[3]),
+      .ecn_out_step (bwd_out_unused[8:4]),
+      .ecn_out_ent  (bwd_out_unused[21:9])
+  );
+
+  reg [BGN_MSG_W-1:0] bwd_rows_q;
+  integer i;
+
+  always @(posedge clk) begin
+    for (i = 0; i < BGN_NM; i = i + 1) begin
+      if (bwd_ent_valid && bwd_step == i[4:0]) begin
+        bwd_rows_q[i*ENT_W+:ENT_W] <= bwd_ent;
+      end
+    end
+  end
+
+  // MERGE ECN
+  reg [1:0] mrg_mode;
+  always @(*) begin
+    case (bwd_kind_q)
+      KIND_SEED: mrg_mode = MODE_PASS_Q;
+      KIND_TAIL: mrg_mode = MODE_PASS_P;
+      default:   mrg_mode = MODE_ECN;
+    endcase
+  end
+
+  wire             mrg_busy;
+  wire [      4:0] mrg_step;
+  wire             mrg_out_busy;
+  wire             mrg_out_last;
+  wire             mrg_out_valid;
+  wire [      4:0] mrg_out_step;
+  wire [ENT_W-1:0] mrg_out_ent;
+  wire [  ENT_W:0] mrg_ent_unused;
+
+  bgn_cnu_ecn #(
+      .STEPS(BGN_MERGE_STEPS)
+  ) u_mrg_ecn (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ecn_flush    (bwd_flush),
+      .ecn_start    (ld_start),
+      .ecn_mode     (mrg_mode),
+      .ecn_p_msg    (bwd_p_msg),
+      .ecn_q_msg    (mrg_q_msg_q),
+      .ecn_busy     (mrg_busy),
+      .ecn_step     (mrg_step),
+      .ecn_ent_valid(mrg_ent_unused[ENT_W]),
+      .ecn_ent      (mrg_ent_unused[ENT_W-1:0]),
+      .ecn_out_busy (mrg_out_busy),
+      .ecn_out_last (mrg_out_last),
+      .ecn_out_valid(mrg_out_valid),
+      .ecn_out_step (mrg_out_step),
+      .ecn_out_ent  (mrg_out_ent)
+  );
+
+  // COMPACTION
+  // The merge entries are compacted one step behind the ECN. Entries past the
+  // last kept one always hold the last kept symbol at the saturated cost.
+  reg [SYMS-1:0] cmp_seen_q;
+  reg [BGN_NM_W:0] cmp_count_q;
+  reg [BGN_MSG_W-1:0] cmp_rows_q;
+
+  wire cmp_fresh = (mrg_out_step == 5'd0);
+  wire [SYMS-1:0] cmp_seen = cmp_fresh ? {SYMS{1'b0}} : cmp_seen_q;
+  wire [BGN_NM_W:0] cmp_count = cmp_fresh ? {(BGN_NM_W + 1) {1'b0}} : cmp_count_q;
+  wire [SYM_W-1:0] cmp_sym = mrg_out_ent[SYM_W-1:0];
+  wire cmp_keep = mrg_out_busy && mrg_out_valid && !cmp_seen[cmp_sym] && !cmp_count[BGN_NM_W];
+  reg [BGN_MSG_W-1:0] cmp_rows_next;
+  integer j;
+
+  always @(*) begin
+    cmp_rows_next = cmp_rows_q;
+    for (j = 0; j < BGN_NM; j = j + 1) begin
+      if (cmp_keep && cmp_count == j[BGN_NM_W:0]) begin
+        cmp_rows_next[j*ENT_W+:ENT_W] = mrg_out_ent;
+      end else if (cmp_keep && cmp_count < j[BGN_NM_W:0]) begin
+        cmp_rows_next[j*ENT_W+:ENT_W] = {BGN_COST_MAX[BGN_COST_W-1:0], cmp_sym};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_seen_q  <= {SYMS{1'b0}};
+      cmp_count_q <= {(BGN_NM_W + 1) {1'b0}};
+    end else if (mrg_out_busy) begin
+      cmp_seen_q  <= cmp_keep ? (cmp_seen | ({{(SYMS - 1) {1'b0}}, 1'b1} << cmp_sym)) : cmp_seen;
+      cmp_count_q <= cmp_count + {{BGN_NM_W{1'b0}}, cmp_keep};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmp_keep) begin
+      cmp_rows_q <= cmp_rows_next;
+    end
+  end
+
+  assign bwd_rows     = bwd_rows_q;
+  assign bwd_carry    = mrg_busy && (mrg_step == MERGE_LAST[4:0]);
+  assign bwd_v2c      = bwd_q_msg_q;
+  assign bwd_done     = mrg_out_busy && mrg_out_last;
+  assign bwd_done_c2v = cmp_rows_next;
+
+endmodule

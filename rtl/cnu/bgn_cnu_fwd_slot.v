@@ -1,0 +1,93 @@
+// Forward ring slot: one forward ECN with its column message and output rows.
+module bgn_cnu_fwd_slot #(
+    parameter integer ADDR_W = 7
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              fwd_flush,
+    input  wire              fwd_start,
+    input  wire              fwd_pass,
+    input  wire [ADDR_W-1:0] fwd_addr,
+    input  wire [     207:0] fwd_in_msg,
+    input  wire [     207:0] fwd_p_msg,
+    output wire [     207:0] fwd_rows,
+    output wire              fwd_out_valid,
+    output wire [       3:0] fwd_out_step,
+    output wire [      12:0] fwd_out_ent,
+    output wire [ADDR_W-1:0] fwd_out_addr
+);
+
+  `undef BGN_DEFS_VH
+  // verilator lint_off UNUSEDPARAM
+  // verilator lint_off WIDTHEXPAND
+  `include "bgn_defs.vh"
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer ENT_W = BGN_ENTRY_MSG_W;
+  localparam [1:0] MODE_ECN = 2'd0;
+  localparam [1:0] MODE_PASS_Q = 2'd2;
+
+  // COLUMN MESSAGE AND EDGE ADDRESS
+  reg [BGN_MSG_W-1:0] fwd_q_msg_q;
+  reg [ADDR_W-1:0] fwd_addr_q;
+
+  always @(posedge clk) begin
+    if (fwd_start) begin
+      fwd_q_msg_q <= fwd_in_msg;
+      fwd_addr_q  <= fwd_addr;
+    end
+  end
+
+  // ECN
+  wire             ecn_ent_valid;
+  wire [      4:0] ecn_step;
+  wire [ENT_W-1:0] ecn_ent;
+  wire             ecn_out_valid;
+  wire [      4:0] ecn_out_step;
+  wire [      2:0] ecn_flags_unused;
+
+  bgn_cnu_ecn #(
+      .STEPS(BGN_NM)
+  ) u_ecn (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ecn_flush    (fwd_flush),
+      .ecn_start    (fwd_start),
+      .ecn_mode     (fwd_pass ? MODE_PASS_Q : MODE_ECN),
+      .ecn_p_msg    (fwd_p_msg),
+      .ecn_q_msg    (fwd_q_msg_q),
+      .ecn_busy     (ecn_flags_unused[0]),
+      .ecn_step     (ecn_step),
+      .ecn_ent_valid(ecn_ent_valid),
+      .ecn_ent      (ecn_ent),
+      .ecn_out_busy (ecn_flags_unused[1]),
+      .ecn_out_last (ecn_flags_unused[2]),
+      .ecn_out_valid(ecn_out_valid),
+      .ecn_out_step (ecn_out_step),
+      .ecn_out_ent  (fwd_out_ent)
+  );
+
+  // OUTPUT ROWS
+  reg [BGN_MSG_W-1:0] fwd_rows_q;
+  reg [ADDR_W-1:0] fwd_out_addr_q;  // a new start may reload fwd_addr_q under the last entry
+  integer i;
+
+  always @(posedge clk) begin
+    if (ecn_ent_valid) begin
+      fwd_out_addr_q <= fwd_addr_q;
+    end
+    for (i = 0; i < BGN_NM; i = i + 1) begin
+      if (ecn_ent_valid && ecn_step == i[4:0]) begin
+        fwd_rows_q[i*ENT_W+:ENT_W] <= ecn_ent;
+      end
+    end
+  end
+
+  assign fwd_rows      = fwd_rows_q;
+  assign fwd_out_valid = ecn_out_valid;
+  assign fwd_out_step  = ecn_out_step[BGN_NM_W-1:0];
+  wire fwd_step_unused = ecn_out_step[4];
+  assign fwd_out_addr = fwd_out_addr_q;
+
+endmodule
