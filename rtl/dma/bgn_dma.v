@@ -313,8 +313,7 @@ module bgn_dma (
   wire [BGN_COL_W-1:0] wr_rd_col;
   wire                 wr_rd_slot;
   wire [    COL_W-1:0] wr_rd_data;
-  wire                 wr_release;
-  wire                 wr_release_slot;
+  wire [    SLOTS-1:0] wr_release;
   wire                 wr_idle;
 
   bgn_dma_wr u_wr (
@@ -342,7 +341,6 @@ module bgn_dma (
       .wr_rd_slot       (wr_rd_slot),
       .wr_rd_data       (wr_rd_data),
       .wr_release       (wr_release),
-      .wr_release_slot  (wr_release_slot),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),
@@ -392,8 +390,7 @@ module bgn_dma (
       wire slot_crc_rd = crc_rd_en && (crc_slot_q == s);
       wire slot_wr_rd = wr_rd_en && (wr_rd_slot == s);
 
-      assign slot_release[s] = (crc_drop && (res_slot == s)) ||
-          (wr_release && (wr_release_slot == s));
+      assign slot_release[s] = (crc_drop && (res_slot == s)) || wr_release[s];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -25,8 +25,7 @@ module bgn_dma_wr (
     output wire [   5:0] wr_rd_col,
     output wire          wr_rd_slot,
     input  wire [1151:0] wr_rd_data,
-    output wire          wr_release,
-    output wire          wr_release_slot,
+    output wire [   1:0] wr_release,         // per slot
     // AXI4 write channels
     output wire [   3:0] m_axi_awid,
     output wire [  39:0] m_axi_awaddr,
@@ -93,10 +92,12 @@ module bgn_dma_wr (
   wire wq_start = wq_fire && wq_do_write;
   reg  wr_slot_q;
 
-  // A job killed before its first AW gives its slot back without writing
-  assign wr_release      = (wq_fire && wq_write && wq_killed) || gb_release;
-  assign wr_release_slot = (wq_fire && wq_write && wq_killed) ? wq_slot : wr_slot_q;
-  assign wr_rd_slot      = wr_slot_q;
+  // A job killed before its first AW gives its slot back without writing. It can pass while
+  // the gearbox finishes the other slot, so both releases may fall in one cycle.
+  wire wq_drop = wq_fire && wq_write && wq_killed;
+
+  assign wr_release = ({1'b0, wq_drop} << wq_slot) | ({1'b0, gb_release} << wr_slot_q);
+  assign wr_rd_slot = wr_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
