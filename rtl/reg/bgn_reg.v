@@ -269,20 +269,20 @@ module bgn_reg (
   always @(*) begin
     rd_value = {DATA_W{1'b0}};
     case (dec_class)
-      CLS_ID: rd_value = BGN_ID_VALUE;
-      CLS_CTRL: rd_value[BGN_CTRL_FALLBACK_BIT:0] = {ctrl_fallback_q, ctrl_esd_q};
-      CLS_HDD_ITER: rd_value[BGN_ITER_W-1:0] = ctrl_hdd_iter_q;
-      CLS_EMS_ITER: rd_value[BGN_ITER_W-1:0] = ctrl_ems_iter_q;
+      CLS_ID:          rd_value = BGN_ID_VALUE;
+      CLS_CTRL:        rd_value[BGN_CTRL_FALLBACK_BIT:0] = {ctrl_fallback_q, ctrl_esd_q};
+      CLS_HDD_ITER:    rd_value[BGN_ITER_W-1:0] = ctrl_hdd_iter_q;
+      CLS_EMS_ITER:    rd_value[BGN_ITER_W-1:0] = ctrl_ems_iter_q;
       CLS_CYCLE_LIMIT: rd_value = ctrl_cycle_limit_q;
-      CLS_ERASED_THR: rd_value[BGN_ZCOUNT_W-1:0] = ctrl_erased_thr_q;
+      CLS_ERASED_THR:  rd_value[BGN_ZCOUNT_W-1:0] = ctrl_erased_thr_q;
       CLS_STATUS: begin
         rd_value[5:0]  = cmd_active_tags;
         rd_value[11:8] = cmd_free_pages;
         rd_value[16]   = pwr_stopped;
       end
-      CLS_IRQ_STATUS: rd_value[IRQ_BITS-1:0] = {irq_sticky_q, cmd_cpl_pending};
-      CLS_IRQ_ENABLE: rd_value[IRQ_BITS-1:0] = irq_enable_q;
-      CLS_STAT: rd_value = stat_rd_value;
+      CLS_IRQ_STATUS:  rd_value[IRQ_BITS-1:0] = {irq_sticky_q, cmd_cpl_pending};
+      CLS_IRQ_ENABLE:  rd_value[IRQ_BITS-1:0] = irq_enable_q;
+      CLS_STAT:        rd_value = stat_rd_value;
       CLS_CODE_CTRL: begin
         rd_value[0]     = tbl_valid[dec_code];
         rd_value[1]     = tbl_load_error[dec_code];
@@ -293,8 +293,8 @@ module bgn_reg (
         rd_value[13:8]  = reg_code_nb[dec_code*BGN_NB_W+:BGN_NB_W];
         rd_value[23:16] = reg_code_start[dec_code*2*BGN_GROUP_W+:2*BGN_GROUP_W];
       end
-      CLS_LLR: rd_value = {{(DATA_W - BGN_LLR_W) {llr_rd_value[BGN_LLR_W-1]}}, llr_rd_value};
-      default: rd_value = {DATA_W{1'b0}};
+      CLS_LLR:         rd_value[BGN_LLR_W-1:0] = llr_rd_value;
+      default:         rd_value = {DATA_W{1'b0}};
     endcase
   end
 
