@@ -436,8 +436,9 @@ module bgn_dma (
   assign m_axi_rready = dma_alive_q;
 
   // IDLE
+  // A claimed slot keeps the output path awake, since its writes need the slot clock
   assign dma_idle = (res_count == 2'd0) && (crc_state_q == ST_IDLE) && !crc_gb_busy &&
-      (wq_count == 2'd0) && wr_idle;
+      (wq_count == 2'd0) && wr_idle && (slot_busy_q == {SLOTS{1'b0}});
 
   wire dma_unused = ^{m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_rvalid,
       crc_gb_active, crc_gb_release, crc_burst_last, crc_three_k[K_W+1], crc_three_k[1:0],
