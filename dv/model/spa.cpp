@@ -83,12 +83,25 @@ Vector to_variable(const Vector& values, uint8_t coef) {
   return out;
 }
 
+// out[z] = sum over x of a[x] b[x ^ z]. Copies of b with the low three index bits
+// permuted make every inner loop run over eight contiguous entries.
 Vector convolve(const Vector& a, const Vector& b) {
-  Vector out{};
+  double permuted[8][64];
+  for (int low = 0; low < 8; ++low)
+    for (int y = 0; y < 64; ++y) permuted[low][y] = b[y ^ low];
+  double sum[64] = {};
   for (int x = 0; x < 64; ++x) {
-    if (a[x] == 0.0) continue;
-    for (int z = 0; z < 64; ++z) out[z] += a[x] * b[x ^ z];
+    const double weight = a[x];
+    if (weight == 0.0) continue;
+    const int high = x >> 3;
+    for (int block = 0; block < 8; ++block) {
+      const double* __restrict source = permuted[x & 7] + 8 * (high ^ block);
+      double* __restrict target = sum + 8 * block;
+      for (int j = 0; j < 8; ++j) target[j] += weight * source[j];
+    }
   }
+  Vector out;
+  std::copy(sum, sum + 64, out.begin());
   return out;
 }
 
@@ -135,6 +148,20 @@ std::vector<Vector> exclusive(const std::vector<Vector>& in, Vector identity, Co
 }  // namespace
 
 // LOG-DOMAIN SPA
+namespace {
+
+void quantize_log(Vector& msg, const Quantizer& quantizer, bool relative_to_best) {
+  if (relative_to_best) {
+    const double best = *std::max_element(msg.begin(), msg.end());
+    for (double& value : msg) value = -quantizer.apply(best - value);
+  } else {
+    const double origin = msg[0];
+    for (double& value : msg) value = quantizer.apply(value - origin);
+  }
+}
+
+}  // namespace
+
 EmsResult log_spa_decode(const Code& code, const std::vector<std::array<double, 6>>& bit_llrs,
                          const SpaConfig& config) {
   const Graph graph = build_graph(code);
@@ -145,7 +172,7 @@ EmsResult log_spa_decode(const Code& code, const std::vector<std::array<double, 
   std::vector<Vector> input(n);
   for (int s = 0; s < n; ++s) {
     input[s] = symbol_llr(bit_llrs[s]);
-    for (double& value : input[s]) value = config.input.apply(value);
+    quantize_log(input[s], config.input, config.relative_to_best);
   }
   std::vector<Vector> c2v(edges, Vector{});
   std::vector<Vector> v2c(edges);
@@ -173,8 +200,7 @@ EmsResult log_spa_decode(const Code& code, const std::vector<std::array<double, 
       for (int other : graph.symbol_edges[s])
         if (other != static_cast<int>(e))
           for (int x = 0; x < 64; ++x) msg[x] += c2v[other][x];
-      const double origin = msg[0];
-      for (double& value : msg) value = config.message.apply(value - origin);
+      quantize_log(msg, config.message, config.relative_to_best);
       v2c[e] = msg;
     }
 
@@ -198,8 +224,7 @@ EmsResult log_spa_decode(const Code& code, const std::vector<std::array<double, 
       for (int k = 0; k < degree; ++k) {
         Vector msg;
         for (int x = 0; x < 64; ++x) msg[x] = std::log(std::max(out[k][x], 1e-300));
-        const double origin = msg[0];
-        for (double& value : msg) value = config.message.apply(value - origin);
+        quantize_log(msg, config.message, config.relative_to_best);
         c2v[first + k] = to_variable(msg, graph.coef[first + k]);
       }
     }

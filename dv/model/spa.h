@@ -22,6 +22,8 @@ struct SpaConfig {
   bool early_stop = true;
   Quantizer input;    // decoder input
   Quantizer message;  // v2c and c2v messages
+  // Log domain only: quantize ln(max P / P(x)) as an unsigned cost instead of ln(P(x) / P(0)).
+  bool relative_to_best = false;
 };
 
 // Both decoders use the flooding schedule over full 64-entry vectors and stop
