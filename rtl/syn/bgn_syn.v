@@ -123,29 +123,34 @@ module bgn_syn (
     end
   end
 
-  // PAGE PIPELINE (S2, S3)
-  reg valid_s2;
-  reg first_s2;
-  reg last_s2;
-  reg [BGN_PAGE_W-1:0] page_s2;
+  // PAGE PIPELINE (S2 TO S4)
+  reg                    valid_s2;
+  reg                    first_s2;
+  reg                    last_s2;
+  reg [  BGN_PAGE_W-1:0] page_s2;
   reg [BGN_ZCOUNT_W-1:0] col_bits_s2;
   reg [BGN_ZCOUNT_W-1:0] thr_s2;
-  reg valid_s3;
-  reg last_s3;
-  reg [BGN_PAGE_W-1:0] page_s3;
+  reg                    valid_s3;
+  reg                    first_s3;
+  reg                    last_s3;
+  reg [  BGN_PAGE_W-1:0] page_s3;
   reg [BGN_ZCOUNT_W-1:0] thr_s3;
-  reg [BGN_ZCOUNT_W-1:0] zeros_s3;
-
-  wire [ BGN_ZCOUNT_W-1:0] col_zeros_s2 = col_bits_s2 -
-      {{(BGN_ZCOUNT_W - COUNT_W) {1'b0}}, col_ones_s2};
+  reg [BGN_ZCOUNT_W-1:0] col_zeros_s3;
+  reg                    valid_s4;
+  reg                    last_s4;
+  reg [  BGN_PAGE_W-1:0] page_s4;
+  reg [BGN_ZCOUNT_W-1:0] thr_s4;
+  reg [BGN_ZCOUNT_W-1:0] zeros_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
       valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
     end else begin
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
     end
   end
 
@@ -161,37 +166,22 @@ module bgn_syn (
       end
     end
     if (valid_s2) begin
-      last_s3  <= last_s2;
-      page_s3  <= page_s2;
-      thr_s3   <= thr_s2;
-      zeros_s3 <= (first_s2 ? {BGN_ZCOUNT_W{1'b0}} : zeros_s3) + col_zeros_s2;
+      first_s3     <= first_s2;
+      last_s3      <= last_s2;
+      page_s3      <= page_s2;
+      thr_s3       <= thr_s2;
+      col_zeros_s3 <= col_bits_s2 - {{(BGN_ZCOUNT_W - COUNT_W) {1'b0}}, col_ones_s2};
+    end
+    if (valid_s3) begin
+      last_s4  <= last_s3;
+      page_s4  <= page_s3;
+      thr_s4   <= thr_s3;
+      zeros_s4 <= (first_s3 ? {BGN_ZCOUNT_W{1'b0}} : zeros_s4) + col_zeros_s3;
     end
   end
 
   // PAGE ANSWER
-  // The syndrome of the page's last column is in the accumulator in the
-  // cycle after its zero count, so the count and threshold wait one stage.
-  reg                  valid_s4;
-  reg                  last_s4;
-  reg [BGN_PAGE_W-1:0] page_s4;
-  reg                  erased_s4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s4 <= 1'b0;
-    end else begin
-      valid_s4 <= valid_s3;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid_s3) begin
-      last_s4   <= last_s3;
-      page_s4   <= page_s3;
-      erased_s4 <= (zeros_s3 <= thr_s3);
-    end
-  end
-
+  // The page's zero count is complete in the same cycle as its syndrome
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       syn_page_valid <= 1'b0;
@@ -204,7 +194,7 @@ module bgn_syn (
     if (valid_s4 && last_s4) begin
       syn_page_idx    <= page_s4;
       syn_page_zero   <= ~|{acc_syn0, acc_syn1};
-      syn_page_erased <= erased_s4;
+      syn_page_erased <= (zeros_s4 <= thr_s4);
     end
   end
 
