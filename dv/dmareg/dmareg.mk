@@ -1,3 +1,4 @@
-# Output path and register file: lint and elaboration builds.
-LINT_BUILDS += bgn_dma:rtl/dma/dma.f bgn_reg:rtl/reg/reg.f
-ELAB_TOPS   += bgn_dma:rtl/dma/dma.f bgn_reg:rtl/reg/reg.f
+# Output path and register file: lint and elaboration builds. The unit lists hold only the
+# unit's own files, so these builds add the shared primitives in front.
+LINT_BUILDS += bgn_dma:rtl/dma/dma_lint.f bgn_reg:rtl/reg/reg_lint.f
+ELAB_TOPS   += bgn_dma:rtl/dma/dma_lint.f bgn_reg:rtl/reg/reg_lint.f
