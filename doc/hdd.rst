@@ -1,0 +1,94 @@
+Fast path and syndrome unit
+===========================
+
+bgn_hdd decodes hard jobs with the majority-logic algorithm of the algorithm specification (section Hard-decision decoder). It works on one block column of Z symbols a cycle. bgn_syn computes the syndrome, the zero count and the erased flag of every hard plane while it is written to its page, and checks the CRC of decoded data for the output path.
+
+Structure of bgn_hdd
+--------------------
+
+The decoder has two engines that share the state memory.
+
+* The front takes one job at a time from the hard job queue and runs its passes: one initialization pass, then one pass per iteration. A pass walks the block columns 0 to Nb-1, one a cycle, through the column pipeline (bgn_hdd_col) and the syndrome accumulator (bgn_col_acc).
+* The output engine (bgn_hdd_out) takes a finished job. For a converged decode it claims a free fast slot, then sweeps the columns once, writing the Nb-2 data columns of decisions to the slot and counting flips over all Nb columns. It then offers the result word. Jobs without data (ERASED, REREAD, ABORTED, TIMEOUT) go straight to the result.
+
+The hard plane is copied into its own memory during the initialization pass, so the output sweep never reads the page. We free the page as soon as the initialization pass has read its last column, and the page read port is used by initialization passes only.
+
+Passes
+------
+
+Every pass issues one column a cycle and is followed by the accumulator latency. The initialization pass reads the page instead of the state memory and writes decision = hard symbol and reliability = 1. An iteration pass reads the state, forms both votes from the syndromes of the previous pass and writes the updated state. Both kinds feed the new decisions into the accumulator, which holds the next syndromes once the last column has been added. At that point the syndromes are copied into the registers that the next pass rotates, and the stop rules are applied.
+
+The front samples HDD_MAX_ITER and the early-stop disable bit when it takes the job. A budget of 0 is treated as 1 and one above 16 as 16. After each pass, with t the number of iterations run:
+
+* a killed job ends with ABORTED or TIMEOUT, no data and 0 iterations,
+* with early stop enabled, a zero syndrome ends the decode with success after t iterations (t = 0 after the initialization pass),
+* at t = HDD_MAX_ITER the decode ends, with success exactly when the syndrome is zero,
+* otherwise the next iteration starts.
+
+A success leaves with has_data = 1 and status OK_FAST, and the output path then checks the CRC. A failure leaves as REREAD with no data, because the soft fallback is not built yet.
+
+Output and initialization together
+----------------------------------
+
+When a decode ends and the next job is already queued, the next job's initialization pass runs during the output sweep of the finished job. Two rules keep them apart:
+
+* An initialization pass may start only once the output sweep of the previous job has started (its slot is claimed). Both walk the columns upwards and the pass writes a column 5 cycles after issuing it, so every column is read by the output sweep before it is overwritten.
+* An iteration pass waits while the output engine is sweeping, because both read the state memory. This costs cycles only when the finished job has more columns than the new job's initialization pass.
+
+Kill handling
+-------------
+
+The kill mask is checked when a job is taken and after every pass. A job that is marked when it is taken completes ABORTED (or TIMEOUT) without decoding, and its page is freed at once. A running job stops at the end of the current pass and its decisions are discarded. Once a converged job has been handed to the output engine it is no longer checked here. Its output sweep completes and the result is sent with has_data = 1, and the output path, which sees the same kill mask, completes it ABORTED or TIMEOUT and releases its slot. The slot claim is therefore never taken back by bgn_hdd.
+
+Pipeline
+--------
+
+A column enters at S0 and its decisions are part of the accumulator output at S7.
+
+=====  ===================================================================
+stage  work
+=====  ===================================================================
+S0     column index to the code table read port
+S1     descriptor returns, rotation amounts Z - s and inverse coefficients
+S2     both layer syndromes rotated into column order (bgn_rot_col)
+S3     rotated syndromes scaled by the inverse coefficient (bgn_gf_mul_col), state or page read issued
+S4     votes and update table, new decisions into the accumulator
+S5     state written, hard plane written during initialization
+S4+3   accumulator output complete, stop rules applied
+=====  ===================================================================
+
+The rotators and multipliers each have a stage of their own. The next pass issues its first column in the cycle after the stop rules, so a pass costs Nb + 7 cycles.
+
+The output sweep reads the state and hard-plane memories at O0, writes the slot and forms the flip bits at O1, counts them in two stages and adds them to the 16-bit flip counters at O3.
+
+Memories
+--------
+
+=============  =====================  ================================  ====================
+memory         size                   written by                        read by
+=============  =====================  ================================  ====================
+state          36 x 1,536 bits, 1R1W  every pass (S5)                   iteration passes (S3), output sweep
+hard plane     36 x 1,152 bits, 1R1W  initialization pass (S5)          output sweep
+=============  =====================  ================================  ====================
+
+A state word holds the 192 decisions (6 bits each) in the column word layout, followed by the 192 reliabilities (2 bits each). Lanes at Z and above hold zero decisions, because the page lanes there are zero and their votes always agree. Both memories sit behind bgn_ram_1r1w.
+
+Throughput
+----------
+
+On the default code (Nb = 32, Z = 192) with early stop disabled and 16 iterations, a job takes 17 passes of 39 cycles plus 3 cycles to hand over, which is 666 cycles per codeword in steady state against the target of 819. We measured this in a unit-level Verilator simulation of bgn_hdd alone, with 24 back-to-back jobs with 3 bit errors each, an output path that accepts every result and frees every slot at once, and the interval between consecutive results taken from the fifth result on. Every interval was 666 cycles. That simulation is not yet part of make test.
+
+bgn_syn
+-------
+
+The stream part takes the column words on cmd_col_* as the command unit writes them. A column may arrive in every cycle, and pages may follow back to back. The descriptor is requested in the cycle the column arrives, and the column enters bgn_col_acc one cycle later. The zero count of a column is 6Z minus its ones, since lanes at Z and above are zero. The threshold (reg_erased_thr) is sampled with the first column of each page. The answer on syn_page_* is valid 5 cycles after the page's last column:
+
+===============  ====================================================
+output           meaning
+===============  ====================================================
+syn_page_idx     page of the answer
+syn_page_zero    both layer syndromes are zero
+syn_page_erased  zero bits among the 6N codeword bits <= threshold
+===============  ====================================================
+
+The CRC part takes 1 to 32 bytes a beat on syn_crc_in_*, with no gaps required. It runs the CRC-32C over all D data bytes, including the four stored CRC bytes, and compares the register with the residue 0xB798B438. That value remains exactly when the stored CRC matches the CRC of bytes 0 to D-5, so the stored bytes need no alignment to a beat. syn_crc_done is a one-cycle pulse 2 cycles after the beat with syn_crc_in_last, and syn_crc_ok is valid with it and held until the next answer.
