@@ -4,7 +4,7 @@
 
 // FIELD AND CODE LIMITS
 localparam integer BGN_GF_BITS      = 6;               // GF(64) symbol
-localparam integer BGN_GF_POLY      = 7'h43;           // x^6 + x + 1
+localparam integer BGN_GF_POLY      = 'h43;            // x^6 + x + 1
 localparam integer BGN_LAYERS       = 2;
 localparam integer BGN_NB_MIN       = 3;
 localparam integer BGN_NB_MAX       = 36;
