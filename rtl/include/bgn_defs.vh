@@ -2,6 +2,9 @@
 `ifndef BGN_DEFS_VH
 `define BGN_DEFS_VH
 
+// Every unit includes the whole file, so most of these are unused in any one module
+// verilator lint_off UNUSEDPARAM
+
 // FIELD AND CODE LIMITS
 localparam integer BGN_GF_BITS      = 6;               // GF(64) symbol
 localparam integer BGN_GF_POLY      = 'h43;            // x^6 + x + 1
@@ -198,5 +201,7 @@ localparam integer BGN_RES_ITER_LSB  = BGN_RES_STAT_LSB + BGN_CPL_STATUS_W;   //
 localparam integer BGN_RES_F01_LSB   = BGN_RES_ITER_LSB + BGN_ITER_W;         // 54
 localparam integer BGN_RES_F10_LSB   = BGN_RES_F01_LSB + BGN_FLIP_W;          // 70
 localparam integer BGN_RES_W         = BGN_RES_F10_LSB + BGN_FLIP_W;          // 86
+
+// verilator lint_on UNUSEDPARAM
 
 `endif
