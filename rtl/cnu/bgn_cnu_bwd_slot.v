@@ -1,24 +1,26 @@
 // Backward ring slot: a backward ECN, a merge ECN and the output compaction.
 module bgn_cnu_bwd_slot #(
-    parameter integer ADDR_W = 7
+    parameter integer FWD_SLOTS = 16
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              bwd_flush,
-    input  wire              bwd_arm,
-    input  wire [       1:0] bwd_arm_kind,
-    input  wire [ADDR_W-1:0] bwd_arm_fwd_addr,
-    input  wire [     207:0] bwd_msg_data,
-    input  wire [     207:0] bwd_bank_data,
-    input  wire [     207:0] bwd_p_msg,
-    output wire [     207:0] bwd_rows,
-    output wire              bwd_bank_rd_en,
-    output wire [       3:0] bwd_bank_rd_idx,
-    output wire [ADDR_W-1:0] bwd_bank_rd_addr,
-    output wire              bwd_carry,
-    output wire [     207:0] bwd_v2c,
-    output wire              bwd_done,
-    output wire [     207:0] bwd_done_c2v
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 bwd_flush,
+    input  wire                 bwd_arm,
+    input  wire [          1:0] bwd_arm_kind,
+    input  wire                 bwd_arm_hit,
+    input  wire [FWD_SLOTS-1:0] bwd_arm_src,
+    input  wire [        207:0] bwd_msg_data,
+    input  wire [        207:0] bwd_ram_data,
+    input  wire [        207:0] bwd_row_data,
+    input  wire [        207:0] bwd_p_msg,
+    output wire [        207:0] bwd_rows,
+    output wire                 bwd_row_rd_en,
+    output wire [          3:0] bwd_row_rd_idx,
+    output wire [FWD_SLOTS-1:0] bwd_row_rd_src,
+    output wire                 bwd_carry,
+    output wire [        207:0] bwd_v2c,
+    output wire                 bwd_done,
+    output wire [        207:0] bwd_done_c2v
 );
 
   `undef BGN_DEFS_VH
@@ -44,12 +46,17 @@ module bgn_cnu_bwd_slot #(
   localparam integer MERGE_LAST = BGN_MERGE_STEPS - 1;
 
   // OPERAND LOAD
-  // Phase e reads forward bank e, and phase e + 1 captures its entry, so the
-  // merge column message fills one entry a step ahead of its use.
+  // F(k-1) comes either from the forward RAM, read at the arm and captured
+  // whole in phase 1, or from the rows of the forward slot that is still
+  // producing it, entry e captured in phase e. Entry 0 of the slot path is
+  // staged for a cycle so that Q is never written while the previous merge
+  // in this slot still runs its last step.
   reg                  bwd_ld_active_q;
   reg  [     PH_W-1:0] bwd_ld_ph_q;
   reg  [          1:0] bwd_kind_q;
-  reg  [   ADDR_W-1:0] bwd_fwd_addr_q;
+  reg                  bwd_hit_q;
+  reg  [FWD_SLOTS-1:0] bwd_src_q;
+  reg  [    ENT_W-1:0] bwd_stage0_q;
   reg  [BGN_MSG_W-1:0] bwd_q_msg_q;  // v2c of this edge
   reg  [BGN_MSG_W-1:0] mrg_q_msg_q;  // forward message F(k-1)
 
@@ -60,12 +67,14 @@ module bgn_cnu_bwd_slot #(
       bwd_ld_active_q <= 1'b0;
       bwd_ld_ph_q     <= {PH_W{1'b0}};
       bwd_kind_q      <= KIND_MID;
+      bwd_hit_q       <= 1'b0;
     end else if (bwd_flush) begin
       bwd_ld_active_q <= 1'b0;
     end else if (bwd_arm) begin
       bwd_ld_active_q <= 1'b1;
       bwd_ld_ph_q     <= 5'd1;
       bwd_kind_q      <= bwd_arm_kind;
+      bwd_hit_q       <= bwd_arm_hit;
     end else if (bwd_ld_active_q) begin
       bwd_ld_active_q <= (bwd_ld_ph_q != BGN_NM[PH_W-1:0]);
       bwd_ld_ph_q     <= bwd_ld_ph_q + 5'd1;
@@ -74,7 +83,8 @@ module bgn_cnu_bwd_slot #(
 
   always @(posedge clk) begin
     if (bwd_arm) begin
-      bwd_fwd_addr_q <= bwd_arm_fwd_addr;
+      bwd_src_q    <= bwd_arm_src;
+      bwd_stage0_q <= bwd_row_data[0+:ENT_W];
     end
     if (ld_start) begin
       bwd_q_msg_q <= bwd_msg_data;
@@ -84,19 +94,24 @@ module bgn_cnu_bwd_slot #(
   genvar e;
   generate
     for (e = 0; e < BGN_NM; e = e + 1) begin : g_mrg_q
+      localparam integer PH_ROW = (e == 0) ? 1 : e;
+      wire [ENT_W-1:0] row_ent = (e == 0) ? bwd_stage0_q : bwd_row_data[e*ENT_W+:ENT_W];
+
       always @(posedge clk) begin
-        localparam integer PH_CAPTURE = e + 1;
-        if (bwd_ld_active_q && bwd_ld_ph_q == PH_CAPTURE[PH_W-1:0]) begin
-          mrg_q_msg_q[e*ENT_W+:ENT_W] <= bwd_bank_data[e*ENT_W+:ENT_W];
+        if (bwd_ld_active_q && bwd_hit_q && bwd_ld_ph_q == PH_ROW[PH_W-1:0]) begin
+          mrg_q_msg_q[e*ENT_W+:ENT_W] <= row_ent;
+        end else if (ld_start && !bwd_hit_q) begin
+          mrg_q_msg_q[e*ENT_W+:ENT_W] <= bwd_ram_data[e*ENT_W+:ENT_W];
         end
       end
     end
   endgenerate
 
-  assign bwd_bank_rd_en = bwd_arm ? (bwd_arm_kind != KIND_TAIL) :
-                          (bwd_ld_active_q && !bwd_ld_ph_q[PH_W-1] && bwd_kind_q != KIND_TAIL);
-  assign bwd_bank_rd_idx = bwd_arm ? {BGN_NM_W{1'b0}} : bwd_ld_ph_q[BGN_NM_W-1:0];
-  assign bwd_bank_rd_addr = bwd_arm ? bwd_arm_fwd_addr : bwd_fwd_addr_q;
+  assign bwd_row_rd_en = bwd_arm ? (bwd_arm_hit && bwd_arm_kind != KIND_TAIL) :
+                         (bwd_ld_active_q && bwd_hit_q && !bwd_ld_ph_q[PH_W-1] &&
+                          bwd_kind_q != KIND_TAIL);
+  assign bwd_row_rd_idx = bwd_arm ? {BGN_NM_W{1'b0}} : bwd_ld_ph_q[BGN_NM_W-1:0];
+  assign bwd_row_rd_src = bwd_arm ? bwd_arm_src : bwd_src_q;
 
   // BACKWARD ECN
   wire             bwd_ent_valid;

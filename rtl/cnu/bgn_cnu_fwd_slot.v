@@ -11,9 +11,10 @@ module bgn_cnu_fwd_slot #(
     input  wire [     207:0] fwd_in_msg,
     input  wire [     207:0] fwd_p_msg,
     output wire [     207:0] fwd_rows,
+    output wire              fwd_busy,
+    output wire [ADDR_W-1:0] fwd_cur_addr,
     output wire              fwd_out_valid,
     output wire [       3:0] fwd_out_step,
-    output wire [      12:0] fwd_out_ent,
     output wire [ADDR_W-1:0] fwd_out_addr
 );
 
@@ -45,7 +46,7 @@ module bgn_cnu_fwd_slot #(
   wire [ENT_W-1:0] ecn_ent;
   wire             ecn_out_valid;
   wire [      4:0] ecn_out_step;
-  wire [      2:0] ecn_flags_unused;
+  wire [     14:0] ecn_flags_unused;
 
   bgn_cnu_ecn #(
       .STEPS(BGN_NM)
@@ -57,15 +58,15 @@ module bgn_cnu_fwd_slot #(
       .ecn_mode     (fwd_pass ? MODE_PASS_Q : MODE_ECN),
       .ecn_p_msg    (fwd_p_msg),
       .ecn_q_msg    (fwd_q_msg_q),
-      .ecn_busy     (ecn_flags_unused[0]),
+      .ecn_busy     (fwd_busy),
       .ecn_step     (ecn_step),
       .ecn_ent_valid(ecn_ent_valid),
       .ecn_ent      (ecn_ent),
-      .ecn_out_busy (ecn_flags_unused[1]),
-      .ecn_out_last (ecn_flags_unused[2]),
+      .ecn_out_busy (ecn_flags_unused[0]),
+      .ecn_out_last (ecn_flags_unused[1]),
       .ecn_out_valid(ecn_out_valid),
       .ecn_out_step (ecn_out_step),
-      .ecn_out_ent  (fwd_out_ent)
+      .ecn_out_ent  (ecn_flags_unused[14:2])
   );
 
   // OUTPUT ROWS
@@ -89,5 +90,6 @@ module bgn_cnu_fwd_slot #(
   assign fwd_out_step  = ecn_out_step[BGN_NM_W-1:0];
   wire fwd_step_unused = ecn_out_step[4];
   assign fwd_out_addr = fwd_out_addr_q;
+  assign fwd_cur_addr = fwd_addr_q;
 
 endmodule

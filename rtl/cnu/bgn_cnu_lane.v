@@ -60,9 +60,10 @@ module bgn_cnu_lane (
 
   // FORWARD RING
   wire [   MSG_W*FWD_SLOTS-1:0] fwd_rows;
+  wire [         FWD_SLOTS-1:0] fwd_busy;
+  wire [  ADDR_W*FWD_SLOTS-1:0] fwd_cur_addr;
   wire [         FWD_SLOTS-1:0] fwd_out_valid;
   wire [BGN_NM_W*FWD_SLOTS-1:0] fwd_out_step;
-  wire [   ENT_W*FWD_SLOTS-1:0] fwd_out_ent;
   wire [  ADDR_W*FWD_SLOTS-1:0] fwd_out_addr;
 
   genvar f;
@@ -83,9 +84,10 @@ module bgn_cnu_lane (
           .fwd_in_msg   (cnu_in_msg),
           .fwd_p_msg    (fwd_rows[PREV*MSG_W+:MSG_W]),
           .fwd_rows     (fwd_rows[f*MSG_W+:MSG_W]),
+          .fwd_busy     (fwd_busy[f]),
+          .fwd_cur_addr (fwd_cur_addr[f*ADDR_W+:ADDR_W]),
           .fwd_out_valid(fwd_out_valid[f]),
           .fwd_out_step (fwd_out_step[f*BGN_NM_W+:BGN_NM_W]),
-          .fwd_out_ent  (fwd_out_ent[f*ENT_W+:ENT_W]),
           .fwd_out_addr (fwd_out_addr[f*ADDR_W+:ADDR_W])
       );
     end
@@ -144,16 +146,62 @@ module bgn_cnu_lane (
     end
   end
 
+  // FORWARD STORE
+  // A forward message is written whole in the cycle after its last step.
+  // Until then, and for that one cycle, merges take it from the slot rows.
+  wire    [FWD_SLOTS-1:0] fwd_done;
+  wire    [FWD_SLOTS-1:0] fwd_hit;
+  reg     [    MSG_W-1:0] fwd_wr_data;
+  reg     [   ADDR_W-1:0] fwd_wr_addr;
+  wire    [    MSG_W-1:0] fwd_rd_data;
+  integer                 w;
+
+  genvar h;
+  generate
+    for (h = 0; h < FWD_SLOTS; h = h + 1) begin : g_hit
+      wire [ADDR_W-1:0] out_addr = fwd_out_addr[h*ADDR_W+:ADDR_W];
+      wire [ADDR_W-1:0] cur_addr = fwd_cur_addr[h*ADDR_W+:ADDR_W];
+      assign fwd_done[h] = fwd_out_valid[h] && (&fwd_out_step[h*BGN_NM_W+:BGN_NM_W]);
+      assign fwd_hit[h] = (fwd_busy[h] && cur_addr == seq_arm_fwd_addr) ||
+                          (fwd_done[h] && out_addr == seq_arm_fwd_addr);
+    end
+  endgenerate
+
+  always @(*) begin
+    fwd_wr_data = {MSG_W{1'b0}};
+    fwd_wr_addr = {ADDR_W{1'b0}};
+    for (w = 0; w < FWD_SLOTS; w = w + 1) begin
+      fwd_wr_data = fwd_wr_data | ({MSG_W{fwd_done[w]}} & fwd_rows[w*MSG_W+:MSG_W]);
+      fwd_wr_addr = fwd_wr_addr | ({ADDR_W{fwd_done[w]}} & fwd_out_addr[w*ADDR_W+:ADDR_W]);
+    end
+  end
+
+  wire arm_hit = |fwd_hit;
+
+  bgn_ram_1r1w #(
+      .WIDTH (MSG_W),
+      .DEPTH (STORE_DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_fwd_store (
+      .clk        (clk),
+      .ram_wr_en  (|fwd_done),
+      .ram_wr_addr(fwd_wr_addr),
+      .ram_wr_data(fwd_wr_data),
+      .ram_rd_en  (seq_arm && !arm_hit && seq_arm_kind != KIND_TAIL),
+      .ram_rd_addr(seq_arm_fwd_addr),
+      .ram_rd_data(fwd_rd_data)
+  );
+
   // BACKWARD AND MERGE RING
-  wire [   MSG_W*BWD_SLOTS-1:0] bwd_rows;
-  wire [         BWD_SLOTS-1:0] bwd_rd_en;
-  wire [BGN_NM_W*BWD_SLOTS-1:0] bwd_rd_idx;
-  wire [  ADDR_W*BWD_SLOTS-1:0] bwd_rd_addr;
-  wire [         BWD_SLOTS-1:0] bwd_carry;
-  wire [   MSG_W*BWD_SLOTS-1:0] bwd_v2c;
-  wire [         BWD_SLOTS-1:0] bwd_done;
-  wire [   MSG_W*BWD_SLOTS-1:0] bwd_done_c2v;
-  wire [             MSG_W-1:0] bank_rd_data;
+  wire [    MSG_W*BWD_SLOTS-1:0] bwd_rows;
+  wire [          BWD_SLOTS-1:0] bwd_rd_en;
+  wire [ BGN_NM_W*BWD_SLOTS-1:0] bwd_rd_idx;
+  wire [FWD_SLOTS*BWD_SLOTS-1:0] bwd_rd_src;
+  wire [          BWD_SLOTS-1:0] bwd_carry;
+  wire [    MSG_W*BWD_SLOTS-1:0] bwd_v2c;
+  wire [          BWD_SLOTS-1:0] bwd_done;
+  wire [    MSG_W*BWD_SLOTS-1:0] bwd_done_c2v;
+  wire [              MSG_W-1:0] row_data;
 
   genvar b;
   generate
@@ -162,47 +210,58 @@ module bgn_cnu_lane (
       localparam integer SLOT = b;
 
       bgn_cnu_bwd_slot #(
-          .ADDR_W(ADDR_W)
+          .FWD_SLOTS(FWD_SLOTS)
       ) u_slot (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .bwd_flush       (cnu_flush),
-          .bwd_arm         (seq_arm && cnu_bptr_q == SLOT[BPTR_W-1:0]),
-          .bwd_arm_kind    (seq_arm_kind),
-          .bwd_arm_fwd_addr(seq_arm_fwd_addr),
-          .bwd_msg_data    (msg_rd_data),
-          .bwd_bank_data   (bank_rd_data),
-          .bwd_p_msg       (bwd_rows[PREV*MSG_W+:MSG_W]),
-          .bwd_rows        (bwd_rows[b*MSG_W+:MSG_W]),
-          .bwd_bank_rd_en  (bwd_rd_en[b]),
-          .bwd_bank_rd_idx (bwd_rd_idx[b*BGN_NM_W+:BGN_NM_W]),
-          .bwd_bank_rd_addr(bwd_rd_addr[b*ADDR_W+:ADDR_W]),
-          .bwd_carry       (bwd_carry[b]),
-          .bwd_v2c         (bwd_v2c[b*MSG_W+:MSG_W]),
-          .bwd_done        (bwd_done[b]),
-          .bwd_done_c2v    (bwd_done_c2v[b*MSG_W+:MSG_W])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .bwd_flush     (cnu_flush),
+          .bwd_arm       (seq_arm && cnu_bptr_q == SLOT[BPTR_W-1:0]),
+          .bwd_arm_kind  (seq_arm_kind),
+          .bwd_arm_hit   (arm_hit),
+          .bwd_arm_src   (fwd_hit),
+          .bwd_msg_data  (msg_rd_data),
+          .bwd_ram_data  (fwd_rd_data),
+          .bwd_row_data  (row_data),
+          .bwd_p_msg     (bwd_rows[PREV*MSG_W+:MSG_W]),
+          .bwd_rows      (bwd_rows[b*MSG_W+:MSG_W]),
+          .bwd_row_rd_en (bwd_rd_en[b]),
+          .bwd_row_rd_idx(bwd_rd_idx[b*BGN_NM_W+:BGN_NM_W]),
+          .bwd_row_rd_src(bwd_rd_src[b*FWD_SLOTS+:FWD_SLOTS]),
+          .bwd_carry     (bwd_carry[b]),
+          .bwd_v2c       (bwd_v2c[b*MSG_W+:MSG_W]),
+          .bwd_done      (bwd_done[b]),
+          .bwd_done_c2v  (bwd_done_c2v[b*MSG_W+:MSG_W])
       );
     end
   endgenerate
 
-  // FORWARD STORE
-  bgn_cnu_fstore #(
-      .WRITERS(FWD_SLOTS),
-      .READERS(BWD_SLOTS),
-      .DEPTH  (STORE_DEPTH),
-      .ADDR_W (ADDR_W)
-  ) u_fstore (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .fs_wr_valid(fwd_out_valid),
-      .fs_wr_idx  (fwd_out_step),
-      .fs_wr_ent  (fwd_out_ent),
-      .fs_wr_addr (fwd_out_addr),
-      .fs_rd_en   (bwd_rd_en),
-      .fs_rd_idx  (bwd_rd_idx),
-      .fs_rd_addr (bwd_rd_addr),
-      .fs_rd_data (bank_rd_data)
-  );
+  // ROW ROUTING
+  // Each merge on the slot path reads entry e of its forward slot in phase e,
+  // so every entry index has at most one reader a cycle.
+  genvar e;
+  generate
+    for (e = 0; e < BGN_NM; e = e + 1) begin : g_route
+      reg     [FWD_SLOTS-1:0] src;
+      reg     [    ENT_W-1:0] ent;
+      integer                 r;
+      integer                 j;
+
+      always @(*) begin
+        src = {FWD_SLOTS{1'b0}};
+        for (r = 0; r < BWD_SLOTS; r = r + 1) begin
+          if (bwd_rd_en[r] && bwd_rd_idx[r*BGN_NM_W+:BGN_NM_W] == e) begin
+            src = src | bwd_rd_src[r*FWD_SLOTS+:FWD_SLOTS];
+          end
+        end
+        ent = {ENT_W{1'b0}};
+        for (j = 0; j < FWD_SLOTS; j = j + 1) begin
+          ent = ent | ({ENT_W{src[j]}} & fwd_rows[j*MSG_W+e*ENT_W+:ENT_W]);
+        end
+      end
+
+      assign row_data[e*ENT_W+:ENT_W] = ent;
+    end
+  endgenerate
 
   // OUTPUT
   // Framing follows the arm by a fixed delay; the data come from the slot

@@ -2,7 +2,6 @@ rtl/common/bgn_ram_1r1w.v
 rtl/cnu/bgn_cnu_ecn.v
 rtl/cnu/bgn_cnu_fwd_slot.v
 rtl/cnu/bgn_cnu_bwd_slot.v
-rtl/cnu/bgn_cnu_fstore.v
 rtl/cnu/bgn_cnu_seq.v
 rtl/cnu/bgn_cnu_lane.v
 rtl/cnu/bgn_cnu.v

@@ -1,0 +1,227 @@
+// Framing, order, latency and message assertions for one check-node lane.
+module bgn_cnu_lane_chk #(
+    parameter integer STORE_DEPTH = 128,
+    parameter integer ADDR_W      = 7
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              cnu_flush,
+    input wire              cnu_in_valid,
+    input wire              cnu_in_first,
+    input wire              cnu_in_last,
+    input wire [     207:0] cnu_in_msg,
+    input wire              cnu_out_valid,
+    input wire              cnu_out_first,
+    input wire              cnu_out_last,
+    input wire [     207:0] cnu_out_c2v,
+    input wire [     207:0] cnu_out_v2c,
+    input wire              seq_arm,
+    input wire [ADDR_W-1:0] seq_arm_addr,
+    input wire [ADDR_W-1:0] cnu_in_addr_q,
+    input wire [       5:0] seq_count_unused,
+    input wire [      19:0] bwd_done,
+    input wire [      19:0] bwd_carry
+);
+
+  localparam integer NM = 16;
+  localparam integer ENT_W = 13;
+  localparam integer SYM_W = 6;
+  localparam integer COST_MAX = 127;
+  localparam integer DEGREE_MAX = 36;
+  localparam integer LATENCY_MAX = 24;
+  localparam integer FWD_READ_SPAN = 16;  // merges read F(k-1) until 15 cycles after the arm
+
+  function automatic logic sorted_msg(input logic [207:0] msg);
+    sorted_msg = (msg[SYM_W+:7] == 7'd0);
+    for (int i = 1; i < NM; i++) begin
+      if (msg[i*ENT_W+SYM_W+:7] < msg[(i-1)*ENT_W+SYM_W+:7]) sorted_msg = 1'b0;
+    end
+  endfunction
+
+  // A symbol may repeat in a compacted message only as the saturated fill
+  function automatic logic compacted_msg(input logic [207:0] msg);
+    compacted_msg = 1'b1;
+    for (int i = 1; i < NM; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (msg[i*ENT_W+:SYM_W] == msg[j*ENT_W+:SYM_W] && msg[i*ENT_W+SYM_W+:7] != COST_MAX[6:0])
+          compacted_msg = 1'b0;
+      end
+    end
+  endfunction
+
+  // SHADOW OF THE FRAMING
+  // Expected outputs are kept in rings: the v2c of every edge in output
+  // order, and the latest cycle of every check's first output.
+  localparam integer RING = 256;
+  localparam integer DUE_RING = 64;
+
+  logic         in_inside_q;
+  logic [  5:0] in_count_q;
+  logic [207:0] in_msgs_q                                [0:DEGREE_MAX-1];
+  logic [209:0] out_mem_q                                [      0:RING-1];  // {first, last, v2c}
+  int           out_wr_q;
+  int           out_rd_q;
+  int           due_mem_q                                [  0:DUE_RING-1];
+  int           due_wr_q;
+  int           due_rd_q;
+  int           cycle_q;
+  logic         out_inside_q;
+
+  wire          in_fire = cnu_in_valid && !cnu_flush;
+  wire          exp_any = (out_wr_q != out_rd_q);
+  wire  [209:0] exp_head = out_mem_q[out_rd_q%RING];
+  wire          due_any = (due_wr_q != due_rd_q);
+  wire  [ 31:0] due_cycle = due_mem_q[due_rd_q%DUE_RING];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_inside_q  <= 1'b0;
+      in_count_q   <= '0;
+      out_wr_q     <= 0;
+      out_rd_q     <= 0;
+      due_wr_q     <= 0;
+      due_rd_q     <= 0;
+      cycle_q      <= 0;
+      out_inside_q <= 1'b0;
+    end else if (cnu_flush) begin
+      in_inside_q  <= 1'b0;
+      in_count_q   <= '0;
+      out_wr_q     <= 0;
+      out_rd_q     <= 0;
+      due_wr_q     <= 0;
+      due_rd_q     <= 0;
+      cycle_q      <= cycle_q + 1;
+      out_inside_q <= 1'b0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (in_fire) begin
+        in_inside_q <= !cnu_in_last;
+        in_count_q  <= cnu_in_last ? 6'd0 : in_count_q + 6'd1;
+        if (!cnu_in_last && in_count_q < DEGREE_MAX) in_msgs_q[in_count_q] <= cnu_in_msg;
+        if (cnu_in_last) begin
+          out_mem_q[out_wr_q%RING] <= {1'b1, in_count_q == 6'd0, cnu_in_msg};
+          for (int k = 0; k < DEGREE_MAX; k++) begin
+            if (k < in_count_q) begin
+              out_mem_q[(out_wr_q+1+k)%RING] <= {
+                1'b0, k == in_count_q - 1, in_msgs_q[in_count_q-1-k]
+              };
+            end
+          end
+          out_wr_q <= out_wr_q + in_count_q + 1;
+          due_mem_q[due_wr_q%DUE_RING] <= cycle_q + LATENCY_MAX;
+          due_wr_q <= due_wr_q + 1;
+        end
+      end
+      if (cnu_out_valid && exp_any) begin
+        out_rd_q <= out_rd_q + 1;
+        if (cnu_out_first && due_any) due_rd_q <= due_rd_q + 1;
+        out_inside_q <= !cnu_out_last;
+      end
+    end
+  end
+
+  // INPUT
+  a_in_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cnu_flush, cnu_in_valid}
+  ) && (!cnu_in_valid || !$isunknown(
+      {cnu_in_first, cnu_in_last}
+  )));
+
+  a_in_first_outside :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    cnu_in_valid && cnu_in_first |-> !in_inside_q);
+
+  a_in_rest_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    cnu_in_valid && !cnu_in_first |-> in_inside_q);
+
+  a_in_degree_min :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    cnu_in_valid && cnu_in_first |-> !cnu_in_last);
+
+  a_in_degree_max :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    cnu_in_valid && !cnu_in_last |-> in_count_q < DEGREE_MAX - 1);
+
+  a_in_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush) cnu_in_valid |-> sorted_msg(
+      cnu_in_msg
+  ));
+
+  // OUTPUT ORDER AND FRAMING
+  a_out_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      cnu_out_valid
+  ) && (!cnu_out_valid || !$isunknown(
+      {cnu_out_first, cnu_out_last}
+  )));
+
+  a_out_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush) cnu_out_valid |-> exp_any);
+
+  a_out_v2c_order :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    cnu_out_valid && exp_any |->
+      {cnu_out_first, cnu_out_last, cnu_out_v2c} == exp_head);
+
+  a_out_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush) out_inside_q |-> cnu_out_valid);
+
+  // From 24 cycles after a check's last input, the output is never idle
+  // until that check's first output has left.
+  a_out_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    due_any && cycle_q >= int'(due_cycle) |-> cnu_out_valid);
+
+  // OUTPUT MESSAGES
+  a_out_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush) cnu_out_valid |-> !$isunknown(
+      cnu_out_c2v
+  ) && sorted_msg(
+      cnu_out_c2v
+  ));
+
+  a_out_compacted :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush) cnu_out_valid |-> compacted_msg(
+      cnu_out_c2v
+  ));
+
+  // INTERNAL
+  a_done_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bwd_done) && $onehot0(bwd_carry));
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_count_unused <= 6'd32);
+
+  // An edge address may be reused only once every read of the old edge is
+  // done, the last being a merge reading F(k-1) up to 15 cycles after its arm.
+  a_store_span :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    seq_arm |-> ADDR_W'(cnu_in_addr_q - seq_arm_addr) < ADDR_W'(STORE_DEPTH - FWD_READ_SPAN - 1));
+
+endmodule
+
+bind bgn_cnu_lane bgn_cnu_lane_chk #(
+    .STORE_DEPTH(STORE_DEPTH),
+    .ADDR_W     (ADDR_W)
+) u_bgn_cnu_lane_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cnu_flush       (cnu_flush),
+    .cnu_in_valid    (cnu_in_valid),
+    .cnu_in_first    (cnu_in_first),
+    .cnu_in_last     (cnu_in_last),
+    .cnu_in_msg      (cnu_in_msg),
+    .cnu_out_valid   (cnu_out_valid),
+    .cnu_out_first   (cnu_out_first),
+    .cnu_out_last    (cnu_out_last),
+    .cnu_out_c2v     (cnu_out_c2v),
+    .cnu_out_v2c     (cnu_out_v2c),
+    .seq_arm         (seq_arm),
+    .seq_arm_addr    (seq_arm_addr),
+    .cnu_in_addr_q   (cnu_in_addr_q),
+    .seq_count_unused(seq_count_unused),
+    .bwd_done        (bwd_done),
+    .bwd_carry       (bwd_carry)
+);

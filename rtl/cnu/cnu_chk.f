@@ -1,0 +1,2 @@
+rtl/common/bgn_ram_1r1w_chk.sv
+rtl/cnu/bgn_cnu_lane_chk.sv
