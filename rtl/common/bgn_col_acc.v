@@ -48,12 +48,11 @@ module bgn_col_acc #(
     end
   end
 
+  // Data stages load every cycle to keep enable muxes off the wide paths
   always @(posedge clk) begin
-    if (acc_valid) begin
-      acc_col_s0  <= acc_col[USED_W-1:0];
-      acc_desc_s0 <= acc_desc;
-      acc_z_s0    <= acc_z;
-    end
+    acc_col_s0  <= acc_col[USED_W-1:0];
+    acc_desc_s0 <= acc_desc;
+    acc_z_s0    <= acc_z;
   end
 
   // ROTATE STAGE
@@ -93,10 +92,8 @@ module bgn_col_acc #(
 
       // A zero entry contributes nothing, whatever its coefficient field holds
       always @(posedge clk) begin
-        if (acc_valid_s0) begin
-          acc_rot_s1[layer]  <= rotated_s0;
-          acc_coef_s1[layer] <= nonzero_s0 ? coef_s0 : {SYM_W{1'b0}};
-        end
+        acc_rot_s1[layer]  <= rotated_s0;
+        acc_coef_s1[layer] <= nonzero_s0 ? coef_s0 : {SYM_W{1'b0}};
       end
 
       // SCALE AND ACCUMULATE

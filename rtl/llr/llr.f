@@ -1,0 +1,3 @@
+rtl/llr/bgn_llr_half.v
+rtl/llr/bgn_llr_sym.v
+rtl/llr/bgn_llr.v

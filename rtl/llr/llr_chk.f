@@ -1,0 +1,1 @@
+rtl/llr/bgn_llr_chk.sv

@@ -1,0 +1,61 @@
+# Yosys synthesis of one unit onto the ASAP7 RVT cells at the slow corner.
+# Environment: SYN_TOP, SYN_FILELISTS, SYN_OUT, SYN_LIBS (uncompressed liberty
+# files), optional SYN_DEFINES.
+yosys -import
+
+set top $::env(SYN_TOP)
+set out $::env(SYN_OUT)
+set libs $::env(SYN_LIBS)
+set clock_ps 2500
+
+# READ
+set read_args [list -DSYNTHESIS -Irtl/include --top $top]
+if {[info exists ::env(SYN_DEFINES)]} {
+  foreach define $::env(SYN_DEFINES) {
+    lappend read_args -D$define
+  }
+}
+foreach filelist $::env(SYN_FILELISTS) {
+  lappend read_args -f $filelist
+}
+foreach lib $libs {
+  read_liberty -lib $lib
+}
+read_slang {*}$read_args
+hierarchy -check -top $top
+
+# GENERIC SYNTHESIS
+synth -top $top -flatten
+opt -purge
+
+# MAPPING
+# Cells the platform keeps out of synthesis
+set lib_args {}
+foreach lib $libs {
+  lappend lib_args -liberty $lib
+}
+set dont_use {}
+foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $pattern
+}
+dfflibmap {*}$lib_args {*}$dont_use
+opt
+setundef -zero
+
+# Delay-driven mapping, then buffering and sizing of high-fanout nets
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+set script [open $out/abc.script w]
+puts $script "&get -n; &st; &dch; &nf; &put; buffer -c; topo; stime -c; upsize -c; dnsize -c"
+close $script
+abc -D $clock_ps -script $out/abc.script -constr $out/abc.constr {*}$lib_args {*}$dont_use
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+
+# REPORTS
+tee -o $out/synth_stat.txt stat {*}$lib_args
+check -mapped
+write_verilog -noattr -noexpr $out/netlist.v
