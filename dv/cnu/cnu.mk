@@ -4,9 +4,9 @@ CNU_TB_DIR := $(BUILD)/test-cnu
 CNU_TB_BIN := $(CNU_TB_DIR)/Vbgn_cnu
 CNU_TB_SRC := dv/cnu/tb_cnu.cpp dv/model/ems.cpp
 
-$(CNU_TB_BIN): $(CNU_TB_SRC) dv/model/ems.h rtl/cnu/cnu.f $(wildcard rtl/cnu/*.v rtl/common/*.v rtl/include/*.vh)
+$(CNU_TB_BIN): $(CNU_TB_SRC) dv/model/ems.h rtl/cnu/cnu.f rtl/cnu/cnu_chk.f $(wildcard rtl/cnu/*.v rtl/cnu/*.sv rtl/common/*.v rtl/include/*.vh)
 	@mkdir -p $(CNU_TB_DIR)
-	$(VERILATOR) $(VFLAGS) -f rtl/cnu/cnu.f --top-module bgn_cnu --Mdir $(CNU_TB_DIR) -o Vbgn_cnu \
+	$(VERILATOR) $(VFLAGS) -f rtl/cnu/cnu.f -f rtl/cnu/cnu_chk.f --top-module bgn_cnu --Mdir $(CNU_TB_DIR) -o Vbgn_cnu \
 	  -CFLAGS -I$(abspath dv/model) $(abspath $(CNU_TB_SRC))
 
 .PHONY: test-cnu

@@ -100,6 +100,7 @@ struct Check {
   int outputs_done = 0;
   long first_out = -1;
   bool late = false;
+  bool reported = false;
 };
 
 enum class Act { kIdle, kEdge, kFlush };
@@ -253,15 +254,19 @@ struct Harness {
   long cycle = 0;
   int failures = 0;
   int worst_latency = -1;
+  long failed_outputs = 0;
 
   explicit Harness(int argc, char** argv) : context(new VerilatedContext) {
     context->commandArgs(argc, argv);
     dut.reset(new Vbgn_cnu(context.get()));
   }
 
+  int scenario_failures = 0;
+
   void fail(const Scenario& s, const char* format, const std::string& detail) {
     ++failures;
-    if (failures <= 25) std::printf("FAIL %s seed 0x%08X cycle %ld: %s%s\n", s.name.c_str(), s.seed, cycle, format, detail.c_str());
+    if (++scenario_failures <= 6)
+      std::printf("FAIL %s seed 0x%08X cycle %ld: %s%s\n", s.name.c_str(), s.seed, cycle, format, detail.c_str());
   }
 
   void tick() {
@@ -301,6 +306,7 @@ struct Harness {
   // Runs one scenario; returns edges and cycles of the busy span for the rate figure.
   void run(Scenario& s, long& edges_in, long& span) {
     reset();
+    scenario_failures = 0;
     std::deque<Check*> pending;  // started and not fully output, in order
     long prev_last_out = -1;
     long first_in = -1;
@@ -337,22 +343,34 @@ struct Harness {
           if (position == 0) {
             front->first_out = cycle;
             const long bound = std::max(front->last_in + kLatencyMax, prev_last_out + 1);
-            worst_latency = std::max(worst_latency, static_cast<int>(cycle - front->last_in));
+            if (cycle > prev_last_out + 1)
+              worst_latency = std::max(worst_latency, static_cast<int>(cycle - front->last_in));
             if (cycle > bound && !front->late) fail(s, "first output late", " check " + std::to_string(front->id) + " by " + std::to_string(cycle - bound) + " cycles");
           }
           if (dut->cnu_out_first != (position == 0) || dut->cnu_out_last != (position == front->degree - 1))
             fail(s, "first/last flags wrong", " check " + std::to_string(front->id) + " position " + std::to_string(position));
+          int bad_entries = 0;
+          std::string first_bad;
           for (int lane = 0; lane < kLanes; ++lane)
             for (int e = 0; e < bgn::kMsgLen; ++e) {
               const MsgEntry c2v = unpack_entry(dut->cnu_out_c2v.data(), lane, e);
               const MsgEntry v2c = unpack_entry(dut->cnu_out_v2c.data(), lane, e);
               const MsgEntry want_c2v = front->c2v[edge][lane][e];
               const MsgEntry want_v2c = front->v2c[edge][lane][e];
-              if (c2v.sym != want_c2v.sym || c2v.cost != want_c2v.cost)
-                fail(s, "", entry_text("c2v", front->id, front->degree, lane, edge, e, want_c2v, c2v));
-              if (v2c.sym != want_v2c.sym || v2c.cost != want_v2c.cost)
-                fail(s, "", entry_text("v2c", front->id, front->degree, lane, edge, e, want_v2c, v2c));
+              if (c2v.sym != want_c2v.sym || c2v.cost != want_c2v.cost) {
+                if (bad_entries++ == 0) first_bad = entry_text("c2v", front->id, front->degree, lane, edge, e, want_c2v, c2v);
+              }
+              if (v2c.sym != want_v2c.sym || v2c.cost != want_v2c.cost) {
+                if (bad_entries++ == 0) first_bad = entry_text("v2c", front->id, front->degree, lane, edge, e, want_v2c, v2c);
+              }
             }
+          if (bad_entries > 0) {
+            ++failed_outputs;
+            if (!front->reported) {
+              front->reported = true;
+              fail(s, "", first_bad + " (" + std::to_string(bad_entries) + " entries differ in this output)");
+            }
+          }
           if (++front->outputs_done == front->degree) {
             prev_last_out = cycle;
             last_out = cycle;
@@ -387,10 +405,14 @@ struct Harness {
     for (Check* check : pending)
       fail(s, "check never completed", " check " + std::to_string(check->id));
     int expected_checks = 0;
-    for (const Check& check : s.checks) expected_checks += check.outputs_done == check.degree;
+    int bad_checks = 0;
+    for (const Check& check : s.checks) {
+      expected_checks += check.outputs_done == check.degree;
+      bad_checks += check.reported;
+    }
     span = last_out >= 0 && first_in >= 0 ? last_out - first_in + 1 : 0;
-    std::printf("%-20s seed 0x%08X: %zu checks, %d complete, %ld edges in %ld cycles\n", s.name.c_str(), s.seed,
-                s.checks.size(), expected_checks, edges_in, span);
+    std::printf("%-20s seed 0x%08X: %zu checks, %d complete, %d with wrong outputs, %ld edges in %ld cycles\n",
+                s.name.c_str(), s.seed, s.checks.size(), expected_checks, bad_checks, edges_in, span);
   }
 };
 
@@ -411,12 +433,14 @@ int main(int argc, char** argv) {
       std::printf("FAIL %s: %ld edges took %ld cycles, more than one per cycle\n", s.name.c_str(), edges, span);
     }
   }
-  std::printf("worst first-output latency %d cycles (limit %d)\n", harness.worst_latency, kLatencyMax);
+  std::printf("worst first-output latency %d cycles after the last input (limit %d), checks not held back by the previous one\n",
+              harness.worst_latency, kLatencyMax);
   if (harness.worst_latency < 0) {
     std::printf("FAIL no output was ever seen\n");
     return 1;
   }
   harness.dut->final();
-  std::printf("test-cnu: %s, %d failures\n", harness.failures ? "FAILED" : "passed", harness.failures);
+  std::printf("test-cnu: %s, %d failures, %ld outputs differ from the model\n", harness.failures ? "FAILED" : "passed",
+              harness.failures, harness.failed_outputs);
   return harness.failures ? 1 : 0;
 }
