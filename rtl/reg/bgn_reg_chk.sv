@@ -37,17 +37,23 @@ module bgn_reg_chk (
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> access)
   else $error("setup phase not followed by an access phase");
 
+  // Write data and strobes matter only on writes
   a_access_stable :
   assert property (@(posedge clk) disable iff (!rst_n) access && !reg_pready |=> access && $stable(
       reg_paddr
   ) && $stable(
       reg_pwrite
-  ) && $stable(
+  ))
+  else $error("APB request changed during wait states");
+
+  a_write_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && reg_pwrite && !reg_pready |=> $stable(
       reg_pwdata
   ) && $stable(
       reg_pstrb
   ))
-  else $error("APB request changed during wait states");
+  else $error("APB write data changed during wait states");
 
   a_read_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) access && !reg_pwrite |-> reg_pstrb == 4'd0)
