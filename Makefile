@@ -26,11 +26,12 @@ test: $(TEST_TARGETS)
 	@echo "test: $(words $(TEST_TARGETS)) test targets passed"
 
 # LINT: every shipped build, as top:filelist pairs
+LINT_WAIVERS = rtl/lint.vlt $(wildcard rtl/*/*.vlt)
 lint:
 	@set -e; for b in $(LINT_BUILDS); do \
 	  top=$${b%%:*}; f=$${b#*:}; \
 	  echo "lint $$top ($$f)"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl/include -f $$f --top-module $$top rtl/lint.vlt; \
+	  $(VERILATOR) --lint-only -Wall -Irtl/include -f $$f --top-module $$top $(LINT_WAIVERS); \
 	  $(SLANG) -q -Irtl/include -f $$f --top $$top; \
 	done
 
@@ -39,7 +40,7 @@ elab:
 	@set -e; mkdir -p $(BUILD)/elab; for b in $(ELAB_TOPS); do \
 	  top=$${b%%:*}; f=$${b#*:}; \
 	  echo "elab $$top"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -Irtl/include -F $$f --top $$top; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -Irtl/include -f $$f --top $$top; \
 	    hierarchy -top $$top; proc; flatten; opt_clean; check -assert -noinit; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"; \
 	done

@@ -1,7 +1,5 @@
 // Shared widths, fields, opcodes and status codes of the instance.
-`ifndef BGN_DEFS_VH
-`define BGN_DEFS_VH
-
+// Included inside every module body, so it carries no include guard.
 // Every unit includes the whole file, so most of these are unused in any one module
 // verilator lint_off UNUSEDPARAM
 
@@ -203,5 +201,3 @@ localparam integer BGN_RES_F10_LSB   = BGN_RES_F01_LSB + BGN_FLIP_W;          //
 localparam integer BGN_RES_W         = BGN_RES_F10_LSB + BGN_FLIP_W;          // 86
 
 // verilator lint_on UNUSEDPARAM
-
-`endif
