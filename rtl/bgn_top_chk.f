@@ -1,0 +1,6 @@
+-f rtl/common/common_chk.f
+-f rtl/reg/reg_chk.f
+-f rtl/cmd/cmd_chk.f
+-f rtl/pwr/pwr_chk.f
+-f rtl/hdd/hdd_chk.f
+-f rtl/dma/dma_chk.f

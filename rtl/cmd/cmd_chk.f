@@ -1,0 +1,1 @@
+rtl/cmd/bgn_cmd_chk.sv

@@ -1,0 +1,131 @@
+// Q-channel handshake and clock-enable assertions for bgn_pwr.
+module bgn_pwr_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire qreq_n,
+    input wire qaccept_n,
+    input wire qdeny,
+    input wire s_cmd_tvalid,
+    input wire cmd_hdr_fire,
+    input wire cmd_busy,
+    input wire cmd_cpl_pending,
+    input wire dma_idle,
+    input wire pwr_cmd_close,
+    input wire pwr_hdd_en,
+    input wire pwr_out_en,
+    input wire pwr_soft_en,
+    input wire [2:0] pwr_busy
+);
+
+  localparam integer ENGINES = 3;
+  localparam integer IDLE_LIMIT = 16;
+
+  // CONTROLLER SIDE
+  a_req_falls_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      qreq_n
+  ) |-> $past(
+      qaccept_n && !qdeny
+  ));
+
+  a_req_rises_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      qreq_n
+  ) |-> $past(
+      !qaccept_n || qdeny
+  ));
+
+  // DEVICE SIDE
+  a_accept_or_deny :
+  assert property (@(posedge clk) disable iff (!rst_n) !(!qaccept_n && qdeny));
+
+  a_accept_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(qaccept_n) |-> $past(!qreq_n));
+
+  a_accept_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qaccept_n) |-> $past(qreq_n));
+
+  a_deny_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qdeny) |-> $past(!qreq_n));
+
+  a_deny_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(qdeny) |-> $past(qreq_n));
+
+  // Accept only with no tag active, nothing queued and the DRAM port idle
+  a_accept_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      qaccept_n
+  ) |-> $past(
+      !cmd_busy && !cmd_cpl_pending && dma_idle
+  ));
+
+  a_stopped_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !qaccept_n |-> pwr_cmd_close && !cmd_busy && !cmd_hdr_fire
+      && !pwr_hdd_en && !pwr_out_en && !pwr_soft_en);
+
+  // A header taken in the closing cycle must end in a deny
+  reg chk_close_hdr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_close_hdr_q <= 1'b0;
+    end else if (qreq_n) begin
+      chk_close_hdr_q <= 1'b0;
+    end else if (!pwr_cmd_close && cmd_hdr_fire) begin
+      chk_close_hdr_q <= 1'b1;
+    end
+  end
+
+  a_closing_header_denied :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_close_hdr_q |-> qaccept_n);
+
+  a_no_header_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_cmd_close |-> !cmd_hdr_fire);
+
+  // ENABLE DROP
+  reg [4:0] chk_idle_q[0:ENGINES-1];
+  wire [ENGINES-1:0] chk_en = {pwr_soft_en, pwr_out_en, pwr_hdd_en};
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chk_idle_q[engine] <= 5'd0;
+        end else if (pwr_busy[engine]) begin
+          chk_idle_q[engine] <= 5'd0;
+        end else if (chk_idle_q[engine] != 5'd31) begin
+          chk_idle_q[engine] <= chk_idle_q[engine] + 5'd1;
+        end
+      end
+
+      a_enable_drops :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          chk_idle_q[engine] >= IDLE_LIMIT - 1 && !pwr_busy[engine] |-> !chk_en[engine]);
+
+      a_enable_when_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pwr_busy[engine] && qaccept_n |-> chk_en[engine]);
+    end
+  endgenerate
+
+endmodule
+
+bind bgn_pwr bgn_pwr_chk u_bgn_pwr_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .qreq_n         (qreq_n),
+    .qaccept_n      (qaccept_n),
+    .qdeny          (qdeny),
+    .s_cmd_tvalid   (s_cmd_tvalid),
+    .cmd_hdr_fire   (cmd_hdr_fire),
+    .cmd_busy       (cmd_busy),
+    .cmd_cpl_pending(cmd_cpl_pending),
+    .dma_idle       (dma_idle),
+    .pwr_cmd_close  (pwr_cmd_close),
+    .pwr_hdd_en     (pwr_hdd_en),
+    .pwr_out_en     (pwr_out_en),
+    .pwr_soft_en    (pwr_soft_en),
+    .pwr_busy       (pwr_busy)
+);

@@ -1,0 +1,1 @@
+rtl/pwr/bgn_pwr_chk.sv
