@@ -54,13 +54,7 @@ module bgn_cmd (
     input  wire          pwr_cmd_close
 );
 
-  // Guard cleared for a module-local copy of the shared localparams
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   // PARSER OUTPUTS
   wire                        prs_alloc_valid;

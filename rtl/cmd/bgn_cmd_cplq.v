@@ -16,13 +16,7 @@ module bgn_cmd_cplq (
     output wire        cmd_cpl_pending
 );
 
-  // Guard cleared for a module-local copy of the shared localparams
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   wire               cpq_in_ready;
   wire [BGN_TAG_W:0] cpq_count;

@@ -25,13 +25,7 @@ module bgn_cmd_gearbox (
     output wire [1151:0] cmd_pg_rd_data
 );
 
-  // Guard cleared for a module-local copy of the shared localparams
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer PAD_W = BGN_COL_BITS - BGN_CMD_W;
 

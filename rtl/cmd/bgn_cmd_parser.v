@@ -44,13 +44,7 @@ module bgn_cmd_parser (
     output wire [  7:0] gbx_beat_z
 );
 
-  // Guard cleared for a module-local copy of the shared localparams
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam [1:0] ST_HEADER = 2'd0;
   localparam [1:0] ST_DATA = 2'd1;

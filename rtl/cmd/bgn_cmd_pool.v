@@ -22,13 +22,7 @@ module bgn_cmd_pool (
     output wire        cmd_hdd_erased
 );
 
-  // Guard cleared for a module-local copy of the shared localparams
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer RECORD_W = BGN_JOB_PAGE_LSB;  // descriptor without its page
   localparam integer QUEUE_W = BGN_JOB_W + 2;  // {erased, zero, descriptor}

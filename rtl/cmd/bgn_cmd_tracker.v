@@ -24,13 +24,7 @@ module bgn_cmd_tracker (
     output wire        trk_abort_ignored
 );
 
-  // Guard cleared for a module-local copy of the shared localparams
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer TIME_W = 33;  // one bit above the limit, so the elapsed sign never wraps
   localparam integer DEADLINE_W = TIME_W + 1;  // {limited, deadline}

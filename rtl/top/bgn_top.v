@@ -73,13 +73,7 @@ module bgn_top (
     input  wire         tok_gnt
 );
 
-  // Guard cleared for a module-local copy of the shared localparams
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   // RESET AND CLOCKS
   wire top_rst_n;
