@@ -1,5 +1,3 @@
-rtl/common/bgn_ram_1r1w.v
-rtl/common/bgn_fifo.v
 rtl/cmd/bgn_cmd_parser.v
 rtl/cmd/bgn_cmd_gearbox.v
 rtl/cmd/bgn_cmd_pool.v
