@@ -199,6 +199,7 @@ module bgn_cmd (
       .reg_cycle_limit   (reg_cycle_limit),
       .prs_cpl_commit    (prs_cpl_commit),
       .prs_cpl_commit_tag(prs_cpl_commit_tag),
+      .dma_cpl_valid     (dma_cpl_valid),
       .cpq_dma_commit    (cpq_dma_commit),
       .cpq_dma_commit_tag(dma_cpl_data[BGN_CPL_TAG_LSB+:BGN_TAG_W]),
       .cpq_free_valid    (cpq_free_valid),

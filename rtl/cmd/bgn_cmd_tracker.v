@@ -12,6 +12,7 @@ module bgn_cmd_tracker (
     input  wire [31:0] reg_cycle_limit,
     input  wire        prs_cpl_commit,
     input  wire [ 4:0] prs_cpl_commit_tag,
+    input  wire        dma_cpl_valid,
     input  wire        cpq_dma_commit,
     input  wire [ 4:0] cpq_dma_commit_tag,
     input  wire        cpq_free_valid,
@@ -60,6 +61,10 @@ module bgn_cmd_tracker (
   // Completions are committed by the parser and by the output path
   wire [BGN_TAGS-1:0] trk_commit = ({{(BGN_TAGS - 1) {1'b0}}, prs_cpl_commit} << prs_cpl_commit_tag)
       | ({{(BGN_TAGS - 1) {1'b0}}, cpq_dma_commit} << cpq_dma_commit_tag);
+  // A completion offered by the output path cannot change any more, so from
+  // then on aborts and timeouts of its tag are ignored as if it were queued.
+  wire [BGN_TAGS-1:0] trk_settled = trk_commit
+      | ({{(BGN_TAGS - 1) {1'b0}}, dma_cpl_valid} << cpq_dma_commit_tag);
   wire [BGN_TAGS-1:0] trk_free = {{(BGN_TAGS - 1) {1'b0}}, cpq_free_valid} << cpq_free_tag;
   wire [BGN_TAGS-1:0] trk_alloc = {{(BGN_TAGS - 1) {1'b0}}, prs_alloc_valid} << prs_alloc_tag;
   wire [BGN_TAGS-1:0] trk_abort;
@@ -68,9 +73,9 @@ module bgn_cmd_tracker (
   // Aborts hit a tag that is active and whose completion is not yet committed.
   // A completion committed in the same cycle wins over the abort.
   assign trk_prs_hit = trk_active_q[prs_abort_tag] && !trk_queued_q[prs_abort_tag]
-      && !trk_commit[prs_abort_tag];
+      && !trk_settled[prs_abort_tag];
   assign trk_reg_hit = trk_active_q[reg_abort_tag] && !trk_queued_q[reg_abort_tag]
-      && !trk_commit[reg_abort_tag];
+      && !trk_settled[reg_abort_tag];
 
   assign trk_abort = ({{(BGN_TAGS - 1) {1'b0}}, prs_abort_valid && trk_prs_hit} << prs_abort_tag)
       | ({{(BGN_TAGS - 1) {1'b0}}, reg_abort_valid && trk_reg_hit} << reg_abort_tag);
@@ -95,7 +100,7 @@ module bgn_cmd_tracker (
   assign trk_expire_s1 = trk_sweep_valid_s1 && trk_deadline_s1[TIME_W]
       && !trk_elapsed_s1[TIME_W-1] && trk_active_q[trk_sweep_tag_s1]
       && !trk_queued_q[trk_sweep_tag_s1] && !trk_killed_q[trk_sweep_tag_s1]
-      && !trk_commit[trk_sweep_tag_s1];
+      && !trk_settled[trk_sweep_tag_s1];
   assign trk_expire = {{(BGN_TAGS - 1) {1'b0}}, trk_expire_s1} << trk_sweep_tag_s1;
 
   always @(posedge clk or negedge rst_n) begin
