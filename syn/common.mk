@@ -12,6 +12,7 @@ SYN_LIB_SRC := $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 SYN_LIBS := $(patsubst %.gz,%,$(addprefix $(BUILD)/synth-lib/,$(notdir $(SYN_LIB_SRC))))
+SYN_MACRO_LIBS := $(wildcard $(SYN_LIB_DIR)/fakeram7_*.lib $(SYN_LIB_DIR)/fakeregfile_*.lib)
 
 # Uncompressed copies of the slow-corner libraries, shared by every unit
 $(BUILD)/synth-lib/%.lib: $(SYN_LIB_DIR)/%.lib.gz
@@ -26,11 +27,11 @@ synth-%: $(SYN_LIBS)
 	@rm -rf $(BUILD)/synth-$* && mkdir -p $(BUILD)/synth-$*
 	@start=$$(date +%s); \
 	SYN_TOP=$(SYN_TOP_$*) SYN_FILELISTS="$(SYN_FILELISTS_$*)" SYN_DEFINES="$(SYN_DEFINES_$*)" \
-	  SYN_OUT=$(BUILD)/synth-$* SYN_LIBS="$(SYN_LIBS)" TMPDIR=/tmp \
+	  SYN_OUT=$(BUILD)/synth-$* SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" TMPDIR=/tmp \
 	  $(YOSYS) -q -l $(BUILD)/synth-$*/yosys.log -c syn/synth_unit.tcl \
 	  || { echo "synth-$*: synthesis failed, see $(BUILD)/synth-$*/yosys.log" >&2; exit 1; }; \
 	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(BUILD)/synth-$* SYN_LIBS="$(SYN_LIBS)" \
-	  $(STA) -no_init -no_splash -exit syn/sta_unit.tcl > $(BUILD)/synth-$*/sta.log 2>&1 \
+	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" $(STA) -no_init -no_splash -exit syn/sta_unit.tcl > $(BUILD)/synth-$*/sta.log 2>&1 \
 	  || { tail -20 $(BUILD)/synth-$*/sta.log; echo "synth-$*: timing failed" >&2; exit 1; }; \
 	cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {print $$1; exit}' $(BUILD)/synth-$*/synth_stat.txt); \
 	area=$$(awk '/Chip area/ {print $$NF; exit}' $(BUILD)/synth-$*/synth_stat.txt); \

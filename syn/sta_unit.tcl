@@ -1,5 +1,5 @@
 # OpenSTA setup check of a synthesized unit at 400 MHz, slow corner.
-# Environment: SYN_TOP, SYN_OUT, SYN_LIBS, optional SYN_IO_DELAY_PS.
+# Environment: SYN_TOP, SYN_OUT, SYN_LIBS, SYN_MACRO_LIBS, optional SYN_IO_DELAY_PS.
 set top $::env(SYN_TOP)
 set out $::env(SYN_OUT)
 set clock_ps 2500
@@ -8,7 +8,7 @@ if {[info exists ::env(SYN_IO_DELAY_PS)]} {
   set io_delay $::env(SYN_IO_DELAY_PS)
 }
 
-foreach lib $::env(SYN_LIBS) {
+foreach lib [concat $::env(SYN_LIBS) $::env(SYN_MACRO_LIBS)] {
   read_liberty $lib
 }
 read_verilog $out/netlist.v

@@ -1,6 +1,6 @@
 # Yosys synthesis of one unit onto the ASAP7 RVT cells at the slow corner.
-# Environment: SYN_TOP, SYN_FILELISTS, SYN_OUT, SYN_LIBS (uncompressed liberty
-# files), optional SYN_DEFINES.
+# Environment: SYN_TOP, SYN_FILELISTS, SYN_OUT, SYN_LIBS (uncompressed cell
+# libraries), SYN_MACRO_LIBS (RAM macros), optional SYN_DEFINES.
 yosys -import
 
 set top $::env(SYN_TOP)
@@ -9,7 +9,8 @@ set libs $::env(SYN_LIBS)
 set clock_ps 2500
 
 # READ
-set read_args [list -DSYNTHESIS -Irtl/include --top $top]
+set read_args [list -DSYNTHESIS -DBGN_ICG_CELL -DBGN_RAM_MACROS -Irtl/include --top $top \
+  -f rtl/common/ram_macros.f]
 if {[info exists ::env(SYN_DEFINES)]} {
   foreach define $::env(SYN_DEFINES) {
     lappend read_args -D$define
@@ -18,7 +19,7 @@ if {[info exists ::env(SYN_DEFINES)]} {
 foreach filelist $::env(SYN_FILELISTS) {
   lappend read_args -f $filelist
 }
-foreach lib $libs {
+foreach lib [concat $libs $::env(SYN_MACRO_LIBS)] {
   read_liberty -lib $lib
 }
 read_slang {*}$read_args

@@ -6,6 +6,15 @@ module bgn_clk_gate (
     output wire cg_gclk
 );
 
+`ifdef BGN_ICG_CELL
+  // Synthesis and elaboration use the library gate, so no latch is inferred
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (cg_en),
+      .SE  (cg_test_en),
+      .GCLK(cg_gclk)
+  );
+`else
   reg cg_en_latch;
 
   // Transparent while clk is low, so the enable is stable through the high phase
@@ -18,5 +27,6 @@ module bgn_clk_gate (
   // verilator lint_on LATCH
 
   assign cg_gclk = clk & cg_en_latch;
+`endif
 
 endmodule

@@ -14,14 +14,9 @@ module bgn_col_acc #(
 );
 
   // The shared definitions carry an include guard, so it is cleared here to
-  // give this module its own copy of the localparams. Most of them are unused
-  // here, and BGN_GF_POLY is a sized constant given to an integer.
+  // give this module its own copy of the localparams
   `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   // A beat presented in cycle t is part of acc_syn0/1 from cycle t + ACC_LATENCY.
   // Only the checker and the users read it.

@@ -12,20 +12,45 @@ module bgn_ram_1p #(
     output wire [ WIDTH-1:0] ram_rdata
 );
 
-  // Behavioural array. Synthesis with BGN_RAM_MACROS defined maps arrays over
-  // 4,096 bits to fakeram7 macros here, and nowhere else in the design.
-  reg [WIDTH-1:0] ram_mem_q[0:DEPTH-1];
-  reg [WIDTH-1:0] ram_rdata_q;
+  // Synthesis defines BGN_RAM_MACROS, and arrays over 4,096 bits then map to
+  // fakeram7 macros here, the only place in the design that names them.
+  // Note that a macro changes its read data on every access, so read data is
+  // valid only in the cycle after a read.
+`ifdef BGN_RAM_MACROS
+  localparam [0:0] USE_MACROS = (WIDTH * DEPTH > 4096);
+`else
+  localparam [0:0] USE_MACROS = 1'b0;
+`endif
 
-  always @(posedge clk) begin
-    if (ram_ce && ram_we) begin
-      ram_mem_q[ram_addr] <= ram_wdata;
-    end
-    if (ram_ce && !ram_we) begin
-      ram_rdata_q <= ram_mem_q[ram_addr];
-    end
-  end
+  generate
+    if (USE_MACROS) begin : g_macro
+      bgn_ram_1p_macro #(
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_macro (
+          .clk      (clk),
+          .ram_ce   (ram_ce),
+          .ram_we   (ram_we),
+          .ram_addr (ram_addr),
+          .ram_wdata(ram_wdata),
+          .ram_rdata(ram_rdata)
+      );
+    end else begin : g_array
+      reg [WIDTH-1:0] ram_mem_q[0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rdata_q;
 
-  assign ram_rdata = ram_rdata_q;
+      always @(posedge clk) begin
+        if (ram_ce && ram_we) begin
+          ram_mem_q[ram_addr] <= ram_wdata;
+        end
+        if (ram_ce && !ram_we) begin
+          ram_rdata_q <= ram_mem_q[ram_addr];
+        end
+      end
+
+      assign ram_rdata = ram_rdata_q;
+    end
+  endgenerate
 
 endmodule

@@ -13,19 +13,45 @@ module bgn_ram_1r1w #(
     output wire [ WIDTH-1:0] ram_rd_data
 );
 
-  reg [WIDTH-1:0] ram_mem_q[0:DEPTH-1];
-  reg [WIDTH-1:0] ram_rd_data_q;
+  // Synthesis defines BGN_RAM_MACROS, and arrays over 4,096 bits then map to
+  // fakeregfile macros here, the only place in the design that names them
+`ifdef BGN_RAM_MACROS
+  localparam [0:0] USE_MACROS = (WIDTH * DEPTH > 4096);
+`else
+  localparam [0:0] USE_MACROS = 1'b0;
+`endif
 
-  // A read of the address written in the same cycle returns the old word
-  always @(posedge clk) begin
-    if (ram_wr_en) begin
-      ram_mem_q[ram_wr_addr] <= ram_wr_data;
-    end
-    if (ram_rd_en) begin
-      ram_rd_data_q <= ram_mem_q[ram_rd_addr];
-    end
-  end
+  generate
+    if (USE_MACROS) begin : g_macro
+      bgn_ram_1r1w_macro #(
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_macro (
+          .clk        (clk),
+          .ram_wr_en  (ram_wr_en),
+          .ram_wr_addr(ram_wr_addr),
+          .ram_wr_data(ram_wr_data),
+          .ram_rd_en  (ram_rd_en),
+          .ram_rd_addr(ram_rd_addr),
+          .ram_rd_data(ram_rd_data)
+      );
+    end else begin : g_array
+      reg [WIDTH-1:0] ram_mem_q[0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rd_data_q;
 
-  assign ram_rd_data = ram_rd_data_q;
+      // A read of the address written in the same cycle returns the old word
+      always @(posedge clk) begin
+        if (ram_wr_en) begin
+          ram_mem_q[ram_wr_addr] <= ram_wr_data;
+        end
+        if (ram_rd_en) begin
+          ram_rd_data_q <= ram_mem_q[ram_rd_addr];
+        end
+      end
+
+      assign ram_rd_data = ram_rd_data_q;
+    end
+  endgenerate
 
 endmodule

@@ -17,14 +17,9 @@ module bgn_llr #(
 );
 
   // The shared definitions carry an include guard, so it is cleared here to
-  // give this module its own copy of the localparams. Most of them are unused
-  // here, and BGN_GF_POLY is a sized constant given to an integer.
+  // give this module its own copy of the localparams
   `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   // Symbols presented in cycle t leave in cycle t + LLR_LATENCY
   localparam integer LLR_LATENCY = 3;

@@ -1,0 +1,185 @@
+// Tiling of a two-port RAM onto ASAP7 fakeregfile macros, for synthesis only.
+module bgn_ram_1r1w_macro #(
+    parameter integer WIDTH  = 64,
+    parameter integer DEPTH  = 128,
+    parameter integer ADDR_W = 7
+) (
+    input  wire              clk,
+    input  wire              ram_wr_en,
+    input  wire [ADDR_W-1:0] ram_wr_addr,
+    input  wire [ WIDTH-1:0] ram_wr_data,
+    input  wire              ram_rd_en,
+    input  wire [ADDR_W-1:0] ram_rd_addr,
+    output wire [ WIDTH-1:0] ram_rd_data
+);
+
+  // MACRO CHOICE
+  // Same rule as the one-port tiling, smallest footprint, then fewest macros
+  localparam integer MACROS = 3;
+
+  function automatic integer macro_depth;
+    input integer m;
+    begin
+      case (m)
+        0: macro_depth = 128;
+        1: macro_depth = 64;
+        default: macro_depth = 32;
+      endcase
+    end
+  endfunction
+
+  function automatic integer macro_width;
+    input integer m;
+    begin
+      case (m)
+        0: macro_width = 64;
+        1: macro_width = 64;
+        default: macro_width = 46;
+      endcase
+    end
+  endfunction
+
+  // Footprint with a 2 um placement halo, in units of 0.1 um2
+  function automatic integer macro_area;
+    input integer m;
+    begin
+      case (m)
+        0: macro_area = 4647;
+        1: macro_area = 3955;
+        default: macro_area = 2097;
+      endcase
+    end
+  endfunction
+
+  function automatic integer best_macro;
+    input integer unused;
+    integer m;
+    integer tiles;
+    integer area;
+    integer best_area;
+    integer best_tiles;
+    begin
+      best_macro = 0;
+      best_area  = 0;
+      best_tiles = 0;
+      for (m = 0; m < MACROS; m = m + 1) begin
+        tiles = ((DEPTH + macro_depth(m) - 1) / macro_depth(m)) *
+            ((WIDTH + macro_width(m) - 1) / macro_width(m));
+        area = tiles * macro_area(m);
+        if (m == 0 || area < best_area || (area == best_area && tiles < best_tiles)) begin
+          best_macro = m;
+          best_area  = area;
+          best_tiles = tiles;
+        end
+      end
+    end
+  endfunction
+
+  function automatic integer log2_ceil;
+    input integer value;
+    begin
+      log2_ceil = 0;
+      while ((1 << log2_ceil) < value) begin
+        log2_ceil = log2_ceil + 1;
+      end
+    end
+  endfunction
+
+  localparam integer MACRO = best_macro(0);
+  localparam integer MACRO_DEPTH = macro_depth(MACRO);
+  localparam integer MACRO_WIDTH = macro_width(MACRO);
+  localparam integer MACRO_ADDR_W = log2_ceil(MACRO_DEPTH);
+  localparam integer BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam integer SLICES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam integer BANK_W = (BANKS > 1) ? log2_ceil(BANKS) : 1;
+  localparam integer PAD_W = SLICES * MACRO_WIDTH;
+  localparam integer EXT_ADDR_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
+
+  // ADDRESS SPLIT
+  wire [EXT_ADDR_W-1:0] wr_addr_ext = {{(EXT_ADDR_W - ADDR_W) {1'b0}}, ram_wr_addr};
+  wire [EXT_ADDR_W-1:0] rd_addr_ext = {{(EXT_ADDR_W - ADDR_W) {1'b0}}, ram_rd_addr};
+  wire [BANK_W-1:0] wr_bank;
+  wire [BANK_W-1:0] rd_bank;
+  reg [BANK_W-1:0] rd_bank_q;
+  wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, ram_wr_data};
+  wire [PAD_W-1:0] bank_rd_data[0:BANKS-1];
+
+  generate
+    if (BANKS > 1) begin : g_bank_sel
+      assign wr_bank = wr_addr_ext[MACRO_ADDR_W+:BANK_W];
+      assign rd_bank = rd_addr_ext[MACRO_ADDR_W+:BANK_W];
+    end else begin : g_one_bank
+      assign wr_bank = 1'b0;
+      assign rd_bank = 1'b0;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (ram_rd_en) begin
+      rd_bank_q <= rd_bank;
+    end
+  end
+
+  assign ram_rd_data = bank_rd_data[rd_bank_q][WIDTH-1:0];
+
+  // TILES
+  genvar bank;
+  genvar slice;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire bank_wen = ram_wr_en && (wr_bank == bank);
+      wire bank_ren = ram_rd_en && (rd_bank == bank);
+
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        wire [MACRO_WIDTH-1:0] tile_wdata = wr_data_pad[slice*MACRO_WIDTH+:MACRO_WIDTH];
+        wire [MACRO_WIDTH-1:0] tile_rdata;
+
+        assign bank_rd_data[bank][slice*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
+
+        case (MACRO)
+          0: begin : g_128x64
+            fakeregfile_128x64 u_ram (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (bank_ren),
+                .wen_in   (bank_wen),
+                .raddr_in (rd_addr_ext[MACRO_ADDR_W-1:0]),
+                .waddr_in (wr_addr_ext[MACRO_ADDR_W-1:0]),
+                .wdata_in (tile_wdata),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rdata_out(tile_rdata)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_ram (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (bank_ren),
+                .wen_in   (bank_wen),
+                .raddr_in (rd_addr_ext[MACRO_ADDR_W-1:0]),
+                .waddr_in (wr_addr_ext[MACRO_ADDR_W-1:0]),
+                .wdata_in (tile_wdata),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rdata_out(tile_rdata)
+            );
+          end
+          default:
+          begin : g_32x46
+            fakeregfile_32x46 u_ram (
+                .rclk     (clk),
+                .wclk     (clk),
+                .ren_in   (bank_ren),
+                .wen_in   (bank_wen),
+                .raddr_in (rd_addr_ext[MACRO_ADDR_W-1:0]),
+                .waddr_in (wr_addr_ext[MACRO_ADDR_W-1:0]),
+                .wdata_in (tile_wdata),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rdata_out(tile_rdata)
+            );
+          end
+        endcase
+      end
+    end
+  endgenerate
+
+endmodule
