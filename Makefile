@@ -35,14 +35,16 @@ lint:
 	  $(SLANG) -q -Irtl/include -f $$f --top $$top; \
 	done
 
-# ELAB: Yosys reads each top through slang and must find no latch, loop, undriven or multiply driven net
+# ELAB: Yosys reads each top through slang and must find no latch, loop, undriven or multiply driven net.
+# The latch of the clock-gate cell is the one intended latch, so it is taken out of the check by its source.
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for b in $(ELAB_TOPS); do \
 	  top=$${b%%:*}; f=$${b#*:}; \
 	  echo "elab $$top"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -Irtl/include -f $$f --top $$top; \
-	    hierarchy -top $$top; proc; flatten; opt_clean; check -assert -noinit; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"; \
+	    hierarchy -top $$top; proc; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr %u %u a:src=rtl/common/bgn_clk_gate.v* %d; \
+	    flatten; opt_clean; check -assert -noinit"; \
 	done
 
 clean:
