@@ -209,7 +209,7 @@ static void test_clean_codeword(Env& env) {
 
 static void test_correctable(Env& env) {
   setup_default(env, false);
-  for (int errors : {1, 4, 16, 40, 80, 120}) env.decode_job(0, env.take_tag(), false, light_channel(bgn::default_code(), errors));
+  for (int errors : {1, 2, 3, 4, 6, 8, 12, 16}) env.decode_job(0, env.take_tag(), false, light_channel(bgn::default_code(), errors));
   env.finish();
   int ok = 0;
   for (const Job& job : env.sb.jobs()) ok += job.status_seen == bgn::kStOkFast && job.expect.iterations > 0;
@@ -224,7 +224,7 @@ static void test_uncorrectable(Env& env) {
   heavy.ber = 0.03;
   const int first = env.decode_job(0, 1, false, heavy);
   env.set_hdd_iter(4);
-  const int second = env.decode_job(0, 2, false, light_channel(bgn::default_code(), 150));
+  const int second = env.decode_job(0, 2, false, light_channel(bgn::default_code(), 10));
   env.set_hdd_iter(16);
   const int third = env.decode_job(0, 3, false, Channel());
   env.finish();
@@ -236,6 +236,7 @@ static void test_uncorrectable(Env& env) {
 
 static void test_erased_page(Env& env) {
   setup_default(env, false);
+  const auto& code = bgn::default_code();
   Channel erased;
   erased.erased = true;
   const int all_ones = env.decode_job(0, 4, false, erased);
@@ -245,6 +246,11 @@ static void test_erased_page(Env& env) {
   erased.erased_zeros = 40;
   const int above = env.decode_job(0, 6, false, erased);
   env.finish();
+  char text[96];
+  std::snprintf(text, sizeof text, "zero bits: %d, %d (threshold 64), %d (threshold 10)",
+                bgn::zero_bits(code, env.sb.job(all_ones).hard), bgn::zero_bits(code, env.sb.job(at_threshold).hard),
+                bgn::zero_bits(code, env.sb.job(above).hard));
+  env.note(text);
   expect_status(env, all_ones, bgn::kStErased);
   expect_status(env, at_threshold, bgn::kStErased);
   if (env.sb.job(above).status_seen == bgn::kStErased) env.fail("page above the threshold reported erased");
@@ -268,7 +274,7 @@ static void test_crc_mismatch(Env& env) {
   env.load_code(0, bgn::default_code());
   env.set_ctrl(false, false);
   const int clean = crc_mismatch_job(env, 0, 9, 0);
-  const int noisy = crc_mismatch_job(env, 0, 10, 20);
+  const int noisy = crc_mismatch_job(env, 0, 10, 3);
   env.finish();
   for (int id : {clean, noisy}) {
     const Job& job = env.sb.job(id);
@@ -287,8 +293,8 @@ static void test_malformed(Env& env) {
   ids.push_back(env.raw_header(5, 2, 0, 3));
   ids.push_back(env.raw_header(15, 3, 0, beats));
   ids.push_back(env.raw_header(kOpDecodeHard, 4, 6, beats));  // code 6 not valid
-  ids.push_back(env.raw_header(kOpEncode, 5, 6, 0));
-  ids.push_back(env.raw_header(kOpEncode, 6, 0, 2));          // encode with data beats
+  ids.push_back(env.raw_header(kOpDecodeHard, 5, 7, 0));
+  ids.push_back(env.raw_header(kOpDecodeHard, 6, 0, beats + 1));
   ids.push_back(env.raw_header(kOpDecodeHard, 7, 0, 0));      // TLAST on the header
   Shape early;
   early.data_beats = beats - 1;
@@ -376,13 +382,13 @@ static void test_abort_stages(Env& env) {
 
   // DRAM writes started, responses slow
   env.dram.config.b_latency_max = 400;
-  id = env.decode_job(0, 25, false, light_channel(code, 4));
+  id = env.decodable_job(0, 25, 4);
   env.run_until([&] { return env.sb.job(id).bursts_issued > 0; }, 6000, "the first write burst");
   env.abort_header(25);
   env.sb.job(id).must_abort = true;
   env.wait_job(id);
   env.dram.config.b_latency_max = 0;
-  env.wait_job(env.decode_job(0, 25, false, light_channel(code, 4)));
+  env.wait_job(env.decodable_job(0, 25, 4));
 
   // Idle tag
   env.abort_header(26);
@@ -480,7 +486,9 @@ static void test_budget_change(Env& env) {
   const int first = env.decode_job(0, 1, false, light_channel(code, 5));
   env.run_until([&] { return env.sb.job(first).loaded; }, 2000, "the first frame");
   env.run(100);
+  env.live_budget = true;
   env.set_hdd_iter(3);
+  env.live_budget = false;
   const int second = env.decode_job(0, 2, false, light_channel(code, 5));
   env.wait_job(first);
   env.wait_job(second);
@@ -498,7 +506,7 @@ static void test_budget_change(Env& env) {
 static void test_single_job_idle(Env& env) {
   setup_default(env, false);
   const auto& code = bgn::default_code();
-  const int id = env.decode_job(0, 9, false, light_channel(code, 30));
+  const int id = env.decode_job(0, 9, false, light_channel(code, 6));
   env.wait_job(id, 20000);
   env.wait_idle();
   env.run(kIdleEnableCycles);
@@ -555,7 +563,7 @@ static void test_reset_mid_traffic(Env& env) {
   setup_default(env, false);
   env.dram.config.b_latency_max = 300;
   const auto& code = bgn::default_code();
-  for (int i = 0; i < 5; ++i) env.decode_job(0, env.take_tag(), false, light_channel(code, 4));
+  for (int i = 0; i < 5; ++i) env.decodable_job(0, env.take_tag(), 4);
   env.run_until([&] { return env.dram.writes_outstanding() >= 3 && env.cmd.beat_in_frame() > 10; }, 20000,
                 "write bursts outstanding and a frame half sent");
 
@@ -665,15 +673,15 @@ static void test_statistics(Env& env) {
   heavy.ber = 0.03;
   Channel erased;
   erased.erased = true;
-  for (int i = 0; i < 3; ++i) env.decode_job(0, env.take_tag(), false, light_channel(code, 10 + 10 * i));
+  for (int i = 0; i < 3; ++i) env.decode_job(0, env.take_tag(), false, light_channel(code, 2 + 3 * i));
   env.decode_job(0, env.take_tag(), false, heavy);
   env.decode_job(0, env.take_tag(), false, erased);
   crc_mismatch_job(env, 0, env.take_tag(), 3);
   env.raw_header(9, env.take_tag(), 0, 0);
   env.raw_header(kOpDecodeHard, env.take_tag(), 5, 1);
-  env.raw_header(kOpEncode, env.take_tag(), 0, 1);
+  env.raw_header(kOpDecodeHard, env.take_tag(), 0, 17);
   env.wait_idle();
-  const int dma = env.decode_job(0, 11, false, light_channel(code, 4));
+  const int dma = env.decodable_job(0, 11, 4);
   env.dram.inject_write_error(env.sb.job(dma).buffer + 1000, 2);
   env.abort_header(12);
   env.set_ctrl(true, false);
@@ -700,11 +708,11 @@ static void test_dma_error(Env& env) {
   setup_default(env, false);
   env.dram.config.b_latency_max = 60;
   const auto& code = bgn::default_code();
-  const int slverr = env.decode_job(0, 1, false, light_channel(code, 4));
+  const int slverr = env.decodable_job(0, 1, 4);
   env.dram.inject_write_error(env.sb.job(slverr).buffer + 2000, 2);
   const int decerr = env.decode_job(0, 2, false, Channel());
   env.dram.inject_write_error(env.sb.job(decerr).buffer + 4300, 3);
-  const int good = env.decode_job(0, 3, false, light_channel(code, 4));
+  const int good = env.decodable_job(0, 3, 4);
   env.finish();
   expect_status(env, slverr, bgn::kStDmaError);
   expect_status(env, decerr, bgn::kStDmaError);

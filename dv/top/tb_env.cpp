@@ -38,6 +38,17 @@ Env::Env(const std::string& test, const std::string& seed_name, int argc, char**
   top->test_en = 0;
   top->qreq_n = 1;
   top->tok_gnt = 0;
+
+  // One clock edge in reset before any port is sampled, because a flop that starts at a random
+  // value sees no falling edge of its reset and clears only at this edge.
+  top->rst_n = 1;
+  top->eval();
+  top->rst_n = 0;
+  top->eval();
+  top->clk = 1;
+  top->eval();
+  top->clk = 0;
+  top->eval();
   assert_reset();
   run(5);
   release_reset();
@@ -217,18 +228,28 @@ void Env::write_refused(uint16_t address, uint32_t data, uint32_t strobe) {
   }
 }
 
+// Budgets are sampled at dispatch, which the ports do not show, so a test that changes one waits
+// for every job in flight unless it asks otherwise.
+void Env::drain_for_budget() {
+  if (live_budget) return;
+  wait_idle();
+}
+
 void Env::set_ctrl(bool early_stop_disable, bool fallback) {
+  drain_for_budget();
   write_reg(kRegCtrl, (early_stop_disable ? kCtrlEsd : 0) | (fallback ? kCtrlFallback : 0));
   regs.early_stop_disable = early_stop_disable;
   regs.fallback_enable = fallback;
 }
 
 void Env::set_hdd_iter(int iterations) {
+  drain_for_budget();
   write_reg(kRegHddIter, iterations);
   regs.hdd_max_iter = iterations;
 }
 
 void Env::set_ems_iter(int iterations) {
+  drain_for_budget();
   write_reg(kRegEmsIter, iterations);
   regs.ems_max_iter = iterations;
 }
@@ -239,11 +260,13 @@ void Env::set_cycle_limit(uint32_t cycles) {
 }
 
 void Env::set_erased_threshold(int zeros) {
+  drain_for_budget();
   write_reg(kRegErasedThr, zeros);
   regs.erased_threshold = zeros;
 }
 
 void Env::load_llr_table(int die, const int8_t* values) {
+  drain_for_budget();
   for (int k = 0; k < bgn::kLlrEntries; ++k) {
     write_reg(llr_reg(die, k), static_cast<uint32_t>(values[k]) & 63);
     regs.llr[die][k] = bgn::llr_store(values[k]);
@@ -362,6 +385,20 @@ int Env::decode_job(int code, int tag, bool soft, const Channel& channel, int di
   if (soft) make_soft_planes(code, sent, hard, channel.soft_weak, soft_a, soft_b);
   return decode_job_from(code, tag, soft, std::move(hard), std::move(soft_a), std::move(soft_b), die, address,
                          shape);
+}
+
+// A hard job with a few errors that the model decodes on the fast path.
+int Env::decodable_job(int code, int tag, int errors, int die) {
+  const Channel channel{static_cast<double>(errors) / (6.0 * codes_[code].n())};
+  for (int attempt = 0; attempt < 100; ++attempt) {
+    const auto sector = random_sector(code);
+    auto hard = codeword_plane(code, sector);
+    apply_channel(code, hard, channel);
+    const auto result = bgn::decode_job(codes_[code], regs, false, hard, nullptr, nullptr, soft_engine, die);
+    if (result.status == bgn::kStOkFast)
+      return decode_job_from(code, tag, false, std::move(hard), {}, {}, die, ~0ull, Shape());
+  }
+  fail("no decodable word found at this error count");
 }
 
 int Env::decode_job_from(int code, int tag, bool soft, std::vector<uint8_t> hard, std::vector<uint8_t> soft_a,

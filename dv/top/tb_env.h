@@ -68,6 +68,7 @@ class Env {
   void write_reg(uint16_t address, uint32_t data);
   uint32_t read_reg(uint16_t address);
   void write_refused(uint16_t address, uint32_t data, uint32_t strobe = 0xF);
+  void drain_for_budget();
   void set_ctrl(bool early_stop_disable, bool fallback);
   void set_hdd_iter(int iterations);
   void set_ems_iter(int iterations);
@@ -85,6 +86,7 @@ class Env {
                  const Shape& shape = Shape());
   int decode_job_from(int code, int tag, bool soft, std::vector<uint8_t> hard, std::vector<uint8_t> soft_a,
                       std::vector<uint8_t> soft_b, int die, uint64_t address, const Shape& shape);
+  int decodable_job(int code, int tag, int errors, int die = 0);
   int encode_job(int code, int tag, uint64_t address = ~0ull);
   int abort_header(int target_tag);
   int raw_header(int op, int tag, int code, int data_beats);
@@ -102,6 +104,8 @@ class Env {
 
   bgn::Regs regs;               // values the model sees
   bool soft_engine = true;      // the RTL carries the soft engine
+  bool live_budget = false;     // budget writes need not wait for a drain
+  bool trace = false;           // print every header, write burst and completion
   uint64_t watchdog = 100000;   // cycles without a completion while jobs are active
   uint64_t cycle_cap = 20000000;
 

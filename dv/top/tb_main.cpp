@@ -1,6 +1,7 @@
 #include <chrono>
 #include <cstdio>
 #include <cstring>
+#include <memory>
 #include <string>
 
 #include "tb_env.h"
@@ -39,12 +40,14 @@ int main(int argc, char** argv) {
   const std::string seed_name = seed.empty() ? test->seeds[0] : seed;
 
   const auto start = std::chrono::steady_clock::now();
-  tb::Env env(name, seed_name, argc, argv);
-  env.soft_engine = soft != "0";
+  std::unique_ptr<tb::Env> env;
   bool passed = true;
   std::string reason;
   try {
-    test->run(env);
+    env.reset(new tb::Env(name, seed_name, argc, argv));
+    env->soft_engine = soft != "0";
+    env->trace = !plusarg(argc, argv, "trace").empty();
+    test->run(*env);
   } catch (const tb::TestFailure& failure) {
     passed = false;
     reason = failure.what();
@@ -54,11 +57,12 @@ int main(int argc, char** argv) {
   }
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  const unsigned long long cycles = env ? env->cycle() : 0;
+  const unsigned long long completions = env ? env->sb.completions : 0;
   std::printf("%s %s %s: %llu cycles, %llu completions, %.1f s%s%s\n", passed ? "PASS" : "FAIL", name.c_str(),
-              seed_name.c_str(), static_cast<unsigned long long>(env.cycle()),
-              static_cast<unsigned long long>(env.sb.completions), seconds, passed ? "" : "\n  ",
-              reason.c_str());
-  for (const auto& cover : env.covers)
-    std::printf("  cover %s %llu\n", cover.first.c_str(), static_cast<unsigned long long>(cover.second));
+              seed_name.c_str(), cycles, completions, seconds, passed ? "" : "\n  ", reason.c_str());
+  if (env)
+    for (const auto& cover : env->covers)
+      std::printf("  cover %s %llu\n", cover.first.c_str(), static_cast<unsigned long long>(cover.second));
   return passed ? 0 : 1;
 }

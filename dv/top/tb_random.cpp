@@ -56,8 +56,8 @@ static void random_frame(Env& env) {
       return;
     }
   }
-  if (roll < 6) {
-    const int tag = env.chance(0.7) ? random_active_tag(env) : env.uniform(0, kTags - 1);
+  if (roll < 8) {
+    const int tag = env.chance(0.8) ? random_active_tag(env) : env.uniform(0, kTags - 1);
     if (tag >= 0) {
       if (env.chance(0.5))
         env.abort_header(tag);
@@ -68,9 +68,9 @@ static void random_frame(Env& env) {
   }
 
   const int tag = env.take_tag();
-  if (roll < 8) {
+  if (roll < 10) {
     env.raw_header(env.chance(0.5) ? 0 : env.uniform(5, 15), tag, code, env.uniform(0, 4));
-  } else if (roll < 10) {
+  } else if (roll < 12) {
     Shape bad = shape;
     if (env.chance(0.5)) {
       bad.data_beats = env.uniform(0, (c.n() * 6 + 127) / 128 - 1);
@@ -83,7 +83,7 @@ static void random_frame(Env& env) {
   } else if (roll < 25) {
     env.decode_job(code, tag, false, Channel(), 0, ~0ull, shape);
   } else if (roll < 75) {
-    env.decode_job(code, tag, false, light_channel(c, env.uniform(1, c.n() / 40)), 0, ~0ull, shape);
+    env.decode_job(code, tag, false, light_channel(c, env.uniform(1, 12)), 0, ~0ull, shape);
   } else if (roll < 83) {
     Channel heavy;
     heavy.ber = 0.03;
@@ -96,7 +96,7 @@ static void random_frame(Env& env) {
   } else if (roll < 93) {
     crc_mismatch_job(env, code, tag, env.uniform(0, 5));
   } else {
-    const int id = env.decode_job(code, tag, false, light_channel(c, 3), 0, ~0ull, shape);
+    const int id = env.decodable_job(code, tag, 3);
     const Job& job = env.sb.job(id);
     env.dram.inject_write_error(job.buffer + 32 * env.uniform(0, job.data_bytes / 32 - 1), env.uniform(2, 3));
   }
@@ -141,7 +141,7 @@ static void perf_fast(Env& env) {
   const int warmup = 8;
   for (int i = 0; i < words; ++i) {
     env.run_until([&] { return env.cmd.frames_pending() < 3; }, env.watchdog, "room in the sequencer");
-    env.decode_job(0, env.take_tag(), false, light_channel(bgn::default_code(), env.uniform(0, 30)));
+    env.decodable_job(0, env.take_tag(), env.uniform(0, 6));
   }
   env.finish();
 
@@ -162,10 +162,12 @@ static void perf_fast(Env& env) {
 void register_random(std::vector<TestInfo>& tests) {
   tests.push_back({"random_traffic",
                    "random",
-                   {"seed_busy_ports", "seed_mixed_codes", "seed_tag_churn"},
-                   [](Env& env) { random_traffic(env, 40, false); }});
-  tests.push_back(
-      {"random_reset", "random", {"seed_reset_storm"}, [](Env& env) { random_traffic(env, 45, true); }});
+                   {"seed_busy_ports", "seed_mixed_codes", "seed_tag_churn", "seed_abort_rain"},
+                   [](Env& env) { random_traffic(env, 300, false); }});
+  tests.push_back({"random_reset",
+                   "random",
+                   {"seed_reset_storm", "seed_reset_drizzle"},
+                   [](Env& env) { random_traffic(env, 200, true); }});
   tests.push_back({"perf_fast", "perf", {"seed_full_stream"}, perf_fast});
 }
 

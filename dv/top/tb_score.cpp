@@ -48,6 +48,8 @@ void Scoreboard::fail(const Job& job, const std::string& what) {
 // HEADER ACCEPTANCE
 void Scoreboard::on_header(int id, uint64_t cycle) {
   Job& job = jobs_.at(id);
+  if (env_.trace) env_.note("header job " + std::to_string(id) + " op " + std::to_string(job.op) + " tag " +
+                            std::to_string(job.tag));
   reserved_[job.tag] = false;
 
   if (job.op == 4) {
@@ -107,6 +109,7 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
                 static_cast<unsigned long long>(word), tag, status_name(status), path, crc, iterations, flips01,
                 flips10);
   const std::string seen(text);
+  if (env_.trace) env_.note(seen);
   if (reserved) env_.fail(seen + ": reserved bits set");
   const int id = active_[tag];
   if (id < 0) env_.fail(seen + ": tag is not active");
@@ -226,6 +229,7 @@ void Scoreboard::on_aw(uint64_t address, int beats) {
   const int id = job_at(address, false);
   char text[120];
   std::snprintf(text, sizeof text, "write burst 0x%llx, %d beats", static_cast<unsigned long long>(address), beats);
+  if (env_.trace) env_.note(text);
   if (id < 0) env_.fail(std::string(text) + ": outside every active job's buffer");
   Job& job = jobs_[id];
   if (!job.may_write()) fail(job, std::string(text) + ": job has no data to write");

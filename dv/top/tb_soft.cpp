@@ -21,6 +21,9 @@ static void soft_setup(Env& env) {
 static void test_soft_decode(Env& env) {
   soft_setup(env);
   const auto& code = bgn::default_code();
+  const int beats = (code.n() * 6 + 127) / 128;
+  const int no_code = env.raw_header(kOpDecodeSoft, env.take_tag(), 6, 3);
+  const int one_plane = env.raw_header(kOpDecodeSoft, env.take_tag(), 0, beats);
   Channel clean;
   const int zero = env.decode_job(0, 1, true, clean, 2);
   for (int errors : {20, 80, 160}) env.decode_job(0, env.take_tag(), true, light_channel(code, errors), 2);
@@ -29,6 +32,8 @@ static void test_soft_decode(Env& env) {
   heavy.soft_weak = 0.3;
   env.decode_job(0, env.take_tag(), true, heavy, 2);
   env.finish();
+  if (env.sb.job(no_code).status_seen != bgn::kStCodeError) env.fail("soft job on an invalid code not CODE_ERROR");
+  if (env.sb.job(one_plane).status_seen != bgn::kStLengthError) env.fail("soft job with one plane not LENGTH_ERROR");
   if (env.sb.job(zero).status_seen != bgn::kStOkSoft || ((env.sb.job(zero).completion >> 16) & 31))
     env.fail("clean soft word did not finish OK_SOFT in zero iterations");
   env.check_statistics();
@@ -95,6 +100,8 @@ static void test_encode(Env& env) {
   env.enc.ready_chance = 0.5;
   env.dram.config.r_latency_max = 150;
   env.dram.config.ar_ready = 0.5;
+  const int stray = env.raw_header(kOpEncode, env.take_tag(), 0, 2);
+  const int no_code = env.raw_header(kOpEncode, env.take_tag(), 6, 0);
   for (int i = 0; i < 3; ++i) env.encode_job(0, env.take_tag());
   env.encode_job(1, env.take_tag());
   const int bad = env.encode_job(0, env.take_tag());
@@ -102,6 +109,8 @@ static void test_encode(Env& env) {
   env.encode_job(1, env.take_tag());
   env.finish();
   if (env.sb.job(bad).status_seen != bgn::kStDmaError) env.fail("read error did not end DMA_ERROR");
+  if (env.sb.job(stray).status_seen != bgn::kStLengthError) env.fail("encode frame with data not LENGTH_ERROR");
+  if (env.sb.job(no_code).status_seen != bgn::kStCodeError) env.fail("encode on an invalid code not CODE_ERROR");
 
   // Loopback: the model's codeword decodes in zero iterations
   for (const Job& job : std::vector<Job>(env.sb.jobs()))

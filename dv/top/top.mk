@@ -13,6 +13,7 @@ TOP_TIMEOUT  ?= 600
 TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT)
 
 $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
+	@test -f $(TOP_FLIST) || { echo "top-level testbench: file list $(TOP_FLIST) not found"; exit 1; }
 	@mkdir -p $(TOP_SIM_DIR)
 	$(VERILATOR) $(VFLAGS) -j 2 --top-module bgn_top -f $(TOP_FLIST) \
 	  --Mdir $(TOP_SIM_DIR)/obj -o $(abspath $(TOP_SIM)) \
