@@ -72,12 +72,7 @@ module bgn_dma (
     output wire          m_axi_rready
 );
 
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer SLOTS = BGN_FAST_SLOTS;
   localparam integer COL_W = BGN_COL_BITS;

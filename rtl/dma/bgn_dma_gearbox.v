@@ -23,12 +23,7 @@ module bgn_dma_gearbox (
     output wire          gb_out_burst_last  // last beat before a 512-byte boundary or of the job
 );
 
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer BEAT_W = BGN_AXI_DATA_W;
   localparam integer BEAT_BYTES = BGN_BEAT_BYTES;

@@ -54,12 +54,7 @@ module bgn_dma_wr (
     output wire          wr_idle
 );
 
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer BEAT_ADDR_W = BGN_BUF_ADDR_W;  // 35
   localparam integer LEN_W = BGN_AXI_LEN_W;
@@ -279,8 +274,6 @@ module bgn_dma_wr (
   wire trk_valid;
   wire [4:0] trk_count;
   wire cpl_take;
-  reg cpl_valid_q;
-  reg [BGN_CPL_W-1:0] cpl_data_q;
 
   bgn_fifo #(
       .WIDTH (TRK_W),
@@ -329,7 +322,11 @@ module bgn_dma_wr (
   );
 
   // COMPLETION WORD
-  assign cpl_take = trk_valid && (!trk_bursts || done_out_valid) && (!cpl_valid_q || cmd_dma_cpl_ready);
+  // The word is offered straight from the head of the order queue, so the kill mark is read in the
+  // cycles it is offered. The command unit ignores aborts of a tag whose completion is offered, so
+  // the word cannot change while it waits.
+  wire cpl_valid = trk_valid && (!trk_bursts || done_out_valid);
+  assign cpl_take = cpl_valid && cmd_dma_cpl_ready;
 
   // A kill mark overrides everything, a response error overrides success
   wire trk_killed = cmd_kill_mask[trk_tag];
@@ -358,25 +355,11 @@ module bgn_dma_wr (
     cpl_word[BGN_CPL_F10_LSB+:BGN_FLIP_W] = cpl_ok ? trk_flips10 : {BGN_FLIP_W{1'b0}};
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_valid_q <= 1'b0;
-      cpl_data_q  <= {BGN_CPL_W{1'b0}};
-    end else begin
-      if (cpl_take) begin
-        cpl_valid_q <= 1'b1;
-        cpl_data_q  <= cpl_word;
-      end else if (cmd_dma_cpl_ready) begin
-        cpl_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign dma_cpl_valid = cpl_valid_q;
-  assign dma_cpl_data = cpl_data_q;
+  assign dma_cpl_valid = cpl_valid;
+  assign dma_cpl_data = cpl_word;
 
   assign wr_idle = !aw_active_q && !awvalid_q && !w_open && (burst_count == 5'd0) && !gb_busy &&
-      (trk_count == 5'd0) && !cpl_valid_q;
+      (trk_count == 5'd0);
 
   wire wr_unused = ^{m_axi_bid, m_axi_bresp[0], burst_out_valid, gb_out_first, gb_out_last, done_in_ready, done_count};
 

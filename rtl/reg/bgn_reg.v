@@ -57,13 +57,7 @@ module bgn_reg (
     input  wire        pwr_soft_en
 );
 
-  // Cleared so that this module gets its own copy of the shared localparams, most unused here
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer DATA_W = BGN_APB_DATA_W;
   localparam integer IRQ_BITS = 4;

@@ -42,13 +42,7 @@ module bgn_reg_code (
     output wire [29:0] reg_sch_col_desc
 );
 
-  // Cleared so that this module gets its own copy of the shared localparams, most unused here
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer ROWS = BGN_CODES * BGN_NB_MAX;  // 288
   localparam integer ROW_W = 9;

@@ -13,13 +13,7 @@ module bgn_reg_llr (
     output wire [59:0] reg_llr_table
 );
 
-  // Cleared so that this module gets its own copy of the shared localparams, most unused here
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer TABLE_W = BGN_LLR_ENTRIES * BGN_LLR_W;
   localparam [BGN_LLR_W-1:0] LLR_PLUS = 6'sd12;

@@ -16,13 +16,7 @@ module bgn_reg_loader (
     output wire        ldr_busy
 );
 
-  // Cleared so that this module gets its own copy of the shared localparams, most unused here
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer REASONS = 9;
 

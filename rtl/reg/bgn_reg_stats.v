@@ -13,13 +13,7 @@ module bgn_reg_stats (
     output wire [31:0] stat_rd_value
 );
 
-  // Cleared so that this module gets its own copy of the shared localparams, most unused here
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer CNT_W = 32;
   localparam integer INC_W = BGN_FLIP_W;
