@@ -1,0 +1,176 @@
+// AXI4 read engine: splits buffer reads into bursts and returns the beats in order.
+module bgn_dma_rd (
+    input  wire         clk,
+    input  wire         rst_n,
+    // read requests
+    input  wire         rd_req_valid,
+    output wire         rd_req_ready,
+    input  wire [ 34:0] rd_req_addr,    // buffer address in 32-byte units
+    input  wire [  7:0] rd_req_beats,   // 1 or more
+    // read data, in request order
+    output wire         rd_data_valid,
+    input  wire         rd_data_ready,
+    output wire [255:0] rd_data,
+    output wire         rd_data_err,    // RRESP was SLVERR or DECERR
+    output wire         rd_data_last,   // last beat of the request
+    output wire         rd_idle,
+    // AXI4 read channels
+    output wire [  3:0] m_axi_arid,
+    output wire [ 39:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    output wire         m_axi_arlock,
+    output wire [  3:0] m_axi_arcache,
+    output wire [  2:0] m_axi_arprot,
+    output wire [  3:0] m_axi_arqos,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [255:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready
+);
+
+  `include "bgn_defs.vh"
+
+  localparam integer BEAT_ADDR_W = BGN_BUF_ADDR_W;
+  localparam integer BEATS_W = 8;
+  localparam integer BURST_W = 5;  // 1..16 beats
+  localparam integer OUT_W = 5;  // 0..16 bursts
+  localparam integer TRK_ADDR_W = 4;
+  localparam integer DATA_FIFO_DEPTH = 4;
+  localparam integer DATA_FIFO_ADDR_W = 2;
+  localparam integer DATA_FIFO_W = BGN_AXI_DATA_W + 2;
+  localparam [OUT_W-1:0] OUT_MAX = BGN_AXI_OUTSTANDING[OUT_W-1:0];
+  localparam [BURST_W-1:0] BURST_MAX = BGN_AXI_MAX_BEATS[BURST_W-1:0];
+
+  localparam [2:0] AR_SIZE_32 = 3'd5;
+  localparam [1:0] AR_BURST_INCR = 2'b01;
+  localparam [3:0] AR_CACHE = 4'b0010;  // normal, non-cacheable, non-bufferable
+
+  // REQUEST SPLITTER
+  reg req_active_q;
+  reg [BEAT_ADDR_W-1:0] req_addr_q;
+  reg [BEATS_W-1:0] req_left_q;
+
+  reg ar_valid_q;
+  reg [BEAT_ADDR_W-1:0] ar_addr_q;
+  reg [BURST_W-1:0] ar_beats_q;
+  reg [OUT_W-1:0] outstanding_q;
+
+  wire trk_in_ready;
+  wire ar_fire = ar_valid_q && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire r_burst_done = r_fire && m_axi_rlast;
+
+  // A burst stops at the next 512-byte boundary, which is every 16 beats
+  wire [BURST_W-1:0] to_boundary = BURST_MAX - {1'b0, req_addr_q[3:0]};
+  wire [    BURST_W-1:0] burst_beats =
+      ({{(BEATS_W - BURST_W) {1'b0}}, to_boundary} < req_left_q) ? to_boundary :
+      req_left_q[BURST_W-1:0];
+  wire burst_final = ({{(BEATS_W - BURST_W) {1'b0}}, burst_beats} == req_left_q);
+
+  // Bursts issued but not retired, counting the one in the AR register
+  wire [OUT_W-1:0] in_flight = outstanding_q + {{(OUT_W - 1) {1'b0}}, ar_valid_q};
+  wire ar_load = req_active_q && (!ar_valid_q || ar_fire) && (in_flight < OUT_MAX) && trk_in_ready;
+
+  assign rd_req_ready = !req_active_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_active_q  <= 1'b0;
+      req_addr_q    <= {BEAT_ADDR_W{1'b0}};
+      req_left_q    <= {BEATS_W{1'b0}};
+      ar_valid_q    <= 1'b0;
+      ar_addr_q     <= {BEAT_ADDR_W{1'b0}};
+      ar_beats_q    <= {BURST_W{1'b0}};
+      outstanding_q <= {OUT_W{1'b0}};
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        req_active_q <= (rd_req_beats != {BEATS_W{1'b0}});
+        req_addr_q   <= rd_req_addr;
+        req_left_q   <= rd_req_beats;
+      end else if (ar_load) begin
+        req_active_q <= !burst_final;
+        req_addr_q   <= req_addr_q + {{(BEAT_ADDR_W - BURST_W) {1'b0}}, burst_beats};
+        req_left_q   <= req_left_q - {{(BEATS_W - BURST_W) {1'b0}}, burst_beats};
+      end
+
+      if (ar_load) begin
+        ar_valid_q <= 1'b1;
+        ar_addr_q  <= req_addr_q;
+        ar_beats_q <= burst_beats;
+      end else if (ar_fire) begin
+        ar_valid_q <= 1'b0;
+      end
+
+      outstanding_q <= outstanding_q + {{(OUT_W - 1) {1'b0}}, ar_fire} -
+          {{(OUT_W - 1) {1'b0}}, r_burst_done};
+    end
+  end
+
+  assign m_axi_arid    = BGN_AXI_RD_ID[BGN_AXI_ID_W-1:0];
+  assign m_axi_araddr  = {ar_addr_q, 5'd0};
+  assign m_axi_arlen   = {{(BGN_AXI_LEN_W - BURST_W) {1'b0}}, ar_beats_q - 1'b1};
+  assign m_axi_arsize  = AR_SIZE_32;
+  assign m_axi_arburst = AR_BURST_INCR;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = AR_CACHE;
+  assign m_axi_arprot  = 3'b000;
+  assign m_axi_arqos   = 4'b0000;
+  assign m_axi_arvalid = ar_valid_q;
+
+  // BURST TRACKER
+  // One entry per issued burst, popped with its RLAST, says whether it ends a request
+  wire trk_out_valid;
+  wire trk_out_final;
+
+  bgn_fifo #(
+      .WIDTH (1),
+      .DEPTH (BGN_AXI_OUTSTANDING),
+      .ADDR_W(TRK_ADDR_W)
+  ) u_trk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (ar_load),
+      .fifo_in_ready (trk_in_ready),
+      .fifo_in_data  (burst_final),
+      .fifo_out_valid(trk_out_valid),
+      .fifo_out_ready(r_burst_done),
+      .fifo_out_data (trk_out_final),
+      .fifo_count    ()
+  );
+
+  // READ DATA
+  wire                   data_in_ready;
+  wire [DATA_FIFO_W-1:0] data_out;
+
+  assign m_axi_rready = data_in_ready;
+
+  bgn_fifo #(
+      .WIDTH (DATA_FIFO_W),
+      .DEPTH (DATA_FIFO_DEPTH),
+      .ADDR_W(DATA_FIFO_ADDR_W)
+  ) u_data (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (m_axi_rvalid),
+      .fifo_in_ready (data_in_ready),
+      .fifo_in_data  ({m_axi_rlast && trk_out_final, m_axi_rresp[1], m_axi_rdata}),
+      .fifo_out_valid(rd_data_valid),
+      .fifo_out_ready(rd_data_ready),
+      .fifo_out_data (data_out),
+      .fifo_count    ()
+  );
+
+  assign rd_data = data_out[BGN_AXI_DATA_W-1:0];
+  assign rd_data_err = data_out[BGN_AXI_DATA_W];
+  assign rd_data_last = data_out[BGN_AXI_DATA_W+1];
+
+  assign rd_idle = !req_active_q && !ar_valid_q && (outstanding_q == {OUT_W{1'b0}}) &&
+      !rd_data_valid;
+
+endmodule

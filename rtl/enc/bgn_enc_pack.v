@@ -1,0 +1,101 @@
+// Parity packer: the data tail, p0 and p1 cut into 256-bit stream beats.
+module bgn_enc_pack (
+    input  wire          clk,
+    input  wire          rst_n,
+    // parity held by the solver until the last beat is taken
+    input  wire          solve_valid,
+    output wire          pack_release,
+    input  wire [1151:0] solve_p0,
+    input  wire [1151:0] solve_p1,
+    input  wire [   7:0] solve_z,
+    input  wire          solve_err,
+    input  wire [ 255:0] solve_tail,
+    input  wire [   7:0] solve_tail_bits,
+    // stream beats
+    output wire          pack_valid,
+    input  wire          pack_ready,
+    output wire [ 255:0] pack_data,
+    output wire          pack_last,
+    output wire          pack_err
+);
+
+  `include "bgn_defs.vh"
+
+  localparam integer BEAT_W = BGN_ENC_W;
+  localparam integer COL_W = BGN_COL_BITS;
+  localparam integer POS_W = 11;  // bit position in a parity column, below 1152
+  localparam integer FILL_W = 9;  // bits already in the beat, 0..256
+
+  reg started_q;
+  reg src_q;  // 0: p0, 1: p1
+  reg [POS_W-1:0] pos_q;
+  reg [FILL_W-1:0] fill_q;
+  reg [BEAT_W-1:0] acc_q;
+
+  wire [POS_W-1:0] z_wide = {{(POS_W - BGN_Z_W) {1'b0}}, solve_z};
+  wire [POS_W-1:0] col_bits = (z_wide << 2) + (z_wide << 1);
+  wire [POS_W-1:0] avail = col_bits - pos_q;
+  wire [FILL_W-1:0] space = 9'd256 - fill_q;
+  wire [POS_W-1:0] space_wide = {{(POS_W - FILL_W) {1'b0}}, space};
+
+  // WINDOW
+  wire [COL_W-1:0] source = src_q ? solve_p1 : solve_p0;
+  wire [COL_W-1:0] source_shifted = source >> pos_q;
+  wire [BEAT_W-1:0] window = source_shifted[BEAT_W-1:0];
+  wire [BEAT_W-1:0] beat_main = acc_q | (window << fill_q);
+
+  // When p0 ends inside a beat, the beat is topped up with the start of p1
+  wire p0_short = !src_q && (avail < space_wide);
+  wire [FILL_W-1:0] p1_start = fill_q + avail[FILL_W-1:0];
+  wire [FILL_W-1:0] p1_taken = space - avail[FILL_W-1:0];
+  wire [BEAT_W-1:0] p1_head = solve_p1[BEAT_W-1:0] << p1_start;
+  wire [BEAT_W-1:0] beat = p0_short ? beat_main | p1_head : beat_main;
+  wire              beat_final = src_q ? (avail <= space_wide) :
+      (p0_short && col_bits <= {{(POS_W - FILL_W) {1'b0}}, p1_taken});
+
+  wire beat_fire = pack_valid && pack_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      src_q     <= 1'b0;
+      pos_q     <= {POS_W{1'b0}};
+      fill_q    <= {FILL_W{1'b0}};
+    end else if (!started_q) begin
+      if (solve_valid) begin
+        started_q <= 1'b1;
+        src_q     <= 1'b0;
+        pos_q     <= {POS_W{1'b0}};
+        fill_q    <= {1'b0, solve_tail_bits};
+      end
+    end else if (beat_fire) begin
+      fill_q <= {FILL_W{1'b0}};
+      if (beat_final) begin
+        started_q <= 1'b0;
+      end else if (p0_short) begin
+        src_q <= 1'b1;
+        pos_q <= {{(POS_W - FILL_W) {1'b0}}, p1_taken};
+      end else if (!src_q && avail == space_wide) begin
+        src_q <= 1'b1;
+        pos_q <= {POS_W{1'b0}};
+      end else begin
+        pos_q <= pos_q + space_wide;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!started_q) begin
+      acc_q <= solve_tail;
+    end else if (beat_fire) begin
+      acc_q <= {BEAT_W{1'b0}};
+    end
+  end
+
+  assign pack_valid   = started_q;
+  assign pack_data    = beat;
+  assign pack_last    = beat_final;
+  assign pack_err     = solve_err;
+  assign pack_release = beat_fire && beat_final;
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/enc/enc.f
+rtl/dma/bgn_dma_rd.v
