@@ -13,9 +13,6 @@ module bgn_col_acc #(
     output wire [1151:0] acc_syn1
 );
 
-  // The shared definitions carry an include guard, so it is cleared here to
-  // give this module its own copy of the localparams
-  `undef BGN_DEFS_VH
   `include "bgn_defs.vh"
 
   // A beat presented in cycle t is part of acc_syn0/1 from cycle t + ACC_LATENCY.

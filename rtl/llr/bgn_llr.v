@@ -16,9 +16,6 @@ module bgn_llr #(
     output wire [USER_W-1:0] llr_out_user
 );
 
-  // The shared definitions carry an include guard, so it is cleared here to
-  // give this module its own copy of the localparams
-  `undef BGN_DEFS_VH
   `include "bgn_defs.vh"
 
   // Symbols presented in cycle t leave in cycle t + LLR_LATENCY
