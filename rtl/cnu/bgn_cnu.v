@@ -14,12 +14,7 @@ module bgn_cnu (
     output wire [3327:0] cnu_out_v2c
 );
 
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   // LANES
   wire [BGN_LANES-1:0] lane_valid;

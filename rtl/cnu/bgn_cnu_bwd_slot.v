@@ -23,12 +23,7 @@ module bgn_cnu_bwd_slot #(
     output wire [        207:0] bwd_done_c2v
 );
 
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
   localparam integer SYM_W = BGN_GF_BITS;
@@ -217,11 +212,10 @@ module bgn_cnu_bwd_slot #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cmp_seen_q  <= {SYMS{1'b0}};
-      cmp_count_q <= {(BGN_NM_W + 1) {1'b0}};
-    end else if (mrg_out_busy) begin
+  // The mask and count restart at entry 0 of every merge, so they need no
+  // reset.
+  always @(posedge clk) begin
+    if (mrg_out_busy) begin
       cmp_seen_q  <= cmp_keep ? (cmp_seen | ({{(SYMS - 1) {1'b0}}, 1'b1} << cmp_sym)) : cmp_seen;
       cmp_count_q <= cmp_count + {{BGN_NM_W{1'b0}}, cmp_keep};
     end

@@ -20,14 +20,7 @@ module bgn_cnu_ecn #(
     output wire [ 12:0] ecn_out_ent
 );
 
-  // The shared definitions carry an include guard, so it is cleared here to
-  // give this module its own copy of the localparams.
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
   localparam integer SYM_W = BGN_GF_BITS;

@@ -18,12 +18,7 @@ module bgn_cnu_fwd_slot #(
     output wire [ADDR_W-1:0] fwd_out_addr
 );
 
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
   localparam [1:0] MODE_ECN = 2'd0;

@@ -14,12 +14,7 @@ module bgn_cnu_lane (
     output wire [207:0] cnu_out_v2c
 );
 
-  `undef BGN_DEFS_VH
-  // verilator lint_off UNUSEDPARAM
-  // verilator lint_off WIDTHEXPAND
   `include "bgn_defs.vh"
-  // verilator lint_on WIDTHEXPAND
-  // verilator lint_on UNUSEDPARAM
 
   localparam integer FWD_SLOTS = BGN_NM;  // one forward operation lasts 16 steps
   localparam integer BWD_SLOTS = BGN_MERGE_STEPS;  // one merge lasts 20 steps
