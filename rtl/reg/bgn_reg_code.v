@@ -48,6 +48,7 @@ module bgn_reg_code (
   localparam integer ROW_W = 9;
   localparam integer CLIENTS = 4;
   localparam integer REASON_W = 8;
+  localparam [BGN_COL_W-1:0] NB_MAX = BGN_NB_MAX[BGN_COL_W-1:0];
 
   localparam integer CLIENT_SYN = 0;
   localparam integer CLIENT_HDD = 1;
@@ -211,7 +212,8 @@ module bgn_reg_code (
 
   // CLIENT COPIES
   // One copy per client gives each its own read port. Entries of a VALID code never change,
-  // so the copies need no ordering against the clients' reads.
+  // so the copies need no ordering against the clients' reads. A read of column 36 or above
+  // leaves the last descriptor on the port.
   wire [CLIENTS*BGN_CODE_IDX_W-1:0] client_code = {
     sch_col_code, enc_col_code, hdd_col_code, syn_col_code
   };
@@ -221,16 +223,20 @@ module bgn_reg_code (
   genvar g;
   generate
     for (g = 0; g < CLIENTS; g = g + 1) begin : g_client
+      wire [BGN_COL_W-1:0] client_col = client_idx[g*BGN_COL_W+:BGN_COL_W];
       wire [ROW_W-1:0] client_row = row_of(
-          client_code[g*BGN_CODE_IDX_W+:BGN_CODE_IDX_W], client_idx[g*BGN_COL_W+:BGN_COL_W]
+          client_code[g*BGN_CODE_IDX_W+:BGN_CODE_IDX_W], client_col
       );
+
+      // An idle client may leave any column index on its port, so only real columns are read
+      wire client_rd = (client_col < NB_MAX);
       wire [BGN_COLDESC_W-1:0] client_raw;
       reg [1:0] client_written_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           client_written_q <= 2'b00;
-        end else begin
+        end else if (client_rd) begin
           client_written_q <= code_written_q[client_row];
         end
       end
@@ -244,7 +250,7 @@ module bgn_reg_code (
           .ram_wr_en  (tbl_entry_wr),
           .ram_wr_addr(tbl_wr_row),
           .ram_wr_data(tbl_wr_desc),
-          .ram_rd_en  (1'b1),
+          .ram_rd_en  (client_rd),
           .ram_rd_addr(client_row),
           .ram_rd_data(client_raw)
       );
