@@ -15,16 +15,22 @@ module bgn_ram_1p_chk #(
     else $fatal(1, "bgn_ram_1p: DEPTH does not fit ADDR_W");
   end
 
+  // Enables come from flops that are random until the reset reaches them, so
+  // the range checks start after the first cycle with no request
+  reg armed;
+  initial armed = 1'b0;
+  always @(posedge clk) if (!ram_ce) armed <= 1'b1;
+
   // The macro has a single port, so ce and we are the whole request: it
   // must be known and in range whenever ce is asserted
   a_ce_known :
   assert property (@(posedge clk) !$isunknown(ram_ce));
 
   a_request_known :
-  assert property (@(posedge clk) ram_ce |-> !$isunknown({ram_we, ram_addr}));
+  assert property (@(posedge clk) armed && ram_ce |-> !$isunknown({ram_we, ram_addr}));
 
   a_addr_range :
-  assert property (@(posedge clk) ram_ce |-> ram_addr < DEPTH);
+  assert property (@(posedge clk) armed && ram_ce |-> ram_addr < DEPTH);
 
 endmodule
 

@@ -16,15 +16,21 @@ module bgn_ram_1r1w_chk #(
     else $fatal(1, "bgn_ram_1r1w: DEPTH does not fit ADDR_W");
   end
 
+  // Enables come from flops that are random until the reset reaches them, so
+  // the range checks start after the first cycle with no request
+  reg armed;
+  initial armed = 1'b0;
+  always @(posedge clk) if (!ram_wr_en && !ram_rd_en) armed <= 1'b1;
+
   // ONE READ AND ONE WRITE A CYCLE
   a_en_known :
   assert property (@(posedge clk) !$isunknown({ram_wr_en, ram_rd_en}));
 
   a_wr_addr_range :
-  assert property (@(posedge clk) ram_wr_en |-> !$isunknown(ram_wr_addr) && ram_wr_addr < DEPTH);
+  assert property (@(posedge clk) armed && ram_wr_en |-> !$isunknown(ram_wr_addr) && ram_wr_addr < DEPTH);
 
   a_rd_addr_range :
-  assert property (@(posedge clk) ram_rd_en |-> !$isunknown(ram_rd_addr) && ram_rd_addr < DEPTH);
+  assert property (@(posedge clk) armed && ram_rd_en |-> !$isunknown(ram_rd_addr) && ram_rd_addr < DEPTH);
 
 endmodule
 
