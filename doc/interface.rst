@@ -62,7 +62,7 @@ Reset
 
 ``rst_n`` is also the interface reset of the command, completion, encoder and AXI4 ports. The integrator resets the clock-crossing bridges on the far side with it, so in-flight bursts, open W data and partial command frames are dropped on both sides. The DRAM and sequencer models of the testbench do the same.
 
-The deassertion of ``rst_n`` is synchronized by two flops. Let E0 be the first rising edge of ``clk`` at which ``rst_n`` is high, and E1, E2 the edges after it. No port accepts a transfer at any edge while ``rst_n`` is low, nor at E0 or E1: ``s_cmd_tready``, ``s_apb_pready``, ``m_axi_bready`` and ``m_axi_rready`` are low, and ``m_cpl_tvalid``, ``m_enc_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low. From E2 on every port works normally, so a header offered before E2 is accepted at E2, and an APB access whose setup phase is at E1 completes at E2 at the earliest.
+The deassertion of ``rst_n`` is synchronized by two flops. Let E0 be the first rising edge of ``clk`` at which ``rst_n`` is high, and E1, E2 the edges after it. No port accepts a transfer at any edge while ``rst_n`` is low, nor at E0 or E1: ``s_cmd_tready``, ``s_apb_pready``, ``m_axi_bready`` and ``m_axi_rready`` are low, and ``m_cpl_tvalid``, ``m_enc_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are low. From E2 on the streams and the AXI4 port work normally, so a header offered before E2 is accepted at E2. The APB slave adds one wait state after reset: ``s_apb_pready`` is also low at E2, so an access whose setup phase is at E1 completes at E3.
 
 Command stream
 --------------
@@ -104,7 +104,7 @@ bits     field        description
 55:40    flips10      bits read as 1 and decoded as 0
 =======  ===========  =====================================================
 
-All other bits are zero. Flip counts are zero unless the status is OK_FAST or OK_SOFT.
+All other bits are zero. Flip counts are zero unless the status is OK_FAST or OK_SOFT. The iteration count is kept for REREAD, UNCORRECTABLE and DMA_ERROR and is zero for every other status that is not OK. ERASED completions carry path fast for a hard job and path soft for a soft job.
 
 ====  ==============  ==========================================================
 code  status          meaning
@@ -140,7 +140,7 @@ An encode job reads D - 4 bytes from its buffer address, appends the CRC-32C, co
 Registers
 ---------
 
-Registers are 32 bits wide at 32-bit aligned byte offsets. Every access has PREADY and may take wait states. The following are refused with PSLVERR and change nothing: an unmapped address, a write to a read-only register, a write with PSTRB other than 4'b1111, an illegal value listed below, a code table write while the code is VALID, and clearing VALID of a code in use. Read data of a refused read is zero.
+Registers are 32 bits wide at 32-bit aligned byte offsets. An address with bits [1:0] not zero is unmapped. Bits outside a register's fields are ignored on write and read as zero. Every access has PREADY and may take wait states. The following are refused with PSLVERR and change nothing: an unmapped address, a write to a read-only register, a write with PSTRB other than 4'b1111, an illegal value listed below, a code table write while the code is VALID, and clearing VALID of a code in use. Read data of a refused read is zero.
 
 =======  ==============  ======  ===========  ===================================================
 offset   name            access  reset        fields
@@ -158,11 +158,11 @@ offset   name            access  reset        fields
 0x0100+  STAT[i]         RW      0            statistics counter i at 0x0100 + 4 i, see below
 =======  ==============  ======  ===========  ===================================================
 
-``irq`` is high while any IRQ_STATUS bit is set together with its enable. Writing 1 to IRQ_STATUS bits 1 to 3 clears them. Illegal values are 0 and 17 to 31 in HDD_ITER and EMS_ITER.
+``irq`` is high while any IRQ_STATUS bit is set together with its enable. Writing 1 to IRQ_STATUS bits 1 to 3 clears them. An event in the same cycle as the clear leaves its bit set. Illegal values are 0 and 17 to 31 in HDD_ITER and EMS_ITER.
 
 Budgets, control bits, the erased threshold and the LLR tables are sampled when a job is dispatched to its decoder, and the cycle limit when its header is accepted. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts exactly as an abort header.
 
-Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value.
+Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. A count in the same cycle as the clear is lost.
 
 =====  ============  ====================================================
 index  name          counts
@@ -192,7 +192,7 @@ offset                         access  fields
 0x100 + 0x100 i + 4 j          RW      entry (i, j): [5:0] coefficient, [13:6] shift, [14] nonzero
 =============================  ======  =====================================================
 
-CODE_GEOM and the entries can be written only while VALID is clear. Entries with j >= Nb are ignored. Writing 1 to VALID while it is clear runs the loader's checks of the algorithm specification (section Field and code), with PREADY low for at most 512 cycles. The write itself always completes without error. On success VALID is set, and on failure VALID stays clear, LOAD_ERROR is set with a reason and IRQ bit LOAD is set. Writing 1 to VALID while it is set has no effect.
+CODE_GEOM and the entries can be written only while VALID is clear. Entries with j >= Nb are ignored. Writing 1 to VALID while it is clear runs the loader's checks of the algorithm specification (section Field and code), with PREADY low for at most 512 cycles. The write itself always completes without error and first clears LOAD_ERROR. When several rules are broken, the lowest reason number is reported. On success VALID is set, and on failure VALID stays clear, LOAD_ERROR is set with a reason and IRQ bit LOAD is set. Writing 1 to VALID while it is set has no effect.
 
 ======  ============================================
 reason  rule broken
@@ -208,7 +208,7 @@ reason  rule broken
 9       full parity block not invertible
 ======  ============================================
 
-Writing 0 to VALID while it is set clears it, unless a job that uses the code is active (accepted and not yet completed), in which case the write is refused with PSLVERR. A header for the code accepted in the same cycle counts as active. A job keeps the code it was accepted with, because the code cannot change while the job is active.
+Writing 0 to VALID while it is set clears it, unless a job that uses the code is active (accepted and not yet completed), in which case the write is refused with PSLVERR. A header for the code accepted in the same cycle counts as active. The clear takes one wait state, during which the code reads as not VALID to the command port, so a header for it accepted in that cycle completes CODE_ERROR even when the clear is then refused. A job keeps the code it was accepted with, because the code cannot change while the job is active.
 
 LLR tables
 ----------
@@ -240,7 +240,7 @@ abort of a tag that is not active                          ignored and counted
 timeout                                                    as an abort with status TIMEOUT, within 32 cycles after the limit is reached
 completion and abort of the same tag in one cycle          the completion wins; the abort is ignored and counted
 header for a tag whose completion is accepted that cycle   the header is a duplicate and is dropped
-VALID clear and a header for that code in one cycle        the clear is refused with PSLVERR
+VALID clear and a header for that code in one cycle        the clear is refused with PSLVERR; the header may complete CODE_ERROR
 budget write and dispatch of a job in one cycle            the job uses either value (order free)
 QREQn falling while a header is offered                    the header is accepted only if the port is not yet closed; see Power
 two completions ready in one cycle                         both are queued; the order across paths is free
