@@ -1,4 +1,4 @@
-// Usage: widths [frames_per_point] [threads]
+// Usage: widths [frames_per_point] [threads] [all|spa|ems|hard]
 #include <atomic>
 #include <cmath>
 #include <cstdio>
@@ -106,16 +106,16 @@ std::string label(const char* where, int bits, int frac) {
 
 void print_table(const std::vector<Row>& rows, const char* decoder, int frame_n) {
   std::printf("\n.. table for %s\n\n", decoder);
-  std::printf("==================  ========  ===========  ==========  ==========\n");
-  std::printf("setting             Eb/N0     frame errors SER         iterations\n");
-  std::printf("==================  ========  ===========  ==========  ==========\n");
+  std::printf("====================  ========  ============  ==========  ==========\n");
+  std::printf("setting               point     frame errors  SER         iterations\n");
+  std::printf("====================  ========  ============  ==========  ==========\n");
   for (const Row& row : rows) {
     if (row.decoder != decoder) continue;
-    std::printf("%-18s  %.2f dB   %4d / %-4d  %.2e    %.2f\n", row.setting.c_str(), row.ebn0, row.frame_errors, row.frames,
+    std::printf("%-20s  %-8.4g  %4d / %-5d  %.2e    %.2f\n", row.setting.c_str(), row.ebn0, row.frame_errors, row.frames,
                 static_cast<double>(row.symbol_errors) / (static_cast<double>(row.frames) * frame_n),
                 static_cast<double>(row.iterations) / row.frames);
   }
-  std::printf("==================  ========  ===========  ==========  ==========\n");
+  std::printf("====================  ========  ============  ==========  ==========\n");
 }
 
 }  // namespace
@@ -123,10 +123,14 @@ void print_table(const std::vector<Row>& rows, const char* decoder, int frame_n)
 int main(int argc, char** argv) {
   const int frames = argc > 1 ? std::atoi(argv[1]) : 30;
   const int threads = argc > 2 ? std::atoi(argv[2]) : 2;
-  if (frames <= 0 || threads <= 0) {
-    std::fprintf(stderr, "usage: widths [frames_per_point] [threads]\n");
+  const std::string section = argc > 3 ? argv[3] : "all";
+  if (frames <= 0 || threads <= 0 || (section != "all" && section != "spa" && section != "ems" && section != "hard")) {
+    std::fprintf(stderr, "usage: widths [frames_per_point] [threads] [all|spa|ems|hard]\n");
     return 2;
   }
+  const bool run_spa = section == "all" || section == "spa";
+  const bool run_ems = section == "all" || section == "ems";
+  const bool run_hard = section == "all" || section == "hard";
   const Code& code = default_code();
   std::vector<Row> rows;
 
@@ -145,6 +149,7 @@ int main(int argc, char** argv) {
                                      {"B&C", 8, 1, false, true}, {"B&C", 10, 2, false, true}, {"B cost", 6, 1, true, false},
                                      {"B cost", 7, 1, true, false}, {"B&C cost", 6, 1, true, true}, {"B&C cost", 7, 1, true, true}};
   for (double ebn0 : spa_points) {
+    if (!run_spa) break;
     SpaConfig config;
     rows.push_back(run(code, "log-SPA", "float", [&](const Llrs& l) { return log_spa_decode(code, l, config); }, ebn0,
                        log_frames, threads));
@@ -160,6 +165,7 @@ int main(int argc, char** argv) {
 
   // SUM-PRODUCT, PROBABILITY DOMAIN
   for (double ebn0 : spa_points) {
+    if (!run_spa) break;
     SpaConfig config;
     rows.push_back(run(code, "prob-SPA", "float", [&](const Llrs& l) { return prob_spa_decode(code, l, config); }, ebn0, frames, threads));
     for (int bits : {8, 12, 16}) {
@@ -179,6 +185,7 @@ int main(int argc, char** argv) {
   // EMS: float against bit-exact at several increment, cost and LLR widths
   const double ems_points[] = {4.6, 4.7, 4.8};
   for (double ebn0 : ems_points) {
+    if (!run_ems) break;
     rows.push_back(run(code, "EMS", "float", [&](const Llrs& l) { return ems_decode_float(code, l, 8, true); }, ebn0,
                        4 * frames, threads));
     const int settings[][3] = {{2, 7, 6}, {3, 7, 6}, {4, 7, 6}, {3, 6, 6}, {3, 8, 6}, {3, 7, 5}};
@@ -197,8 +204,46 @@ int main(int argc, char** argv) {
     }
   }
 
+  // HARD-INPUT TABLE MAGNITUDE: the fallback decode sees one magnitude for every bit.
+  // The point column holds the magnitude, the raw bit error rate is 0.15%.
+  const int magnitudes[] = {2, 4, 8, 12, 16, 24, 31};
+  for (int magnitude : magnitudes) {
+    if (!run_hard) break;
+    for (int exact = 1; exact >= 0; --exact) {
+      Row row;
+      row.decoder = "hard";
+      row.setting = exact ? "bit-exact" : "float";
+      row.ebn0 = magnitude;
+      row.frames = frames;
+      for (int index = 0; index < frames; ++index) {
+        std::mt19937_64 rng(kSeedBsc ^ (0x9E3779B97F4A7C15ull * static_cast<uint64_t>(index + 1)));
+        std::vector<uint8_t> data(code.k());
+        for (uint8_t& symbol : data) symbol = static_cast<uint8_t>(rng() % 64);
+        const std::vector<uint8_t> word = encode_symbols(code, data);
+        const std::vector<uint8_t> read = flip_bits(word, 0.0015, rng);
+        std::vector<std::array<int8_t, 6>> fixed_in(word.size());
+        Llrs real_in(word.size());
+        for (size_t s = 0; s < word.size(); ++s)
+          for (int b = 0; b < 6; ++b) {
+            fixed_in[s][b] = static_cast<int8_t>(((read[s] >> b) & 1) ? -magnitude : magnitude);
+            real_in[s][b] = fixed_in[s][b];
+          }
+        const EmsResult result = exact ? ems_decode(code, fixed_in, 8, true) : ems_decode_float(code, real_in, 8, true);
+        long errors = 0;
+        for (size_t s = 0; s < word.size(); ++s) errors += result.decisions[s] != word[s];
+        row.frame_errors += errors != 0;
+        row.symbol_errors += errors;
+        row.iterations += result.iterations;
+      }
+      std::printf("hard      %-16s magnitude %2d  FER %3d/%-4d\n", row.setting.c_str(), magnitude, row.frame_errors, frames);
+      std::fflush(stdout);
+      rows.push_back(row);
+    }
+  }
+
   print_table(rows, "log-SPA", code.n());
   print_table(rows, "prob-SPA", code.n());
   print_table(rows, "EMS", code.n());
+  print_table(rows, "hard", code.n());
   return 0;
 }
