@@ -14,7 +14,7 @@ Every run uses the default code (2 x 32, Z = 192, rate 0.9375), random data enco
 * EMS runs the layered schedule with 8 iterations. The float decoder takes the unquantized LLRs. The bit-exact decoder takes bit LLRs rounded with the clip level of the die table (an entry of 31 stands for 15.5 nats), so a 6-bit LLR has two steps per nat and a 5-bit LLR one.
 * Where compaction leaves fewer than 16 distinct symbols, the bit-exact decoder fills in at cost 127 as specified. The float decoder has no such ceiling and fills in at the cost of the last ECN output entry instead.
 
-The study is run with ``make widths`` (outside CI). ``WIDTH_FRAMES`` (default 30) sets the frames per point: the log-domain SPA runs half of them, the probability-domain SPA all of them, each EMS setting four times as many and the hard-input sweep 20. These counts are far below what a frame error rate near 1e-2 needs, so the tables also give the symbol error rate (SER) after decoding. The results below come from one run of the full study with 30 frames, which took 19 CPU minutes (36 minutes of wall time on a shared machine), and a separate run of the hard-input sweep.
+The study is run with ``make widths`` (outside CI). ``WIDTH_FRAMES`` (default 30) sets the frames per point: the log-domain SPA runs half of them, the probability-domain SPA all of them, each EMS setting four times as many and the hard-input sweep the same number per magnitude. These counts are far below what a frame error rate near 1e-2 needs, so the tables also give the symbol error rate (SER) after decoding. The results below come from one run of the sum-product and EMS parts with 30 frames, which took 19 CPU minutes (36 minutes of wall time on a shared machine), and a separate run of the hard-input sweep alone with 20 frames (``widths 20 1 hard``).
 
 Sum-product decoders
 --------------------
