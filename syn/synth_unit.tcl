@@ -26,7 +26,7 @@ read_slang {*}$read_args
 hierarchy -check -top $top
 
 # GENERIC SYNTHESIS
-synth -top $top -flatten
+synth -top $top -flatten -noabc
 opt -purge
 
 # MAPPING

@@ -16,7 +16,7 @@ module bgn_llr_sym (
   localparam integer ENTRY_W = OUT_COST_W + SYM_W;
   localparam integer ENTRIES = 16;
   localparam integer KEEP = ENTRIES + 1;  // 16 entries and the floor
-  localparam integer RANK_W = 6;
+  localparam integer PART_W = 5;  // up to 25 incomparable candidates
   localparam [COST_W-1:0] COST_CLAMP = 6'd63;
 
   // CANDIDATE LIST
@@ -165,20 +165,53 @@ module bgn_llr_sym (
   endgenerate
 
   // RANKS, STAGE 2
-  reg [RANK_W-1:0] cand_rank_s1[0:CANDS-1];
-  integer rank_cand;
-  integer rank_other;
-
-  always @(*) begin
-    for (rank_cand = 0; rank_cand < CANDS; rank_cand = rank_cand + 1) begin
-      cand_rank_s1[rank_cand] = {RANK_W{1'b0}};
-      for (rank_other = 0; rank_other < CANDS; rank_other = rank_other + 1) begin
-        cand_rank_s1[rank_cand] = cand_rank_s1[rank_cand] + {{(RANK_W - 1) {1'b0}}, cand_before_s1[rank_cand][rank_other]};
+  // Every candidate at or below candidate (i, j) in both half ranks precedes
+  // it, so its rank is the constant (i + 1) * (j + 1) - 1 plus the number of
+  // incomparable candidates that precede it. Only that part is counted.
+  function automatic [CANDS-1:0] incomparable_mask;
+    input integer cand;
+    integer other;
+    integer cand_row;
+    integer cand_col;
+    integer other_row;
+    integer other_col;
+    begin
+      incomparable_mask = {CANDS{1'b0}};
+      cand_row = cand_pos(cand, 1);
+      cand_col = cand_pos(cand, 0);
+      for (other = 0; other < CANDS; other = other + 1) begin
+        other_row = cand_pos(other, 1);
+        other_col = cand_pos(other, 0);
+        if ((other_row < cand_row && other_col > cand_col)
+            || (other_row > cand_row && other_col < cand_col)) begin
+          incomparable_mask[other] = 1'b1;
+        end
       end
     end
-  end
+  endfunction
 
-  reg     [         RANK_W-1:0] cand_rank_s2[0:CANDS-1];
+  function automatic [PART_W-1:0] count_ones;
+    input [CANDS-1:0] bits;
+    integer index;
+    begin
+      count_ones = {PART_W{1'b0}};
+      for (index = 0; index < CANDS; index = index + 1) begin
+        count_ones = count_ones + {{(PART_W - 1) {1'b0}}, bits[index]};
+      end
+    end
+  endfunction
+
+  wire [PART_W-1:0] cand_part_s1[0:CANDS-1];
+
+  generate
+    for (c = 0; c < CANDS; c = c + 1) begin : g_rank
+      localparam [CANDS-1:0] MASK = incomparable_mask(c);
+
+      assign cand_part_s1[c] = count_ones(cand_before_s1[c] & MASK);
+    end
+  endgenerate
+
+  reg     [         PART_W-1:0] cand_part_s2[0:CANDS-1];
   reg     [COST_W*PATTERNS-1:0] hi_cost_s2;
   reg     [  HALF*PATTERNS-1:0] hi_sym_s2;
   reg     [COST_W*PATTERNS-1:0] lo_cost_s2;
@@ -188,7 +221,7 @@ module bgn_llr_sym (
 
   always @(posedge clk) begin
     for (stage_cand = 0; stage_cand < CANDS; stage_cand = stage_cand + 1) begin
-      cand_rank_s2[stage_cand] <= cand_rank_s1[stage_cand];
+      cand_part_s2[stage_cand] <= cand_part_s1[stage_cand];
     end
     hi_cost_s2 <= hi_cost_s1;
     hi_sym_s2  <= hi_sym_s1;
@@ -199,17 +232,21 @@ module bgn_llr_sym (
   // OUTPUT ENTRIES, STAGE 3
   // Entry p is the candidate of rank p. Its half ranks are gathered as
   // one-hot ORs of constants, then cost and symbol are rebuilt from them.
+  // A candidate whose constant rank part exceeds p never needs a decoder.
   reg [HALF-1:0] entry_row_s2[0:KEEP-1];
   reg [HALF-1:0] entry_col_s2[0:KEEP-1];
   integer entry;
   integer entry_cand;
+  integer entry_base;
 
   always @(*) begin
     for (entry = 0; entry < KEEP; entry = entry + 1) begin
       entry_row_s2[entry] = {HALF{1'b0}};
       entry_col_s2[entry] = {HALF{1'b0}};
       for (entry_cand = 0; entry_cand < CANDS; entry_cand = entry_cand + 1) begin
-        if (cand_rank_s2[entry_cand] == entry[RANK_W-1:0]) begin
+        entry_base = ({29'd0, CAND_ROWS[entry_cand*HALF+:HALF]} + 1)
+            * ({29'd0, CAND_COLS[entry_cand*HALF+:HALF]} + 1) - 1;
+        if ({{(32 - PART_W) {1'b0}}, cand_part_s2[entry_cand]} + entry_base == entry) begin
           entry_row_s2[entry] = entry_row_s2[entry] | CAND_ROWS[entry_cand*HALF+:HALF];
           entry_col_s2[entry] = entry_col_s2[entry] | CAND_COLS[entry_cand*HALF+:HALF];
         end
