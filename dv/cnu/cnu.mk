@@ -1,5 +1,4 @@
 # CNU UNIT TESTBENCH
-# Not yet in TEST_TARGETS: it joins once rtl/cnu builds.
 CNU_TB_DIR := $(BUILD)/test-cnu
 CNU_TB_BIN := $(CNU_TB_DIR)/Vbgn_cnu
 CNU_TB_SRC := dv/cnu/tb_cnu.cpp dv/model/ems.cpp
@@ -12,3 +11,5 @@ $(CNU_TB_BIN): $(CNU_TB_SRC) dv/model/ems.h rtl/cnu/cnu.f rtl/cnu/cnu_chk.f $(wi
 .PHONY: test-cnu
 test-cnu: $(CNU_TB_BIN)
 	timeout 300 $(CNU_TB_BIN) +verilator+rand+reset+2 +verilator+seed+11
+
+TEST_TARGETS += test-cnu
