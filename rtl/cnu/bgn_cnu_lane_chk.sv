@@ -20,7 +20,11 @@ module bgn_cnu_lane_chk #(
     input wire [ADDR_W-1:0] cnu_in_addr_q,
     input wire [       5:0] seq_count_unused,
     input wire [      19:0] bwd_done,
-    input wire [      19:0] bwd_carry
+    input wire [      19:0] bwd_carry,
+    input wire [       1:0] seq_arm_kind,
+    input wire [      15:0] fwd_hit,
+    input wire [      15:0] fwd_busy,
+    input wire [      15:0] fwd_done
 );
 
   localparam integer NM = 16;
@@ -56,7 +60,7 @@ module bgn_cnu_lane_chk #(
   localparam integer DUE_RING = 64;
 
   logic         in_inside_q;
-  logic [  5:0] in_count_q;
+  int           in_count_q;
   logic [207:0] in_msgs_q                                [0:DEGREE_MAX-1];
   logic [209:0] out_mem_q                                [      0:RING-1];  // {first, last, v2c}
   int           out_wr_q;
@@ -76,7 +80,7 @@ module bgn_cnu_lane_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_inside_q  <= 1'b0;
-      in_count_q   <= '0;
+      in_count_q   <= 0;
       out_wr_q     <= 0;
       out_rd_q     <= 0;
       due_wr_q     <= 0;
@@ -85,7 +89,7 @@ module bgn_cnu_lane_chk #(
       out_inside_q <= 1'b0;
     end else if (cnu_flush) begin
       in_inside_q  <= 1'b0;
-      in_count_q   <= '0;
+      in_count_q   <= 0;
       out_wr_q     <= 0;
       out_rd_q     <= 0;
       due_wr_q     <= 0;
@@ -96,10 +100,10 @@ module bgn_cnu_lane_chk #(
       cycle_q <= cycle_q + 1;
       if (in_fire) begin
         in_inside_q <= !cnu_in_last;
-        in_count_q  <= cnu_in_last ? 6'd0 : in_count_q + 6'd1;
+        in_count_q  <= cnu_in_last ? 0 : in_count_q + 1;
         if (!cnu_in_last && in_count_q < DEGREE_MAX) in_msgs_q[in_count_q] <= cnu_in_msg;
         if (cnu_in_last) begin
-          out_mem_q[out_wr_q%RING] <= {1'b1, in_count_q == 6'd0, cnu_in_msg};
+          out_mem_q[out_wr_q%RING] <= {1'b1, in_count_q == 0, cnu_in_msg};
           for (int k = 0; k < DEGREE_MAX; k++) begin
             if (k < in_count_q) begin
               out_mem_q[(out_wr_q+1+k)%RING] <= {
@@ -200,6 +204,32 @@ module bgn_cnu_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
     seq_arm |-> ADDR_W'(cnu_in_addr_q - seq_arm_addr) < ADDR_W'(STORE_DEPTH - FWD_READ_SPAN - 1));
 
+  a_hit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_arm |-> $onehot0(fwd_hit));
+
+  // COVERAGE
+  // Where the merge of an edge finds F(k-1): in a running forward slot, in a
+  // slot that ended in the previous cycle, or in the forward store
+  c_fwd_running :
+  cover property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    seq_arm && seq_arm_kind != 2'd2 && |(fwd_hit & fwd_busy));
+
+  c_fwd_just_done :
+  cover property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    seq_arm && seq_arm_kind != 2'd2 && |(fwd_hit & fwd_done & ~fwd_busy));
+
+  c_fwd_store :
+  cover property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    seq_arm && seq_arm_kind != 2'd2 && fwd_hit == '0);
+
+  c_seed_from_store :
+  cover property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    seq_arm && seq_arm_kind == 2'd1 && fwd_hit == '0);
+
+  c_held_back :
+  cover property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    due_any && cycle_q >= int'(due_cycle) && cnu_out_valid && !cnu_out_first);
+
 endmodule
 
 bind bgn_cnu_lane bgn_cnu_lane_chk #(
@@ -223,5 +253,9 @@ bind bgn_cnu_lane bgn_cnu_lane_chk #(
     .cnu_in_addr_q   (cnu_in_addr_q),
     .seq_count_unused(seq_count_unused),
     .bwd_done        (bwd_done),
-    .bwd_carry       (bwd_carry)
+    .bwd_carry       (bwd_carry),
+    .seq_arm_kind    (seq_arm_kind),
+    .fwd_hit         (fwd_hit),
+    .fwd_busy        (fwd_busy),
+    .fwd_done        (fwd_done)
 );
