@@ -33,7 +33,6 @@ module bgn_cnu_lane_chk #(
   localparam integer COST_MAX = 127;
   localparam integer DEGREE_MAX = 36;
   localparam integer LATENCY_MAX = 24;
-  localparam integer FWD_READ_SPAN = 16;  // merges read F(k-1) until 15 cycles after the arm
 
   function automatic logic sorted_msg(input logic [207:0] msg);
     sorted_msg = (msg[SYM_W+:7] == 7'd0);
@@ -198,11 +197,35 @@ module bgn_cnu_lane_chk #(
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) seq_count_unused <= 6'd32);
 
-  // An edge address may be reused only once every read of the old edge is
-  // done, the last being a merge reading F(k-1) up to 15 cycles after its arm.
-  a_store_span :
+  // An input may take an edge address only once the old edge there has been
+  // armed (message store) and the merge of the edge after it has been armed
+  // (forward store).
+  logic [STORE_DEPTH-1:0] live_msg_q;
+  logic [STORE_DEPTH-1:0] live_fwd_q;
+  wire  [     ADDR_W-1:0] arm_fwd_addr = seq_arm_addr - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_msg_q <= '0;
+      live_fwd_q <= '0;
+    end else if (cnu_flush) begin
+      live_msg_q <= '0;
+      live_fwd_q <= '0;
+    end else begin
+      if (seq_arm) begin
+        live_msg_q[seq_arm_addr] <= 1'b0;
+        if (seq_arm_kind != 2'd2) live_fwd_q[arm_fwd_addr] <= 1'b0;
+      end
+      if (in_fire) begin
+        live_msg_q[cnu_in_addr_q] <= 1'b1;
+        if (!cnu_in_last) live_fwd_q[cnu_in_addr_q] <= 1'b1;
+      end
+    end
+  end
+
+  a_store_free :
   assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
-    seq_arm |-> ADDR_W'(cnu_in_addr_q - seq_arm_addr) < ADDR_W'(STORE_DEPTH - FWD_READ_SPAN - 1));
+    cnu_in_valid |-> !live_msg_q[cnu_in_addr_q] && !live_fwd_q[cnu_in_addr_q]);
 
   a_hit_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) seq_arm |-> $onehot0(fwd_hit));
