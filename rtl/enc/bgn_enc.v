@@ -42,8 +42,8 @@ module bgn_enc (
   localparam integer Z_W = BGN_Z_W;
   localparam integer BEATS_W = 8;
   localparam integer INFO_W = 1 + BGN_TAG_W + BGN_CPL_STATUS_W + 2 * BEATS_W;
-  localparam integer INFO_DEPTH = 4;
-  localparam integer INFO_ADDR_W = 2;
+  localparam integer INFO_DEPTH = 8;
+  localparam integer INFO_ADDR_W = 3;
   localparam integer BUF_DEPTH = 64;
   localparam integer BUF_ADDR_W = 6;
   localparam integer SKID_W = BGN_ENC_W + BGN_ENC_USER_W + 1 + BGN_CPL_STATUS_W;
@@ -118,7 +118,7 @@ module bgn_enc (
       .disp_info_data_beats (disp_info_data_beats),
       .disp_info_frame_beats(disp_info_frame_beats),
       .disp_job_valid       (disp_job_valid),
-      .fe_job_ready         (fe_job_ready),
+      .fe_job_ready         (queue_in_ready),
       .disp_job_tag         (disp_job_tag),
       .disp_job_code        (disp_job_code),
       .disp_job_z           (disp_job_z),
@@ -141,6 +141,67 @@ module bgn_enc (
       .disp_loop_d          (disp_job_cfg[CFG_LOOP_D+:Z_W]),
       .disp_loop_l          (disp_job_cfg[CFG_LOOP_L+:Z_W])
   );
+
+  // JOB QUEUE
+  // Two jobs wait here ready to run, so reads run up to three jobs ahead of the
+  // front end and cover the DRAM latency
+  localparam integer JOB_W = BGN_TAG_W + 3 + Z_W + 6 + 3 * BEATS_W + 6 + 1 + CFG_W;
+  localparam integer QUEUE_DEPTH = 2;
+  localparam integer QUEUE_ADDR_W = 1;
+
+  wire                 queue_in_ready;
+  wire                 queue_job_valid;
+  wire [    JOB_W-1:0] queue_job_data;
+  wire [BGN_TAG_W-1:0] queue_job_tag;
+  wire [          2:0] queue_job_code;
+  wire [      Z_W-1:0] queue_job_z;
+  wire [          5:0] queue_job_nb;
+  wire [  BEATS_W-1:0] queue_job_read_beats;
+  wire [          5:0] queue_job_crc_pos;
+  wire                 queue_job_extra;
+  wire [  BEATS_W-1:0] queue_job_data_beats;
+  wire [  BEATS_W-1:0] queue_job_tail_bits;
+  wire [    CFG_W-1:0] queue_job_cfg;
+
+  bgn_fifo #(
+      .WIDTH (JOB_W),
+      .DEPTH (QUEUE_DEPTH),
+      .ADDR_W(QUEUE_ADDR_W)
+  ) u_jobs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_in_valid(disp_job_valid),
+      .fifo_in_ready(queue_in_ready),
+      .fifo_in_data({
+        disp_job_cfg,
+        disp_job_tail_bits,
+        disp_job_data_beats,
+        disp_job_extra,
+        disp_job_crc_pos,
+        disp_job_read_beats,
+        disp_job_nb,
+        disp_job_z,
+        disp_job_code,
+        disp_job_tag
+      }),
+      .fifo_out_valid(queue_job_valid),
+      .fifo_out_ready(fe_job_ready),
+      .fifo_out_data(queue_job_data),
+      .fifo_count()
+  );
+
+  assign {
+    queue_job_cfg,
+    queue_job_tail_bits,
+    queue_job_data_beats,
+    queue_job_extra,
+    queue_job_crc_pos,
+    queue_job_read_beats,
+    queue_job_nb,
+    queue_job_z,
+    queue_job_code,
+    queue_job_tag
+  } = queue_job_data;
 
   // COLUMN PORT
   // Dispatch takes the port for its two parity columns, the front end stalls a cycle
@@ -171,18 +232,18 @@ module bgn_enc (
   ) u_front (
       .clk                (clk),
       .rst_n              (rst_n),
-      .disp_job_valid     (disp_job_valid),
+      .disp_job_valid     (queue_job_valid),
       .fe_job_ready       (fe_job_ready),
-      .disp_job_tag       (disp_job_tag),
-      .disp_job_code      (disp_job_code),
-      .disp_job_z         (disp_job_z),
-      .disp_job_nb        (disp_job_nb),
-      .disp_job_read_beats(disp_job_read_beats),
-      .disp_job_crc_pos   (disp_job_crc_pos),
-      .disp_job_extra     (disp_job_extra),
-      .disp_job_data_beats(disp_job_data_beats),
-      .disp_job_tail_bits (disp_job_tail_bits),
-      .disp_job_cfg       (disp_job_cfg),
+      .disp_job_tag       (queue_job_tag),
+      .disp_job_code      (queue_job_code),
+      .disp_job_z         (queue_job_z),
+      .disp_job_nb        (queue_job_nb),
+      .disp_job_read_beats(queue_job_read_beats),
+      .disp_job_crc_pos   (queue_job_crc_pos),
+      .disp_job_extra     (queue_job_extra),
+      .disp_job_data_beats(queue_job_data_beats),
+      .disp_job_tail_bits (queue_job_tail_bits),
+      .disp_job_cfg       (queue_job_cfg),
       .rd_data_valid      (dma_rd_data_valid),
       .fe_rd_ready        (enc_rd_data_ready),
       .rd_data            (dma_rd_data),
@@ -353,17 +414,26 @@ module bgn_enc (
   wire cpl_room = ({1'b0, cpl_count} + {2'b00, skid_lasts_q}) < CPL_DEPTH[CPL_ADDR_W+1:0];
   wire pack_go = !pack_last || cpl_room;
 
+  // The outcome is sampled when the last beat is first offered and then held,
+  // because a kill may arrive while the beat waits
+  reg last_held_q;
+  reg [3:0] last_status_q;
   wire tag_killed = cmd_kill_mask[info_tag];
   wire tag_timeout = cmd_kill_timeout[info_tag];
-  wire frame_bad = tag_killed || pack_err;
-  wire [3:0] frame_status = tag_killed ? (tag_timeout ? BGN_ST_TIMEOUT : BGN_ST_ABORTED) :
+  wire [3:0] status_now = tag_killed ? (tag_timeout ? BGN_ST_TIMEOUT : BGN_ST_ABORTED) :
       pack_err ? BGN_ST_DMA_ERROR : BGN_ST_OK_ENCODE;
+  wire [3:0] frame_status = last_held_q ? last_status_q : status_now;
+  wire frame_bad = (frame_status != BGN_ST_OK_ENCODE);
 
   wire skid_in_valid = (from_buf && buf_out_valid) || (from_pack && pack_valid && pack_go);
   wire skid_last = from_pack && pack_last;
   wire [BGN_ENC_W-1:0] skid_beat = from_buf ? buf_out_data : pack_data;
   wire [SKID_W-1:0] skid_in_data = {
-    frame_status, skid_last, skid_last && frame_bad, info_tag, skid_beat
+    skid_last ? frame_status : BGN_ST_OK_ENCODE,
+    skid_last,
+    skid_last && frame_bad,
+    info_tag,
+    skid_beat
   };
 
   assign buf_out_ready = from_buf && skid_in_ready;
@@ -374,6 +444,19 @@ module bgn_enc (
   assign info_pop = frame_end || queued_cpl;
 
   wire stream_end = m_enc_tvalid && m_enc_tready && m_enc_tlast;
+  wire last_offered = skid_in_valid && skid_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_held_q <= 1'b0;
+    end else begin
+      last_held_q <= last_offered && !skid_in_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    last_status_q <= frame_status;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,7 +533,7 @@ module bgn_enc (
     if (!rst_n) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= !disp_col_req && enc_job_ready && fe_idle && solve_idle && !pack_valid &&
+      idle_q <= !disp_col_req && enc_job_ready && !queue_job_valid && fe_idle && solve_idle && !pack_valid &&
           (info_count == {(INFO_ADDR_W + 1) {1'b0}}) && buf_empty && !skid_out_valid &&
           !cpl_out_valid;
     end

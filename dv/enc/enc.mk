@@ -1,0 +1,18 @@
+# ENCODER UNIT TESTBENCH
+ENC_TB_DIR  := $(BUILD)/test-enc
+ENC_TB_SEED ?= 5
+ENC_TB_BIN  := $(ENC_TB_DIR)/obj/tb_enc
+ENC_TB_RTL  := $(wildcard rtl/enc/*.v rtl/enc/*.sv rtl/enc/*.f rtl/dma/bgn_dma_rd.v rtl/common/*.v rtl/common/*.sv)
+
+# The model fragment is read after this one, so its library is named here in full
+$(ENC_TB_BIN): dv/enc/tb_enc.cpp dv/enc/tb_enc.v $(BUILD)/model/libbgnmodel.a $(ENC_TB_RTL)
+	@mkdir -p $(ENC_TB_DIR)
+	$(VERILATOR) $(VFLAGS) --top-module tb_enc -Mdir $(ENC_TB_DIR)/obj \
+	  -f rtl/enc/enc_lint.f -f rtl/common/common_chk.f -f rtl/enc/enc_chk.f dv/enc/tb_enc.v dv/enc/tb_enc.cpp \
+	  -CFLAGS -I$(abspath dv/model) -LDFLAGS $(abspath $(BUILD)/model/libbgnmodel.a) -o tb_enc \
+	  > $(ENC_TB_DIR)/build.log 2>&1 || { tail -40 $(ENC_TB_DIR)/build.log; exit 1; }
+
+.PHONY: test-enc
+test-enc: $(ENC_TB_BIN)
+	timeout 300 $(ENC_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(ENC_TB_SEED)
+TEST_TARGETS += test-enc
