@@ -39,16 +39,21 @@ Env::Env(const std::string& test, const std::string& seed_name, int argc, char**
   top->qreq_n = 1;
   top->tok_gnt = 0;
 
-  // One clock edge in reset before any port is sampled, because a flop that starts at a random
-  // value sees no falling edge of its reset and clears only at this edge.
+  // One clock edge in reset before any port is sampled and with assertions off. A flop behind the
+  // synchronized reset that starts at a random value sees no falling edge of that reset, so it
+  // clears only at this edge, and until then RAM enables and addresses are random.
+  context->assertOn(false);
   top->rst_n = 1;
   top->eval();
   top->rst_n = 0;
   top->eval();
   top->clk = 1;
   top->eval();
+  context->timeInc(1);
   top->clk = 0;
   top->eval();
+  context->timeInc(1);
+  context->assertOn(true);
   assert_reset();
   run(5);
   release_reset();

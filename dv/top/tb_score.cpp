@@ -1,5 +1,6 @@
 #include "tb_score.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "tb_env.h"
@@ -171,6 +172,10 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
     }
   }
 
+  // Order within a path follows header acceptance
+  if (job.accept_cycle < path_latest_[path]) fail(job, seen + ": overtook a later job on the same path");
+  path_latest_[path] = std::max(path_latest_[path], job.accept_cycle);
+
   // DRAM side of the job
   if (job.bursts_open) fail(job, seen + ": completion before the last write response");
   if (ok_status(status)) {
@@ -323,6 +328,7 @@ void Scoreboard::on_reset() {
   for (Job& job : jobs_)
     if (job.state == Job::kBuilt) job.state = Job::kDropped;
   reserved_.fill(false);
+  path_latest_.fill(0);
   cpl_count.fill(0);
   fast_iter = soft_iter = flip01 = flip10 = dup_tag = 0;
   abort_ign_min = abort_ign_max = 0;

@@ -103,6 +103,7 @@ class Scoreboard {
   std::array<bool, 32> reserved_{};
   std::array<uint64_t, 32> last_done_{};
   std::array<uint64_t, 32> dup_cycle_{};
+  std::array<uint64_t, 4> path_latest_{};
 };
 
 const char* status_name(int status);

@@ -1,6 +1,6 @@
 # TOP-LEVEL TESTBENCH
 TOP_DIR      := dv/top
-TOP_FLIST    ?= rtl/bgn_top_chk.f
+TOP_FLISTS   ?= rtl/bgn_top.f rtl/bgn_top_chk.f
 TOP_SIM_DIR  := $(BUILD)/top-sim
 TOP_SIM      := $(TOP_SIM_DIR)/Vbgn_top
 TOP_SRCS     := $(sort $(wildcard $(TOP_DIR)/*.cpp))
@@ -13,9 +13,9 @@ TOP_TIMEOUT  ?= 600
 TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT)
 
 $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
-	@test -f $(TOP_FLIST) || { echo "top-level testbench: file list $(TOP_FLIST) not found"; exit 1; }
+	@for f in $(TOP_FLISTS); do test -f $$f || { echo "top-level testbench: file list $$f not found"; exit 1; }; done
 	@mkdir -p $(TOP_SIM_DIR)
-	$(VERILATOR) $(VFLAGS) -j 2 --top-module bgn_top -f $(TOP_FLIST) \
+	$(VERILATOR) $(VFLAGS) -j 2 --top-module bgn_top $(addprefix -f ,$(TOP_FLISTS)) \
 	  --Mdir $(TOP_SIM_DIR)/obj -o $(abspath $(TOP_SIM)) \
 	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath $(TOP_DIR))" \
 	  -LDFLAGS "$(abspath $(MODEL_LIB))" \
