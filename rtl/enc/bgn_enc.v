@@ -80,6 +80,7 @@ module bgn_enc (
   wire [  BEATS_W-1:0] disp_info_data_beats;
   wire [  BEATS_W-1:0] disp_info_frame_beats;
   wire                 disp_job_valid;
+  wire                 queue_in_ready;
   wire                 fe_job_ready;
   wire [BGN_TAG_W-1:0] disp_job_tag;
   wire [          2:0] disp_job_code;
@@ -149,7 +150,6 @@ module bgn_enc (
   localparam integer QUEUE_DEPTH = 2;
   localparam integer QUEUE_ADDR_W = 1;
 
-  wire                 queue_in_ready;
   wire                 queue_job_valid;
   wire [    JOB_W-1:0] queue_job_data;
   wire [BGN_TAG_W-1:0] queue_job_tag;
