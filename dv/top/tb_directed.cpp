@@ -390,6 +390,16 @@ static void test_abort_stages(Env& env) {
   env.dram.config.b_latency_max = 0;
   env.wait_job(env.decodable_job(0, 25, 4));
 
+  // Completion already queued: the abort is ignored and the completion leaves unchanged
+  env.cpl.stall = true;
+  id = env.decodable_job(0, 28, 3);
+  env.run_until([&] { return env.top->m_cpl_tvalid != 0; }, 20000, "the stalled completion");
+  env.abort_header(28);
+  env.run(30);
+  env.cpl.stall = false;
+  env.wait_job(id);
+  expect_status(env, id, bgn::kStOkFast);
+
   // Idle tag
   env.abort_header(26);
   env.run(20);
@@ -418,8 +428,24 @@ static void test_duplicate_tag(Env& env) {
   env.wait_job(first);
   env.wait_job(other);
   const int again = env.decode_job(0, 7, false, light_channel(code, 6));
-  env.finish();
+  env.wait_job(again);
   expect_status(env, again, env.sb.job(again).expect.status);
+
+  // A header for the tag offered from the cycle after its completion is a new job
+  env.cpl.stall = true;
+  const int before = env.decodable_job(0, 9, 3);
+  env.run_until([&] { return env.top->m_cpl_tvalid != 0; }, 20000, "the stalled completion");
+  env.cmd.hold = true;
+  const int reuse = env.decodable_job(0, 9, 3);
+  env.monitors.push_back([&] {
+    if (env.cmd.hold && env.sb.job(before).state == Job::kDone) env.cmd.hold = false;
+  });
+  env.cpl.stall = false;
+  env.wait_job(reuse);
+  env.monitors.clear();
+  if (env.sb.job(reuse).accept_cycle != env.sb.job(before).done_cycle + 1)
+    env.fail("header was not accepted in the cycle after the completion");
+  env.finish();
   env.check_statistics();
 }
 

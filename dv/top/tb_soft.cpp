@@ -120,7 +120,55 @@ static void test_encode(Env& env) {
   env.check_statistics();
 }
 
+// POWER: SOFT ENABLE SHARE AT THE RATED STREAM
+// Draws a hard word that the fast path fails and the hard-input EMS decode corrects.
+static int fallback_job(Env& env, int tag) {
+  const auto& code = bgn::default_code();
+  for (int attempt = 0; attempt < 200; ++attempt) {
+    const auto sector = env.random_sector(0);
+    auto hard = env.codeword_plane(0, sector);
+    env.apply_channel(0, hard, light_channel(code, env.uniform(14, 40)));
+    const auto result = bgn::decode_job(code, env.regs, false, hard, nullptr, nullptr, true, 0);
+    if (result.status == bgn::kStOkSoft)
+      return env.decode_job_from(0, tag, false, std::move(hard), {}, {}, 0, ~0ull, Shape());
+  }
+  env.fail("no word found that needs the fallback");
+}
+
+static void measure_soft_share(Env& env, int words, int spacing, const char* label) {
+  env.write_reg(stat_reg(kStatSoftCycles), 0);
+  const uint64_t start = env.cycle();
+  for (int i = 0; i < words; ++i) {
+    if (i % 100 == 50)
+      fallback_job(env, env.take_tag());
+    else
+      env.decodable_job(0, env.take_tag(), env.uniform(0, 4));
+    if (spacing) env.run_until([&] { return env.cycle() >= start + static_cast<uint64_t>(spacing) * (i + 1); },
+                               2 * spacing + 1000, "the next slot of the stream");
+  }
+  env.wait_idle();
+  env.run(kIdleEnableCycles + 4);
+  const uint64_t cycles = env.cycle() - start;
+  const uint32_t soft = env.read_reg(stat_reg(kStatSoftCycles));
+  char text[200];
+  std::snprintf(text, sizeof text, "%s: soft engine enabled %u of %llu cycles (%.2f%%), token held %llu cycles", label,
+                soft, static_cast<unsigned long long>(cycles), 100.0 * soft / cycles,
+                static_cast<unsigned long long>(env.token.held_cycles));
+  env.note(text);
+  if (spacing && soft * 100.0 >= 3.0 * cycles) env.fail("soft engine enabled in 3% of cycles or more");
+}
+
+static void test_power_share(Env& env) {
+  soft_setup(env);
+  env.dram.config.b_latency_max = 100;
+  env.token.grant_delay_max = 10;
+  measure_soft_share(env, 300, 819, "one codeword per 819 cycles");
+  measure_soft_share(env, 200, 0, "full command rate");
+  env.finish();
+}
+
 void register_soft(std::vector<TestInfo>& tests) {
+  tests.push_back({"power_share", "power", {"seed_rated_stream"}, test_power_share});
   tests.push_back({"encode", "encode", {"seed_encode_stream"}, test_encode});
   tests.push_back({"soft_decode", "soft", {"seed_soft_reads"}, test_soft_decode});
   tests.push_back({"fallback", "soft", {"seed_fast_fails"}, test_fallback});

@@ -35,7 +35,7 @@ define top_group
 	[ $$fail -eq 0 ] || { echo "$(2): failures, logs in $(BUILD)/$(2)"; exit 1; }
 endef
 
-.PHONY: test-top test-top-random test-top-soft test-top-encode perf-fast
+.PHONY: test-top test-top-random test-top-soft test-top-encode perf-fast perf-power
 test-top: $(TOP_SIM)
 	$(call top_group,directed,test-top)
 
@@ -49,6 +49,10 @@ test-top-soft: $(TOP_SIM)
 test-top-encode: $(TOP_SIM)
 	@[ $(TOP_ENC) -eq 1 ] || { echo "test-top-encode: the encoder is not in the top's file lists"; exit 1; }
 	$(call top_group,encode,test-top-encode)
+
+perf-power: $(TOP_SIM)
+	@[ $(TOP_SOFT) -eq 1 ] || { echo "perf-power: the soft engine is not in the top's file lists"; exit 1; }
+	$(call top_group,power,perf-power)
 
 perf-fast: $(TOP_SIM)
 	$(call top_group,perf,perf-fast)
