@@ -1,29 +1,31 @@
 // Sixteen EMS check-node lanes run in lockstep on one shared framing.
-module bgn_cnu (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          cnu_flush,
-    input  wire          cnu_in_valid,
-    input  wire          cnu_in_first,
-    input  wire          cnu_in_last,
-    input  wire [3327:0] cnu_in_msg,
-    output wire          cnu_out_valid,
-    output wire          cnu_out_first,
-    output wire          cnu_out_last,
-    output wire [3327:0] cnu_out_c2v,
-    output wire [3327:0] cnu_out_v2c
+module bgn_cnu #(
+    parameter integer LANES = 16  // fewer only for quick simulation builds
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 cnu_flush,
+    input  wire                 cnu_in_valid,
+    input  wire                 cnu_in_first,
+    input  wire                 cnu_in_last,
+    input  wire [208*LANES-1:0] cnu_in_msg,
+    output wire                 cnu_out_valid,
+    output wire                 cnu_out_first,
+    output wire                 cnu_out_last,
+    output wire [208*LANES-1:0] cnu_out_c2v,
+    output wire [208*LANES-1:0] cnu_out_v2c
 );
 
   `include "bgn_defs.vh"
 
   // LANES
-  wire [BGN_LANES-1:0] lane_valid;
-  wire [BGN_LANES-1:0] lane_first;
-  wire [BGN_LANES-1:0] lane_last;
+  wire [LANES-1:0] lane_valid;
+  wire [LANES-1:0] lane_first;
+  wire [LANES-1:0] lane_last;
 
   genvar l;
   generate
-    for (l = 0; l < BGN_LANES; l = l + 1) begin : g_lane
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
       bgn_cnu_lane u_lane (
           .clk          (clk),
           .rst_n        (rst_n),

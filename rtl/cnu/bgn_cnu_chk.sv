@@ -1,10 +1,12 @@
 // Lockstep assertion for the sixteen check-node lanes.
-module bgn_cnu_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire [15:0] lane_valid,
-    input wire [15:0] lane_first,
-    input wire [15:0] lane_last
+module bgn_cnu_chk #(
+    parameter integer LANES = 16
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire [LANES-1:0] lane_valid,
+    input wire [LANES-1:0] lane_first,
+    input wire [LANES-1:0] lane_last
 );
 
   // LANES AGREE
@@ -19,7 +21,9 @@ module bgn_cnu_chk (
 
 endmodule
 
-bind bgn_cnu bgn_cnu_chk u_bgn_cnu_chk (
+bind bgn_cnu bgn_cnu_chk #(
+    .LANES(LANES)
+) u_bgn_cnu_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .lane_valid(lane_valid),
