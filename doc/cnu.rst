@@ -23,7 +23,7 @@ cnu_out_c2v    out   208    compacted c2v, same layout
 cnu_out_v2c    out   208    the input message of the same edge
 =============  ====  =====  ===========================================================
 
-bgn_cnu has the same control ports and carries lane l of every message bus at bits [208l+207:208l] of a 3,328-bit bus.
+bgn_cnu has the same control ports and carries lane l of every message bus at bits [208l+207:208l] of a 3,328-bit bus. Its parameter LANES (default 16) may be lowered for quick simulation builds only.
 
 Input rules, all checked by the bound checker:
 
