@@ -100,7 +100,10 @@ static void test_registers(Env& env) {
   env.write_refused(0x0100 + 4 * 12, 1);
   env.write_refused(0x01FC, 1);
   env.write_refused(0x3FFC, 1);
-  for (uint16_t address : {0x0028, 0x0130, 0x01FC, 0x0800, 0x3000, 0x5000, 0xFFFC}) {
+  env.write_refused(kRegCtrl | 1, 1);
+  env.write_refused(kRegHddIter | 2, 4);
+  env.write_refused(code_reg(0, kRegCodeGeom) | 3, 0x0820);
+  for (uint16_t address : {0x0001, 0x0006, 0x0028, 0x0130, 0x01FC, 0x0800, 0x3000, 0x5000, 0xFFFC}) {
     const auto read = env.apb(false, address);
     if (!read.error || read.data) env.fail("unmapped read not refused with zero data");
   }
@@ -108,9 +111,18 @@ static void test_registers(Env& env) {
   expect_reg(env, kRegEmsIter, 8, "EMS_ITER");
   expect_reg(env, kRegCtrl, kCtrlReset, "CTRL");
 
-  // Read back of writable fields
+  // Read back of writable fields, bits outside them ignored
   env.set_hdd_iter(1);
   expect_reg(env, kRegHddIter, 1, "HDD_ITER");
+  env.write_reg(kRegHddIter, 0xFFFFFFE0u | 12);
+  env.regs.hdd_max_iter = 12;
+  expect_reg(env, kRegHddIter, 12, "HDD_ITER");
+  env.write_reg(kRegCtrl, 0xFFFFFFFCu | kCtrlReset);
+  expect_reg(env, kRegCtrl, kCtrlReset, "CTRL");
+  env.write_reg(kRegIrqEnable, 0xFFFFFFF1u);
+  expect_reg(env, kRegIrqEnable, 1, "IRQ_ENABLE");
+  env.write_reg(llr_reg(9, 4), 0xFFFFFFC5u);
+  expect_reg(env, llr_reg(9, 4), 0x05, "LLR");
   env.set_hdd_iter(16);
   env.set_ems_iter(16);
   expect_reg(env, kRegEmsIter, 16, "EMS_ITER");
@@ -605,7 +617,7 @@ static void test_reset_mid_traffic(Env& env) {
   env.apb_master.start(false, kRegId, 0);
   env.run_until([&] { return !env.apb_master.busy(); }, 100, "the first APB read");
   env.apb_master.idle_max = 3;
-  if (env.apb_master.result().done_cycle < e0 + 2) env.fail("APB completed before E2");
+  if (env.apb_master.result().done_cycle != e0 + 3) env.fail("APB access with its setup phase at E1 did not complete at E3");
   if (env.apb_master.result().data != kIdValue) env.fail("first APB read after reset returned the wrong ID");
   env.run_until([&] { return env.sb.job(header).state != Job::kBuilt; }, 100, "the first header");
   if (env.cmd.last_header_cycle != e0 + 2) env.fail("header offered through reset not accepted at E2");

@@ -109,6 +109,10 @@ void Env::check_reset_quiet() {
 void Env::tick() {
   // SAMPLE AT THE COMING EDGE
   if (!rst_n_ || edges_since_release_ < 2) check_reset_quiet();
+
+  // The APB slave keeps one more wait state after reset
+  if (rst_n_ && edges_since_release_ == 2 && top->s_apb_pready && top->s_apb_psel && top->s_apb_penable)
+    fail("s_apb_pready high at edge E2 after reset");
   cmd.sample(*top);
   apb_master.sample(*top);
   cpl.sample(*top);

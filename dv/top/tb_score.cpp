@@ -154,8 +154,7 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
     } else if (job.write_error) {
       want_status = bgn::kStDmaError;
       want_path = job.expect.path;
-      // Either count is accepted here because the specification does not say whether DMA_ERROR keeps it.
-      want_iter = iterations == job.expect.iterations ? job.expect.iterations : 0;
+      want_iter = job.expect.iterations;
     } else {
       want_status = job.expect.status;
       want_path = job.expect.path;

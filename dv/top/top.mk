@@ -7,8 +7,8 @@ TOP_SRCS     := $(sort $(wildcard $(TOP_DIR)/*.cpp))
 TOP_DEPS     := $(TOP_SRCS) $(wildcard $(TOP_DIR)/*.h) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh)
 
 # The soft-engine and encoder groups need those units in the top's file lists.
-TOP_SOFT     := $(if $(shell grep -rls 'bgn_sch' rtl/*.f rtl/*/*.f 2>/dev/null),1,0)
-TOP_ENC      := $(if $(shell grep -rls 'bgn_enc' rtl/*.f rtl/*/*.f 2>/dev/null),1,0)
+TOP_SOFT     := $(if $(shell grep -s 'rtl/sch/' rtl/bgn_top.f),1,0)
+TOP_ENC      := $(if $(shell grep -s 'rtl/enc/' rtl/bgn_top.f),1,0)
 TOP_TIMEOUT  ?= 600
 TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT)
 
