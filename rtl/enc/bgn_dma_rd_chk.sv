@@ -1,0 +1,139 @@
+// Bound checker of the read engine: AXI4 read master rules.
+module bgn_dma_rd_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rd_req_valid,
+    input logic        rd_req_ready,
+    input logic [34:0] rd_req_addr,
+    input logic [ 7:0] rd_req_beats,
+    input logic        rd_data_valid,
+    input logic        rd_data_ready,
+    input logic        rd_data_last,
+    input logic [ 3:0] m_axi_arid,
+    input logic [39:0] m_axi_araddr,
+    input logic [ 7:0] m_axi_arlen,
+    input logic [ 2:0] m_axi_arsize,
+    input logic [ 1:0] m_axi_arburst,
+    input logic        m_axi_arvalid,
+    input logic        m_axi_arready,
+    input logic [ 3:0] m_axi_rid,
+    input logic        m_axi_rlast,
+    input logic        m_axi_rvalid,
+    input logic        m_axi_rready
+);
+
+  localparam int OUTSTANDING = 16;
+  localparam int BEAT_BYTES = 32;
+  localparam int BOUNDARY = 512;
+
+  wire ar_fire = m_axi_arvalid && m_axi_arready;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+
+  // ADDRESS CHANNEL
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+
+  a_ar_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_axi_arvalid, m_axi_rready}));
+
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arid == 4'd0 && m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01 &&
+      m_axi_arlen <= 8'd15 && m_axi_araddr[4:0] == 5'd0);
+
+  a_ar_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> {1'b0, m_axi_araddr[8:5]} + {1'b0, m_axi_arlen[3:0]} <= 5'(BOUNDARY / BEAT_BYTES - 1));
+
+  // BURSTS IN FLIGHT
+  // Lengths of accepted bursts in order, so RLAST can be checked beat by beat
+  logic [3:0] len_q  [OUTSTANDING];
+  logic [3:0] wr_q;
+  logic [3:0] rd_q;
+  logic [4:0] open_q;
+  logic [3:0] beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_q   <= '0;
+      rd_q   <= '0;
+      open_q <= '0;
+      beat_q <= '0;
+    end else begin
+      if (ar_fire) wr_q <= wr_q + 4'd1;
+      if (r_fire && m_axi_rlast) rd_q <= rd_q + 4'd1;
+      open_q <= open_q + 5'(ar_fire) - 5'(r_fire && m_axi_rlast);
+      if (r_fire) beat_q <= m_axi_rlast ? 4'd0 : beat_q + 4'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_fire) len_q[wr_q] <= m_axi_arlen[3:0];
+  end
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q <= 5'(OUTSTANDING));
+
+  a_rid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid == 4'd0);
+
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |-> open_q != 0);
+
+  a_rlast_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire && open_q != 0 |-> m_axi_rlast == (beat_q == len_q[rd_q]));
+
+  // ENGINE SIDE
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      {rd_req_addr, rd_req_beats}
+  ));
+
+  // Every request ends in exactly one beat marked last
+  logic [7:0] req_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_open_q <= '0;
+    end else begin
+      req_open_q <= req_open_q + 8'(rd_req_valid && rd_req_ready) -
+          8'(rd_data_valid && rd_data_ready && rd_data_last);
+    end
+  end
+
+  a_last_of_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_data_valid && rd_data_last |-> req_open_q != 8'd0);
+
+  a_req_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> rd_req_beats != 8'd0);
+
+endmodule
+
+bind bgn_dma_rd bgn_dma_rd_chk u_bgn_dma_rd_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rd_req_valid (rd_req_valid),
+    .rd_req_ready (rd_req_ready),
+    .rd_req_addr  (rd_req_addr),
+    .rd_req_beats (rd_req_beats),
+    .rd_data_valid(rd_data_valid),
+    .rd_data_ready(rd_data_ready),
+    .rd_data_last (rd_data_last),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready)
+);

@@ -1,0 +1,167 @@
+// Bound checker of the encoder: stream, completion and hand-off rules.
+module bgn_enc_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         enc_job_valid,
+    input logic         enc_job_ready,
+    input logic [ 51:0] enc_job_data,
+    input logic         enc_cpl_valid,
+    input logic         cmd_enc_cpl_ready,
+    input logic [ 63:0] enc_cpl_data,
+    input logic         enc_rd_req_valid,
+    input logic         dma_rd_req_ready,
+    input logic [ 34:0] enc_rd_req_addr,
+    input logic [  7:0] enc_rd_req_beats,
+    input logic         m_enc_tvalid,
+    input logic         m_enc_tready,
+    input logic [255:0] m_enc_tdata,
+    input logic         m_enc_tlast,
+    input logic [  5:0] m_enc_tuser,
+    input logic         skid_in_valid,
+    input logic         skid_in_ready,
+    input logic         skid_last,
+    input logic         info_valid,
+    input logic [ 25:0] info_data,
+    input logic         fe_solve_start,
+    input logic         solve_idle,
+    input logic         pack_valid,
+    input logic         pack_ready,
+    input logic [255:0] pack_data,
+    input logic         pack_last,
+    input logic [  4:0] solve_tag
+);
+
+  localparam int TAG_W = 5;
+  localparam int FRAME_BEATS_LSB = 18;
+  localparam logic [1:0] PATH_ENCODE = 2'd3;
+
+  // STREAM HANDSHAKE
+  a_enc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_enc_tvalid && !m_enc_tready |=> m_enc_tvalid && $stable(
+      {m_enc_tdata, m_enc_tlast, m_enc_tuser}
+  ));
+
+  a_enc_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_enc_tvalid));
+
+  a_bad_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n) m_enc_tvalid && m_enc_tuser[5] |-> m_enc_tlast);
+
+  // The tag stays the same from the first beat of a frame to its last
+  logic             in_frame_q;
+  logic [TAG_W-1:0] frame_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_q <= 1'b0;
+    end else if (m_enc_tvalid && m_enc_tready) begin
+      in_frame_q <= !m_enc_tlast;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_enc_tvalid && m_enc_tready) frame_tag_q <= m_enc_tuser[TAG_W-1:0];
+  end
+
+  a_tag_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_enc_tvalid && in_frame_q |-> m_enc_tuser[TAG_W-1:0] == frame_tag_q);
+
+  // FRAME LENGTH
+  // Beats entering the output buffer for the frame at the head of the order record
+  logic [7:0] beats_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_q <= 8'd0;
+    end else if (skid_in_valid && skid_in_ready) begin
+      beats_q <= skid_last ? 8'd0 : beats_q + 8'd1;
+    end
+  end
+
+  a_frame_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_in_valid && skid_in_ready && skid_last |->
+      info_valid && beats_q + 8'd1 == info_data[FRAME_BEATS_LSB+:8]);
+
+  a_frame_not_long :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_in_valid && info_valid |-> beats_q < info_data[FRAME_BEATS_LSB+:8]);
+
+  a_pack_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_valid && pack_ready |-> info_valid && solve_tag == info_data[1+:TAG_W]);
+
+  a_pack_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_valid && !pack_ready |=> pack_valid && $stable(
+      {pack_data, pack_last}
+  ));
+
+  // SOLVER HAND-OFF
+  a_solve_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_solve_start |-> solve_idle);
+
+  // COMPLETIONS AND REQUESTS
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_cpl_valid && !cmd_enc_cpl_ready |=> enc_cpl_valid && $stable(
+      enc_cpl_data
+  ));
+
+  a_cpl_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_cpl_valid |-> enc_cpl_data[13:12] == PATH_ENCODE && enc_cpl_data[63:14] == '0 &&
+      enc_cpl_data[7:5] == '0);
+
+  a_rd_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_rd_req_valid && !dma_rd_req_ready |=> enc_rd_req_valid && $stable(
+      {enc_rd_req_addr, enc_rd_req_beats}
+  ));
+
+  a_rd_req_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_rd_req_valid |-> enc_rd_req_beats != 8'd0);
+
+  // Producer rule of the job queue
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_job_valid && !enc_job_ready |=> enc_job_valid && $stable(
+      enc_job_data
+  ));
+
+endmodule
+
+bind bgn_enc bgn_enc_chk u_bgn_enc_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .enc_job_valid    (enc_job_valid),
+    .enc_job_ready    (enc_job_ready),
+    .enc_job_data     (enc_job_data),
+    .enc_cpl_valid    (enc_cpl_valid),
+    .cmd_enc_cpl_ready(cmd_enc_cpl_ready),
+    .enc_cpl_data     (enc_cpl_data),
+    .enc_rd_req_valid (enc_rd_req_valid),
+    .dma_rd_req_ready (dma_rd_req_ready),
+    .enc_rd_req_addr  (enc_rd_req_addr),
+    .enc_rd_req_beats (enc_rd_req_beats),
+    .m_enc_tvalid     (m_enc_tvalid),
+    .m_enc_tready     (m_enc_tready),
+    .m_enc_tdata      (m_enc_tdata),
+    .m_enc_tlast      (m_enc_tlast),
+    .m_enc_tuser      (m_enc_tuser),
+    .skid_in_valid    (skid_in_valid),
+    .skid_in_ready    (skid_in_ready),
+    .skid_last        (skid_last),
+    .info_valid       (info_valid),
+    .info_data        (info_data),
+    .fe_solve_start   (fe_solve_start),
+    .solve_idle       (solve_idle),
+    .pack_valid       (pack_valid),
+    .pack_ready       (pack_ready),
+    .pack_data        (pack_data),
+    .pack_last        (pack_last),
+    .solve_tag        (solve_tag)
+);
