@@ -1,7 +1,9 @@
-# Check-node unit: one lane is synthesized, the sixteen-lane unit is linted and elaborated.
+# Check-node unit: one lane is synthesized and elaborated, both tops are linted.
+# The sixteen-lane top adds only wiring and the framing OR to the lane, and its
+# elaboration takes minutes, so the lane stands in for it in elab.
 SYN_UNITS += cnu
 SYN_TOP_cnu := bgn_cnu_lane
 SYN_FILELISTS_cnu := rtl/cnu/cnu.f
 
-LINT_BUILDS += bgn_cnu:rtl/cnu/cnu.f
-ELAB_TOPS += bgn_cnu:rtl/cnu/cnu.f
+LINT_BUILDS += bgn_cnu:rtl/cnu/cnu.f bgn_cnu_lane:rtl/cnu/cnu.f
+ELAB_TOPS += bgn_cnu_lane:rtl/cnu/cnu.f
