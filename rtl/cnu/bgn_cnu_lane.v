@@ -259,8 +259,8 @@ module bgn_cnu_lane (
   endgenerate
 
   // OUTPUT
-  // Framing follows the arm by a fixed delay; the data come from the slot
-  // whose merge finishes, one slot a cycle.
+  // Framing follows the arm by a fixed delay. The data come from the slot
+  // whose merge ends, one slot a cycle.
   reg     [OUT_DELAY-1:0] cnu_dl_valid_q;
   reg     [OUT_DELAY-1:0] cnu_dl_first_q;
   reg     [OUT_DELAY-1:0] cnu_dl_last_q;

@@ -24,7 +24,8 @@ module bgn_cnu_lane_chk #(
     input wire [       1:0] seq_arm_kind,
     input wire [      15:0] fwd_hit,
     input wire [      15:0] fwd_busy,
-    input wire [      15:0] fwd_done
+    input wire [      15:0] fwd_done,
+    input wire [      22:0] cnu_dl_valid_q
 );
 
   localparam integer NM = 16;
@@ -194,6 +195,11 @@ module bgn_cnu_lane_chk #(
   a_done_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bwd_done) && $onehot0(bwd_carry));
 
+  // A slot ends its merge exactly one cycle before its framed output
+  a_done_framed :
+  assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
+    (|bwd_done) == cnu_dl_valid_q[21] && (|bwd_carry) == cnu_dl_valid_q[20]);
+
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) seq_count_unused <= 6'd32);
 
@@ -280,5 +286,6 @@ bind bgn_cnu_lane bgn_cnu_lane_chk #(
     .seq_arm_kind    (seq_arm_kind),
     .fwd_hit         (fwd_hit),
     .fwd_busy        (fwd_busy),
-    .fwd_done        (fwd_done)
+    .fwd_done        (fwd_done),
+    .cnu_dl_valid_q  (cnu_dl_valid_q)
 );
