@@ -36,7 +36,7 @@ Output rules:
 * The outputs of a check leave on consecutive cycles, in reverse edge order, framed by cnu_out_first and cnu_out_last.
 * The first output of a check leaves exactly 24 cycles after its last input, unless the previous check is still leaving. It then follows the last output of the previous check directly.
 * Every c2v is sorted, has cost 0 at entry 0, and repeats a symbol only as the fill at cost 127.
-* After cnu_flush nothing from before the flush is output. The flush applies in its own cycle, so an output presented in that cycle is to be ignored, and so is an input.
+* cnu_flush takes effect at the end of its cycle. An input in that cycle is dropped. An output in that cycle is still a correct output of a check from before the flush, and no later output belongs to such a check.
 
 Structure
 ---------
