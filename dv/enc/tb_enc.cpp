@@ -549,7 +549,8 @@ void phase_default(Env& env, int count) {
   report("default code, random timing", before);
 }
 
-void phase_throughput(Env& env, int count, int lat_min, int lat_max) {
+// With check false the figure is only reported, for latencies past what 16 bursts cover
+void phase_throughput(Env& env, int count, int lat_min, int lat_max, bool check) {
   const int before = failures;
   env.forget_jobs();
   env.knobs = Knobs{100, 100, 100, 100, 100, lat_min, lat_max, true};
@@ -565,8 +566,11 @@ void phase_throughput(Env& env, int count, int lat_min, int lat_max) {
   const int beats = static_cast<int>((6L * env.codes[0].n() + 255) / 256);
   std::printf("throughput: %.2f cycles per codeword on the default code (%d beats a frame), DRAM latency %d..%d\n",
               per_word, beats, lat_min, lat_max);
-  EXPECT(per_word > 0 && per_word <= beats + 0.05, "%.2f cycles per codeword, %d beats", per_word, beats);
-  report("default code, throughput", before);
+  EXPECT(per_word > 0, "no throughput figure");
+  if (check) {
+    EXPECT(per_word <= beats + 0.05, "%.2f cycles per codeword, %d beats", per_word, beats);
+    report("default code, throughput", before);
+  }
 }
 
 void phase_random_codes(Env& env, std::mt19937_64& rng, int rounds) {
@@ -645,8 +649,9 @@ int main(int argc, char** argv) {
   env.reset(4);
 
   phase_default(env, 6);
-  phase_throughput(env, 24, 100, 200);
-  phase_throughput(env, 24, 230, 240);
+  phase_throughput(env, 24, 100, 200, true);
+  phase_throughput(env, 24, 230, 240, true);
+  phase_throughput(env, 24, 150, 250, false);
   phase_random_codes(env, rng, 6);
   phase_errors(env, rng, 60);
   phase_reset(env, 8);

@@ -1,0 +1,127 @@
+Encoder
+=======
+
+bgn_enc turns an encode job into a codeword on the encoder stream. It reads D - 4 bytes of the job's buffer through the AXI4 read engine (bgn_dma_rd), appends the CRC-32C, streams the data bits as they arrive and follows them with p0 and p1. The encoding rules are those of the algorithm specification (section Encoding), and the port behaviour is that of the interface specification (section Encoder stream).
+
+Structure
+---------
+
+A job passes through five blocks in order. The job queue holds two jobs and every other block one, and the solver and the packer share theirs, so up to five jobs are in the encoder at once.
+
+=============  ======================================================================================
+block          work
+=============  ======================================================================================
+dispatch       takes the job from the queue, reads the p0 and p1 column descriptors, derives the frame
+               geometry, sends the read request and computes the solve constants
+job queue      two dispatched jobs waiting for the front end
+front end      CRC and CRC insert, the column gearbox and the data syndromes (bgn_col_acc)
+solver         p0 and p1 from the two syndromes, by rotate, scale and add steps
+packer         the last data bits, p0 and p1 cut into 256-bit beats
+=============  ======================================================================================
+
+Data beats go from the front end into a 64-beat buffer (bgn_ram_1r1w) and leave from there on the stream. The output stage takes each frame's whole data beats from the buffer and the rest from the packer, then sends the completion once the last beat has been taken on the port. A frame order record, written at dispatch, keeps frames and completions in job order.
+
+We keep the read engine outside the encoder so that bgn_dma owns every AXI port. It splits each request into INCR bursts of at most 16 beats that never cross 512 bytes, keeps up to 16 bursts in flight and returns the beats in order, each with its error flag and a last flag on the request's final beat.
+
+Front end
+---------
+
+The read beats are masked past the last buffer byte and fed through bgn_crc32c_256, 32 bytes a cycle. The final CRC is placed right after the last read byte, so it can spill into one extra beat, and every bit from D bytes to the end of the data part is zero.
+
+The gearbox cuts the data bits into 6Z-bit column words. A beat that completes a column starts the next column with its remaining bits in the same cycle. Below Z = 43 the rest of a beat can fill a whole column by itself. Such a beat is then held for a second cycle, so small codes run below one beat a cycle. Each column word goes to bgn_col_acc together with its descriptor, which is read one cycle ahead from the column port of bgn_reg. Dispatch takes that port for two cycles per job and the gearbox waits when it needs a descriptor in the cycle after.
+
+The last column of a job is held while the solver is busy. The syndromes are complete three cycles after it (the accumulator latency) and the solver takes them in that cycle, because the next job's first column clears the accumulator right after.
+
+Parity solve
+------------
+
+The solver has two column stages: a rotate stage (operand select and bgn_rot_col) and a scale stage (bgn_gf_mul_col, XOR with a base operand and write-back). A step y = base + h R^s x therefore takes two cycles, and a dependent step issues right after. The staircase form needs three steps:
+
+* v = h_E^-1 R^-sE t1
+* p0 = h_A^-1 R^-sA t0
+* p1 = v + (h_C / h_E) R^(sC - sE) p0
+
+The full form first eliminates p1 and then sums the loop of the algorithm specification by doubling:
+
+* v = h_E^-1 R^-sE t1
+* w = t0 + h_B R^sB v
+* u = (1 + g^L)^-1 h_A^-1 R^-sA w, which is also the first partial sum
+* for each bit of L below its leading one: S_2m = S_m + g^m R^(md) S_m, then S_2m+1 = u + g R^d S_2m if the bit is set
+* p1 = v + (h_C / h_E) R^(sC - sE) p0 with p0 the final sum
+
+The factor (1 + g^L)^-1 is folded into the coefficient of u, so no separate scaling step is needed. L is at most 192, so the loop takes at most 14 steps, and a full-form solve at most 18 steps (36 cycles). On the default code (d = 28, L = 48) it takes 10 steps, 20 cycles.
+
+The constants g, d, L, g^L, the inverse coefficients and the rotation amounts are computed at dispatch while the previous job streams. L = Z / gcd(d, Z) comes from a binary gcd and a restoring division, one step a cycle, so dispatch takes about 45 cycles per job in the worst case. The solver also carries the tail beat (the data bits of the beat that is shared with p0) to the packer.
+
+Packer and output
+-----------------
+
+The packer starts from the tail beat and fills each beat from a bit window into p0, then p1. When p0 ends inside a beat, the beat is topped up with the first bits of p1 in the same cycle, so the parity part of a frame leaves at one beat a cycle with no gap. The solver holds p0 and p1 until the packer has sent the last beat.
+
+The outcome of a frame is taken when its last beat is first offered to the output register and is then held. The last beat carries TUSER[5] = 1 when the job saw a read error or when its tag is in the kill mask at that point. The completion then carries ABORTED or TIMEOUT for a killed tag, else DMA_ERROR after a read error, else OK_ENCODE.
+
+Abort and timeout
+-----------------
+
+Dispatch checks the kill mask when it takes a job from the queue. A killed job is not started: it reads nothing, sends no frame and its completion is written into the frame order record at once, so it still leaves in job order. A job that is killed after dispatch runs to the end. It reads its whole buffer, which keeps the read accounting and the frame length simple, and its frame is marked bad. The job is at most one frame long, so this costs at most one codeword time.
+
+Ports
+-----
+
+===================  ====  =====  ==============================================================
+port                 dir   width  description
+===================  ====  =====  ==============================================================
+enc_job_valid        in    1      encode job queue from bgn_cmd
+enc_job_ready        out   1
+enc_job_data         in    52     job descriptor (tag, code and address are used)
+cmd_kill_mask        in    32     tag aborted or timed out, held until the tag completes
+cmd_kill_timeout     in    32     the mark was a timeout
+enc_cpl_valid        out   1      completions to bgn_cmd, in job order
+cmd_enc_cpl_ready    in    1
+enc_cpl_data         out   64     completion word, path 3
+reg_code_z           in    64     Z of every code
+reg_code_nb          in    48     Nb of every code
+enc_col_code         out   3      column descriptor port of bgn_reg
+enc_col_idx          out   6
+reg_enc_col_desc     in    30     registered, valid the cycle after the request
+enc_rd_req_valid     out   1      read request to bgn_dma_rd
+dma_rd_req_ready     in    1
+enc_rd_req_addr      out   35     buffer address in 32-byte units
+enc_rd_req_beats     out   8      ceil((D - 4) / 32)
+dma_rd_data_valid    in    1      read beats, in request order
+enc_rd_data_ready    out   1
+dma_rd_data          in    256
+dma_rd_data_err      in    1      RRESP was SLVERR or DECERR
+m_enc_tvalid         out   1      encoder stream
+m_enc_tready         in    1
+m_enc_tdata          out   256
+m_enc_tlast          out   1
+m_enc_tuser          out   6      {bad, tag}
+enc_idle             out   1      registered, no job or data anywhere in the encoder
+===================  ====  =====  ==============================================================
+
+bgn_dma_rd has the request and data ports above under the names rd_req_valid, rd_req_ready, rd_req_addr, rd_req_beats, rd_data_valid, rd_data_ready, rd_data, rd_data_err and rd_data_last, the full AXI4 read channels (m_axi_ar* and m_axi_r*) and rd_idle (no request, burst or beat in the engine).
+
+Throughput
+----------
+
+The encoder sends one beat a cycle in steady state. The front end needs 135 cycles for a default codeword and the port 144, and the data buffer absorbs the solve between frames. The read engine runs up to three jobs ahead of the front end, limited by its 16 bursts in flight.
+
+The unit testbench (make test-enc) measures the time between the first beats of successive frames over 20 default codewords, with the port always ready and buffers aligned to 512 bytes. It fails above 144 cycles for the first two latency ranges and only reports the third.
+
+=====================  ===================================
+DRAM latency (cycles)  cycles per codeword, default code
+=====================  ===================================
+100 to 200, random     144.00
+230 to 240, random     144.00
+150 to 250, random     144.89 (reported only)
+=====================  ===================================
+
+At 150 to 250 cycles the 16 bursts in flight no longer cover the slowest bursts, and some frames start up to 10 cycles late. Buffers that do not start on a 512-byte boundary take one more burst per job and lose a little more.
+
+Verification
+------------
+
+The unit testbench (dv/enc) runs bgn_enc with bgn_dma_rd against an AXI4 read slave model with random latency, backpressure and injected SLVERR and DECERR responses. Every good frame is compared byte for byte with the reference model's encoder, on the default code and on random legal codes of both parity forms with Z off multiples of 16, including Z below 43. Read errors, kills in the queue and after dispatch, and a reset with bursts in flight are checked for frame length, the bad flag, the completion status and order. The bound checkers (bgn_enc_chk, bgn_dma_rd_chk) assert the stream and AXI4 read rules.
+
+The encoder has not been synthesized or timed yet, so the 400 MHz pipeline is by design only.
