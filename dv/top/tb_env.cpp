@@ -106,6 +106,20 @@ void Env::check_reset_quiet() {
   }
 }
 
+// QACTIVE must follow pending work and irq the completion queue when only CPL is enabled. Both
+// may trail their cause by a register stage, so a level is checked once it has held two cycles.
+void Env::check_levels() {
+  const bool busy = sb.active_count() > 0 || top->s_cmd_tvalid;
+  busy_run_ = busy ? busy_run_ + 1 : 0;
+  if (busy_run_ > 2 && !top->qactive) fail("QACTIVE low with work pending or a command offered");
+
+  const bool queued = top->m_cpl_tvalid;
+  queued_run_ = queued == queued_last_ ? queued_run_ + 1 : 0;
+  queued_last_ = queued;
+  if (irq_enable_ == (1u << kIrqCpl) && queued_run_ > 2 && top->irq != queued)
+    fail(queued ? "irq low with a completion waiting" : "irq high with the completion queue empty");
+}
+
 void Env::tick() {
   // SAMPLE AT THE COMING EDGE
   if (!rst_n_ || edges_since_release_ < 2) check_reset_quiet();
@@ -121,6 +135,7 @@ void Env::tick() {
   token.sample(*top);
   qchannel.sample(*top);
   for (auto& monitor : monitors) monitor();
+  if (rst_n_ && edges_since_release_ >= 2) check_levels();
 
   // EDGE
   top->clk = 1;
@@ -183,6 +198,8 @@ void Env::assert_reset() {
   qchannel.reset();
   sb.on_reset();
   reset_regs(regs);
+  irq_enable_ = 1u << kIrqCpl;
+  busy_run_ = queued_run_ = 0;
   for (auto& code : codes_) code = bgn::Code();
   progress_mark_ = cycle_;
 }
@@ -211,6 +228,10 @@ ApbMaster::Result Env::apb(bool write, uint16_t address, uint32_t data, uint32_t
 
 void Env::write_reg(uint16_t address, uint32_t data) {
   const auto result = apb(true, address, data);
+  if (address == kRegIrqEnable && !result.error) {
+    irq_enable_ = data & 15;
+    queued_run_ = 0;
+  }
   if (result.error) {
     char text[80];
     std::snprintf(text, sizeof text, "APB write 0x%08x to 0x%04x refused", data, address);

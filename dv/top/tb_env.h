@@ -129,6 +129,7 @@ class Env {
 
  private:
   void check_reset_quiet();
+  void check_levels();
   Frame build_frame(const Job& job, const Shape& shape);
   int queue(Job job, const Shape& shape);
 
@@ -137,6 +138,10 @@ class Env {
   bool rst_n_ = false;
   int edges_since_release_ = -1;
   uint64_t progress_mark_ = 0;
+  uint32_t irq_enable_ = 1;
+  int busy_run_ = 0;
+  int queued_run_ = 0;
+  bool queued_last_ = false;
   bgn::Code codes_[kCodes];
   uint64_t next_buffer_ = 0x0120000000ull;
 };
