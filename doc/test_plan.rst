@@ -4,7 +4,9 @@ Test plan
 Top-level testbench
 -------------------
 
-The top-level tests drive ``bgn_top`` with its bound checkers under Verilator, with assertions on and random initial state (built with ``--x-assign unique --x-initial unique``, run with ``+verilator+rand+reset+2``). The testbench is plain C++ in ``dv/top``: a cycle loop samples every port just before the rising edge, settles the handshakes, and drives new inputs after the edge. Every input that carries no valid transfer is driven with random data.
+The top-level tests drive ``bgn_top`` with its bound checkers (the lists ``rtl/bgn_top.f`` and ``rtl/bgn_top_chk.f``) under Verilator, with assertions on and random initial state (built with ``--x-assign unique --x-initial unique``, run with ``+verilator+rand+reset+2``). The testbench is plain C++ in ``dv/top``: a cycle loop samples every port just before the rising edge, settles the handshakes, and drives new inputs after the edge. Every input that carries no valid transfer is driven with random data.
+
+Before the first sampled edge the testbench gives one clock edge in reset with assertions off. A flop behind the synchronized reset that starts at a random value sees no falling edge of that reset in simulation and clears only at a clock edge, so until then the RAM checkers would see random enables. Every later reset is checked in full.
 
 Bus models
 ~~~~~~~~~~
@@ -30,7 +32,12 @@ Expected results come from the reference model (``bgn::decode_job`` and ``bgn::e
 - Each completion must belong to an active tag and is compared field by field (status, path, CRC flag, iterations, both flip counts, reserved bits zero) with the model. ABORTED is allowed only after an abort reached the active tag, and TIMEOUT only with a cycle limit and no earlier than the limit.
 - Every DRAM write must fall inside the buffer of an active job whose model outcome writes data, and every byte must equal the model's data. An OK completion needs all D bytes written and every write response returned. Other statuses must leave DRAM untouched, except ABORTED and TIMEOUT after writes started and DMA_ERROR.
 - A burst answered with SLVERR or DECERR makes the job's expected status DMA_ERROR.
+- Completions on one path must leave in the order their headers were accepted.
 - Statistics counters are read back at the end of most tests and compared with the completions seen (ABORT_IGN within the range that the timing of aborts allows).
+- Every cycle after reset, QACTIVE must be high once a job has been active or a header offered for two cycles, and with only the CPL interrupt enabled ``irq`` must equal ``m_cpl_tvalid`` once that has held two cycles.
+- While reset is low and at E0 and E1 no port may accept or offer a transfer, and ``s_apb_pready`` must also be low at E2.
+
+Budgets and control bits are sampled at dispatch, which the ports do not show, so the testbench waits for the instance to drain before it writes one. Only the budget test writes during a decode, on purpose.
 
 A watchdog fails a test when jobs are active and no completion has been accepted for 100,000 cycles (20,000 in the throughput test). The longest legal gap is a soft decode at 16 iterations behind a full queue, well below that. Each test also has a cap of 20 million cycles. A failed bound assertion, an unknown test name or a crash fails the make target.
 
@@ -67,12 +74,12 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - encode
      - encoder stream against the model, a read error marks the frame bad, loopback of encoded words through the fast path
      - built, needs the encoder
-   * - power figure
-     -
-     - soft enable share at one codeword per 819 cycles with 1% fallback
-     - not yet built
+   * - ``make perf-power``
+     - power
+     - SOFT_CYCLES over the run at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, and the same figure at the full command rate
+     - built, needs the soft engine
 
-``test-top``, ``test-top-random`` and ``perf-fast`` are in ``make test``. The soft and encoder groups join it once those units are in the top's file lists, and until then their targets fail with a message saying so.
+``test-top``, ``test-top-random`` and ``perf-fast`` are in ``make test``. The soft, encoder and power groups join it once those units are in ``rtl/bgn_top.f``, and until then their targets fail with a message saying so. Encode and soft headers are tested only in those groups, since the parser of a top without the unit reports them as unknown opcodes.
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -80,7 +87,7 @@ Directed tests
 =====================  ============================  ===========================================================================================
 test                   seed                          checks
 =====================  ============================  ===========================================================================================
-registers              seed_register_walk            reset values, LLR and code table reset contents, refused accesses (read-only, unmapped, partial strobe, illegal budgets) with zero read data, LLR write of -32
+registers              seed_register_walk            reset values, LLR and code table reset contents, refused accesses (read-only, unmapped, unaligned, partial strobe, illegal budgets) with zero read data, bits outside fields ignored, LLR write of -32
 code_loader            seed_loader_rules             every loader reason 1 to 9 against the model, IRQ LOAD and its W1C, entries past Nb ignored, legal codes decode
 clean_codeword         seed_quiet_channel            a codeword finishes OK_FAST in zero iterations, and in 16 with early stop disabled
 correctable            seed_light_errors             words with 1 to 120 symbol errors decode as the model says
@@ -88,22 +95,22 @@ uncorrectable          seed_heavy_errors             no convergence gives REREAD
 erased_page            seed_erased_page              all-ones page and a page at the threshold complete ERASED, a page above it does not
 crc_mismatch           seed_wrong_codeword           a codeword of a corrupted sector re-encoded with its old CRC converges and completes UNCORRECTABLE with the CRC flag
 malformed_headers      seed_bad_frames               bad opcodes with and without data, invalid code, encode with data, TLAST on the header, early and missing TLAST, each followed by a good job
-abort_stages           seed_abort_walk               abort while loading (APB), queued, in the fast decoder, in the output pass with AW held off, after the first write, and of idle tags, each followed by a job on the same tag
-duplicate_tag          seed_duplicate                a header for an active tag is dropped with its data, IRQ DUP and its W1C, the tag works after its completion
+abort_stages           seed_abort_walk               abort while loading (APB), queued, in the fast decoder, in the output pass with AW held off, after the first write, with the completion already queued (ignored), and of idle tags, each followed by a job on the same tag
+duplicate_tag          seed_duplicate                a header for an active tag is dropped with its data, IRQ DUP and its W1C, the tag works after its completion, and a header offered from the cycle after a completion is accepted as a new job
 timeout                seed_cycle_limit              TIMEOUT while loading and in the decoder, within the sweep bound plus 200 cycles, and no timeout below the limit
 code_reload            seed_code_in_use              clearing VALID, CODE_GEOM and entry writes refused while a job on the code is active, accepted after, CODE_ERROR for a cleared code, a new code at the same index decodes
 budget_change          seed_budget_step              an HDD_ITER write during a decode leaves it at 16 iterations and the next job runs 3
 single_job_idle        seed_one_then_silence         one hard job then silence completes, QACTIVE falls, the Q-channel accepts, a header offered while stopped waits, and work resumes
 wide_then_narrow       seed_wide_narrow              36-column and 8-column codes alternate back to back in both orders
 odd_z                  seed_odd_circulants           Z of 33, 47, 100, 161, 191, 32 and 150 with both parity forms
-reset_mid_traffic      seed_reset_writes             reset with write bursts outstanding and a frame half sent, a header offered through reset accepted exactly at E2, an APB access completing no earlier than E2, clean traffic after
+reset_mid_traffic      seed_reset_writes             reset with write bursts outstanding and a frame half sent, a header offered through reset accepted exactly at E2, an APB access with its setup phase at E1 completing exactly at E3, clean traffic after
 qchannel_header        seed_qchannel_close           QREQn during a frame closes the port at the header boundary and is denied with a header waiting, QREQn falling as a header is offered is denied, an idle request is accepted
 irq                    seed_irq_bits                 irq level follows the CPL bit and the enables, CPL is not cleared by a write, W1C of DUP and ABORT
 statistics             seed_counters                 every counter after a mix of outcomes, and cleared by a write
 dma_error              seed_bad_responses            SLVERR and DECERR each give DMA_ERROR, the next job is unaffected
 =====================  ============================  ===========================================================================================
 
-Random seeds are ``seed_busy_ports``, ``seed_mixed_codes`` and ``seed_tag_churn`` (40 frames each) and ``seed_reset_storm`` (45 frames with a reset every 15). The throughput seed is ``seed_full_stream`` (40 codewords, the first 8 not counted).
+Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` and ``seed_abort_rain`` (300 frames each) and ``seed_reset_storm`` and ``seed_reset_drizzle`` (200 frames each with a reset every 15). The throughput seed is ``seed_full_stream`` (40 codewords, the first 8 not counted).
 
 Cover points
 ------------
@@ -118,7 +125,7 @@ The testbench counts the cover points below and prints them at the end of each t
      - meaning
      - status
    * - write_data_before_address
-     - a W beat accepted before its AW
+     - a W beat accepted before its AW (the master may never do this)
      - built
    * - write_bursts_outstanding_16
      - 16 write bursts open at once
@@ -177,3 +184,15 @@ The testbench counts the cover points below and prints them at the end of each t
    * - token_granted
      - a soft token granted
      - built, needs the soft engine
+
+Results
+-------
+
+On the top with the command unit, register file, power unit, fast path, syndrome unit and output path (no encoder or soft engine in ``rtl/bgn_top.f`` yet):
+
+- ``make test-top``: 21 of 21 tests pass, about 10 s of run time.
+- ``make test-top-random``: 6 of 6 seeds pass, about 55 s of run time.
+- ``make perf-fast``: 665.7 cycles per codeword, which is 2.46 GB/s of 4,096-byte sectors at 400 MHz (target 819 cycles, 2.0 GB/s).
+- ``make test-top-soft``, ``make test-top-encode`` and ``make perf-power`` have not run against the RTL, because the units they need are not in the top.
+
+Building the simulator takes about 6 minutes with two compile jobs.
