@@ -41,7 +41,7 @@ Output rules:
 Structure
 ---------
 
-A lane contains three rings of elementary check nodes (ECNs) and two stores:
+A lane contains two rings of elementary check nodes (ECNs), the second of which holds both the backward and the merge ECNs, and two stores:
 
 * The forward ring has 16 slots. Each input edge k < dc-1 starts an operation in the next slot: F_0 = U_0 is passed through, and F_k = ECN16(F_k-1, U_k) reads its rows from the previous slot.
 * The backward ring has 20 slots. Each slot holds a backward ECN16 and a merge ECN20 with its compaction. The sequencer arms one slot a cycle with the edges of a complete check, last edge first.
