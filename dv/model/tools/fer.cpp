@@ -92,17 +92,17 @@ Point run_point(const Code& code, bool nand, double x, int frames, int threads) 
   return point;
 }
 
-// Where log FER crosses the target, interpolated between neighbouring points
+// Where log FER crosses the target, interpolated between neighbouring points.
+// FER falls along the points for AWGN (rising Eb/N0) and rises for NAND (rising sigma).
 bool crossing(const std::vector<Point>& points, bool exact, double& where) {
   for (size_t k = 0; k + 1 < points.size(); ++k) {
     const double f0 = static_cast<double>(exact ? points[k].errors_exact : points[k].errors_float) / points[k].frames;
     const double f1 =
         static_cast<double>(exact ? points[k + 1].errors_exact : points[k + 1].errors_float) / points[k + 1].frames;
-    if (f0 >= kTargetFer && f1 < kTargetFer && f1 > 0.0) {
-      const double t = (std::log(f0) - std::log(kTargetFer)) / (std::log(f0) - std::log(f1));
-      where = points[k].x + t * (points[k + 1].x - points[k].x);
-      return true;
-    }
+    if (f0 <= 0.0 || f1 <= 0.0 || f0 == f1 || (f0 - kTargetFer) * (f1 - kTargetFer) > 0.0) continue;
+    const double t = (std::log(f0) - std::log(kTargetFer)) / (std::log(f0) - std::log(f1));
+    where = points[k].x + t * (points[k + 1].x - points[k].x);
+    return true;
   }
   return false;
 }
