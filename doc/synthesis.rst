@@ -1,0 +1,45 @@
+Unit synthesis
+==============
+
+Every unit can be synthesized and timed on its own with ``make synth-<unit>``. The run maps the unit onto the ASAP7 RVT standard cells at the slow corner, times it at 400 MHz with OpenSTA and prints one line with the cell count, the cell area, the worst setup slack and the run time. The target fails when Yosys or OpenSTA fails or when either figure is missing from their reports.
+
+The flow needs Yosys with the read_slang frontend, OpenSTA as ``sta`` and gunzip on the path, and the ASAP7 platform of the OpenROAD flow scripts. FLOW_HOME names the flow directory that holds platforms/asap7. The make default is /opt/orfs/flow, and it can be overridden on the command line or in the environment.
+
+Flow
+----
+
+syn/synth_unit.tcl reads the unit's file lists with SYNTHESIS, BGN_ICG_CELL and BGN_RAM_MACROS defined, runs generic synthesis on the flattened design and maps flip-flops with dfflibmap. ABC then maps the logic for a 2,500 ps delay target, buffers and sizes high-fanout nets, and leaves out the cells the platform marks as not for synthesis. The libraries are the slow-corner NLDM files of the AO, INVBUF, OA, SEQ and SIMPLE groups, uncompressed once into $(BUILD)/synth-lib.
+
+syn/sta_unit.tcl reads the netlist with the same libraries and the RAM macro libraries and applies these constraints:
+
+* a 2,500 ps clock on ``clk`` with an ideal clock network (a unit without ``clk`` is timed from inputs to outputs against a virtual clock),
+* input and output delays of SYN_IO_DELAY_PS, 0 ps unless set,
+* no timing from ``rst_n``, because resets are not buffered before placement.
+
+The reports land in $(BUILD)/synth-<unit>: synth_stat.txt, sta_paths.txt (the five worst paths) and sta_worst.txt.
+
+Note that there is no placement and no wire load, so the slack shows the logic depth and fanout of the unit and not its wiring. The IO delays of 0 ps leave a path that crosses a unit boundary to be timed at the top level.
+
+Memories and clock gates
+------------------------
+
+bgn_ram_1p and bgn_ram_1r1w keep arrays of up to 4,096 bits as flip-flops. A larger array is tiled onto fakeram7 macros (one-port) or fakeregfile macros (two-port) by bgn_ram_1p_macro and bgn_ram_1r1w_macro. The tiling picks the macro whose tiles take the smallest footprint with a 2 um halo, and the fewest macros on a tie. Words are split across banks by the high address bits and the read data is selected by the bank of the last read. A fakeram macro changes its read data on every access, so the data of a one-port RAM is only valid in the cycle after its read. bgn_clk_gate becomes the library cell ICGx1 in synthesis.
+
+Adding a unit
+-------------
+
+A fragment syn/<unit>.mk sets SYN_TOP_<unit> and SYN_FILELISTS_<unit> (root-relative file lists), optionally SYN_DEFINES_<unit>, and appends <unit> to SYN_UNITS. syn/common.mk carries the rule and the column accumulator, the widest shared primitive.
+
+Results
+-------
+
+The figures below come from the run named in the first column on the current RTL. A run takes several minutes for a large unit, so we run them outside CI.
+
+================  ============  ========  ============  ======================  ========
+make target       top           cells     area (um2)    worst setup slack (ps)  run time
+================  ============  ========  ============  ======================  ========
+synth-llr         bgn_llr       205,040   25,306        +802.1                  1,604 s
+synth-col_acc     bgn_col_acc   118,937   14,078        +1,682.0                239 s
+================  ============  ========  ============  ======================  ========
+
+Both units meet 400 MHz at the slow corner without changes. bgn_llr has 10,663 flip-flops. Its worst path runs from the die table through the LLR lookup and the half sort into the first pipeline register. The run times were measured on a shared machine and vary with its load.
