@@ -34,6 +34,40 @@ module bgn_hdd_col (
   localparam integer REL_W = BGN_HDD_REL_W;
   localparam [REL_W-1:0] REL_MAX = BGN_HDD_REL_MAX[REL_W-1:0];
   localparam [REL_W-1:0] REL_INIT = BGN_HDD_REL_INIT[REL_W-1:0];
+  localparam integer BASIS_W = SYM_W * SYM_W;
+  localparam [SYM_W-1:0] POLY_LOW = BGN_GF_POLY[SYM_W-1:0];
+
+  // One step of the basis: sym * x, with x^6 folded back as x + 1
+  function [SYM_W-1:0] times_x;
+    input [SYM_W-1:0] sym;
+    begin
+      times_x = {sym[SYM_W-2:0], 1'b0} ^ (sym[SYM_W-1] ? POLY_LOW : {SYM_W{1'b0}});
+    end
+  endfunction
+
+  function [BASIS_W-1:0] basis_of;
+    input [SYM_W-1:0] coef;
+    integer k;
+    begin
+      basis_of[0+:SYM_W] = coef;
+      for (k = 1; k < SYM_W; k = k + 1) begin
+        basis_of[k*SYM_W+:SYM_W] = times_x(basis_of[(k-1)*SYM_W+:SYM_W]);
+      end
+    end
+  endfunction
+
+  // Product of sym and the coefficient whose basis products coef * x^k are given
+  function [SYM_W-1:0] scale;
+    input [SYM_W-1:0] sym;
+    input [BASIS_W-1:0] basis;
+    integer k;
+    begin
+      scale = {SYM_W{1'b0}};
+      for (k = 0; k < SYM_W; k = k + 1) begin
+        scale = scale ^ ({SYM_W{sym[k]}} & basis[k*SYM_W+:SYM_W]);
+      end
+    end
+  endfunction
 
   // S1 DESCRIPTOR DECODE
   // Rotating the syndrome by Z - s brings check (c - s) mod Z to lane c
@@ -113,13 +147,21 @@ module bgn_hdd_col (
       .rot_out  (syn_rot_s2[1])
   );
 
+  // S2 BASIS PRODUCTS
+  // The inverse coefficient times x^0 to x^5 is formed once per column, so
+  // every lane scales with AND and XOR only.
+  wire [BASIS_W-1:0] basis_s2[0:BGN_LAYERS-1];
+
+  assign basis_s2[0] = basis_of(coef_inv_s2[0]);
+  assign basis_s2[1] = basis_of(coef_inv_s2[1]);
+
   // S3 SCALE BY INVERSE COEFFICIENT
-  reg              col_first_s3;
-  reg              col_last_s3;
-  reg  [     29:0] col_desc_s3;
-  reg  [SYM_W-1:0] coef_inv_s3  [0:BGN_LAYERS-1];
-  reg  [DEC_W-1:0] syn_rot_s3   [0:BGN_LAYERS-1];
-  wire [DEC_W-1:0] offset_s3    [0:BGN_LAYERS-1];
+  reg                col_first_s3;
+  reg                col_last_s3;
+  reg  [       29:0] col_desc_s3;
+  reg  [BASIS_W-1:0] basis_s3     [0:BGN_LAYERS-1];
+  reg  [  DEC_W-1:0] syn_rot_s3   [0:BGN_LAYERS-1];
+  wire [  DEC_W-1:0] offset_s3    [0:BGN_LAYERS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,33 +173,29 @@ module bgn_hdd_col (
 
   always @(posedge clk) begin
     if (col_valid_s2) begin
-      col_init_s3    <= col_init_s2;
-      col_first_s3   <= col_first_s2;
-      col_last_s3    <= col_last_s2;
-      col_idx_s3     <= col_idx_s2;
-      col_desc_s3    <= col_desc_s2;
-      coef_inv_s3[0] <= coef_inv_s2[0];
-      coef_inv_s3[1] <= coef_inv_s2[1];
-      syn_rot_s3[0]  <= syn_rot_s2[0];
-      syn_rot_s3[1]  <= syn_rot_s2[1];
+      col_init_s3   <= col_init_s2;
+      col_first_s3  <= col_first_s2;
+      col_last_s3   <= col_last_s2;
+      col_idx_s3    <= col_idx_s2;
+      col_desc_s3   <= col_desc_s2;
+      basis_s3[0]   <= basis_s2[0];
+      basis_s3[1]   <= basis_s2[1];
+      syn_rot_s3[0] <= syn_rot_s2[0];
+      syn_rot_s3[1] <= syn_rot_s2[1];
     end
   end
 
-  bgn_gf_mul_col #(
-      .LANES(LANES)
-  ) u_scale0 (
-      .gf_col_in (syn_rot_s3[0]),
-      .gf_coef   (coef_inv_s3[0]),
-      .gf_col_out(offset_s3[0])
-  );
-
-  bgn_gf_mul_col #(
-      .LANES(LANES)
-  ) u_scale1 (
-      .gf_col_in (syn_rot_s3[1]),
-      .gf_coef   (coef_inv_s3[1]),
-      .gf_col_out(offset_s3[1])
-  );
+  genvar scale_lane;
+  generate
+    for (scale_lane = 0; scale_lane < LANES; scale_lane = scale_lane + 1) begin : g_scale
+      assign offset_s3[0][scale_lane*SYM_W+:SYM_W] = scale(
+          syn_rot_s3[0][scale_lane*SYM_W+:SYM_W], basis_s3[0]
+      );
+      assign offset_s3[1][scale_lane*SYM_W+:SYM_W] = scale(
+          syn_rot_s3[1][scale_lane*SYM_W+:SYM_W], basis_s3[1]
+      );
+    end
+  endgenerate
 
   // S4 VOTES AND UPDATE
   // The vote of layer i differs from the decision by offset i, so a zero

@@ -15,13 +15,13 @@ module bgn_hdd_popcount #(
   localparam integer GROUP_COUNT_W = $clog2(GROUP + 1);
 
   // GROUP COUNTS
-  reg     [GROUP_COUNT_W-1:0] group_count_s0[0:GROUPS-1];
-  reg     [GROUP_COUNT_W-1:0] group_count_s1[0:GROUPS-1];
-  reg                         pop_en_s1;
-  integer                     group;
-  integer                     bit_index;
+  reg [GROUP_COUNT_W-1:0] group_count_s0[0:GROUPS-1];
+  reg [GROUP_COUNT_W-1:0] group_count_s1[0:GROUPS-1];
+  reg                     pop_en_s1;
 
-  always @(*) begin
+  always @(*) begin : group_count
+    integer group;
+    integer bit_index;
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_count_s0[group] = {GROUP_COUNT_W{1'b0}};
       for (bit_index = 0; bit_index < GROUP; bit_index = bit_index + 1) begin
@@ -39,7 +39,8 @@ module bgn_hdd_popcount #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : group_stage
+    integer group;
     if (pop_en_s0) begin
       for (group = 0; group < GROUPS; group = group + 1) begin
         group_count_s1[group] <= group_count_s0[group];
@@ -50,7 +51,8 @@ module bgn_hdd_popcount #(
   // TOTAL
   reg [COUNT_W-1:0] total_s1;
 
-  always @(*) begin
+  always @(*) begin : total_count
+    integer group;
     total_s1 = {COUNT_W{1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
       total_s1 = total_s1 + {{(COUNT_W - GROUP_COUNT_W) {1'b0}}, group_count_s1[group]};

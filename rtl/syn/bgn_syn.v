@@ -100,13 +100,13 @@ module bgn_syn (
   // ONES COUNT
   // Lanes at Z and above are zero, so a column holds 6Z minus its ones
   // zero bits.
-  reg     [GROUP_COUNT_W-1:0] group_ones_s1[0:GROUPS-1];
-  reg     [GROUP_COUNT_W-1:0] group_ones_s2[0:GROUPS-1];
-  reg     [      COUNT_W-1:0] col_ones_s2;
-  integer                     group;
-  integer                     bit_index;
+  reg [GROUP_COUNT_W-1:0] group_ones_s1[0:GROUPS-1];
+  reg [GROUP_COUNT_W-1:0] group_ones_s2[0:GROUPS-1];
+  reg [      COUNT_W-1:0] col_ones_s2;
 
-  always @(*) begin
+  always @(*) begin : group_count
+    integer group;
+    integer bit_index;
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_ones_s1[group] = {GROUP_COUNT_W{1'b0}};
       for (bit_index = 0; bit_index < GROUP; bit_index = bit_index + 1) begin
@@ -116,7 +116,8 @@ module bgn_syn (
     end
   end
 
-  always @(*) begin
+  always @(*) begin : column_count
+    integer group;
     col_ones_s2 = {COUNT_W{1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
       col_ones_s2 = col_ones_s2 + {{(COUNT_W - GROUP_COUNT_W) {1'b0}}, group_ones_s2[group]};
@@ -154,7 +155,8 @@ module bgn_syn (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : page_stages
+    integer group;
     if (valid_s1) begin
       first_s2    <= first_s1;
       last_s2     <= last_s1;

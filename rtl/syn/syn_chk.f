@@ -1,0 +1,1 @@
+rtl/syn/bgn_syn_chk.sv
