@@ -16,7 +16,10 @@ using bgn::MsgEntry;
 
 namespace {
 
-constexpr int kLanes = 16;
+#ifndef CNU_LANES
+#define CNU_LANES 16
+#endif
+constexpr int kLanes = CNU_LANES;
 constexpr int kEntryBits = 13;
 constexpr int kMsgBits = 208;
 constexpr int kLatencyMax = 24;
