@@ -6,7 +6,15 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
 JOBS       ?= $(shell nproc)
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 CXXFLAGS_MODEL := -O2 -std=c++17 -Wall -Wextra
+
+# Verilated C++ goes through ccache when it is installed, so mutant builds that
+# change one module recompile only that module's files
+export OBJCACHE       ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR = 1
 
 VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wall -Wno-fatal \
           -Irtl/include -CFLAGS "-O1 -std=c++17" -O2 --x-assign unique --x-initial unique
@@ -19,7 +27,7 @@ MUTANT_UNITS  :=
 
 include $(sort $(wildcard dv/*/*.mk syn/*.mk))
 
-.PHONY: all lint test elab clean $(TEST_TARGETS)
+.PHONY: all lint test elab mutants clean $(TEST_TARGETS)
 all: lint test elab
 
 test: $(TEST_TARGETS)
@@ -46,6 +54,10 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr %u %u a:src=rtl/common/bgn_clk_gate.v* %d; \
 	    flatten; opt_clean; check -assert -noinit"; \
 	done
+
+# MUTANTS: deliberate one-line test bugs of the table, each on a copy of the tree
+mutants:
+	MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

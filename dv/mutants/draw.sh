@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Draws mutant lines for one unit and appends rows to the mutant table.
+# usage: draw.sh UNIT COUNT SEED_NAME TEST_TARGET
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+unit=$1 count=$2 seed=$3 test=$4
+table=dv/mutants/mutants.tsv
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n' > "$table"
+
+# Candidate lines: code only, no declarations, comments, ports or blank lines
+candidates() {
+  for f in rtl/"$unit"/*.v; do
+    awk -v f="$f" '
+      /^[[:space:]]*\/\// { next }
+      /^[[:space:]]*$/ { next }
+      /^[[:space:]]*(module|input|output|inout|wire|reg|localparam|parameter|integer|genvar|`|end|begin|else[[:space:]]*begin|\)|\.)/ { next }
+      { printf "%s\t%d\t%s\n", f, NR, $0 }' "$f"
+  done
+}
+
+is_control() { grep -Eq '(if *\(|case|state|_valid|_ready|_busy|_idle|_last|_first|_en\b|_kill|_free|<= *1.b[01])' <<<"$1"; }
+
+# Fixed operator list, first that applies to the line wins
+mutate() {
+  local line=$1
+  local ops=('s/==/!=/' 's/!=/==/' 's/&&/||/' 's/||/\&\&/' "s/1'b1/1'b0/" "s/1'b0/1'b1/" 's/ <= / < /' 's/>=/>/' 's/ + / - /' 's/ - / + /' 's/!\([a-z_]\)/\1/' 's/~\([a-z_(]\)/\1/' 's/ \^ / | /' 's/ & / | /' 's/ | / \& /')
+  local op new
+  for op in "${ops[@]}"; do
+    new=$(sed "$op" <<<"$line")
+    if [ "$new" != "$line" ]; then printf '%s\t%s\n' "$op" "$new"; return 0; fi
+  done
+  return 1
+}
+
+next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+want_ctrl=$(( (count + 1) / 2 ))
+want_data=$(( count - want_ctrl ))
+while IFS=$'\t' read -r file line text; do
+  [ "$want_ctrl" -eq 0 ] && [ "$want_data" -eq 0 ] && break
+  if is_control "$text"; then kind=control; [ "$want_ctrl" -gt 0 ] || continue
+  else kind=datapath; [ "$want_data" -gt 0 ] || continue; fi
+  result=$(mutate "$text") || continue
+  op=${result%%$'\t'*}; new=${result#*$'\t'}
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$kind" "$op" "$text" "$new" "$test" >> "$table"
+  next_id=$((next_id + 1))
+  if [ "$kind" = control ]; then want_ctrl=$((want_ctrl - 1)); else want_data=$((want_data - 1)); fi
+done < <(candidates | shuf --random-source=<(yes "$seed"))
