@@ -102,12 +102,38 @@ static void random_frame(Env& env) {
   }
 }
 
+// A stop request at a random point. An accept is legal only with nothing in flight.
+static void random_stop(Env& env) {
+  env.qchannel.request_stop();
+  env.run_until([&] { return env.qchannel.accepted() || env.qchannel.denied(); }, 40000, "a Q-channel answer");
+  if (env.qchannel.accepted()) {
+    if (env.sb.active_count() || !env.dram.quiet() || env.token.granted())
+      env.fail("Q-channel accepted with work in flight");
+    env.run(env.uniform(1, 300));
+    env.qchannel.request_run();
+    env.run_until([&] { return !env.qchannel.accepted(); }, 200, "QACCEPTn to rise");
+  } else {
+    env.qchannel.request_run();
+    env.run_until([&] { return !env.qchannel.denied(); }, 200, "QDENY to fall");
+  }
+}
+
 static void random_traffic(Env& env, int frames, bool with_resets) {
   busy_ports(env);
   load_traffic_codes(env);
+  uint64_t stall_end = 0;
+  env.monitors.push_back([&] {
+    if (env.cpl.stall && env.cycle() >= stall_end) env.cpl.stall = false;
+  });
   for (int sent = 0; sent < frames; ++sent) {
     env.run_until([&] { return env.cmd.frames_pending() < 3; }, env.watchdog, "room in the sequencer");
     random_frame(env);
+
+    if (env.chance(0.03)) {
+      env.cpl.stall = true;
+      stall_end = env.cycle() + env.uniform(200, 4000);
+    }
+    if (env.chance(0.03)) random_stop(env);
 
     // Budget changes only while drained, since dispatch time is not visible
     if (sent % 25 == 24) {
@@ -125,6 +151,7 @@ static void random_traffic(Env& env, int frames, bool with_resets) {
     }
   }
   env.finish();
+  env.monitors.clear();
   env.check_statistics();
 }
 

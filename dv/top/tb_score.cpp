@@ -49,8 +49,13 @@ void Scoreboard::fail(const Job& job, const std::string& what) {
 // HEADER ACCEPTANCE
 void Scoreboard::on_header(int id, uint64_t cycle) {
   Job& job = jobs_.at(id);
-  if (env_.trace) env_.note("header job " + std::to_string(id) + " op " + std::to_string(job.op) + " tag " +
-                            std::to_string(job.tag));
+  if (env_.trace) {
+    char text[160];
+    std::snprintf(text, sizeof text, "header job %d op %d tag %d code %d, %d data beats%s, model %s", id, job.op,
+                  job.tag, job.code, job.data_beats, job.length_error ? " (length error)" : "",
+                  job.has_expect ? status_name(job.expect.status) : "-");
+    env_.note(text);
+  }
   reserved_[job.tag] = false;
 
   if (job.op == 4) {
