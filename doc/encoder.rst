@@ -124,4 +124,19 @@ Verification
 
 The unit testbench (dv/enc) runs bgn_enc with bgn_dma_rd against an AXI4 read slave model with random latency, backpressure and injected SLVERR and DECERR responses. Every good frame is compared byte for byte with the reference model's encoder, on the default code and on random legal codes of both parity forms with Z off multiples of 16, including Z below 43. Read errors, kills in the queue and after dispatch, and a reset with bursts in flight are checked for frame length, the bad flag, the completion status and order. The bound checkers (bgn_enc_chk, bgn_dma_rd_chk) assert the stream and AXI4 read rules.
 
-The encoder has not been synthesized or timed yet, so the 400 MHz pipeline is by design only.
+Synthesis
+---------
+
+Each block was synthesized alone with the unit flow (make synth-<unit> with the block as top) and timed at the slow corner with a 2.5 ns clock, before placement and without wire load.
+
+==============  =======  ==========  ======================
+block           cells    area (um2)  worst setup slack (ps)
+==============  =======  ==========  ======================
+bgn_enc_front   144,416  16,516      938
+bgn_enc_solve   79,074   9,940       1,489
+bgn_enc_pack    33,140   3,451       1,428
+bgn_enc_disp    3,219    418         1,241
+bgn_dma_rd      6,643    993         1,693
+==============  =======  ==========  ======================
+
+The data buffer RAM is a macro in this flow. bgn_enc as a whole has not been synthesized.
