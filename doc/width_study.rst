@@ -129,3 +129,34 @@ Accuracy target
 ---------------
 
 ``make fer`` compares the bit-exact and float EMS decoders on BPSK/AWGN and on the NAND soft-read model and reports the SNR at which each reaches a frame error rate of 1e-2, by log-linear interpolation between the points. The requirement is a gap within 0.1 dB with 5,000 frames per point (``FER_FRAMES``). For the NAND model the gap is given in dB of the cell-voltage sigma (20 log10 of the sigma ratio).
+
+We have not run it with 5,000 frames per point. The figures below come from ``fer`` runs of 400 frames per point (1,000 at 4.55 dB), spread over several runs with different point lists. A frame and its noise depend only on the point and the frame number, so points from different runs combine. Each crossing rests on points with 3 to 40 frame errors, so the gaps below are estimates and do not establish the requirement.
+
+BPSK over AWGN (``fer awgn``):
+
+=======  ====================  ==================  ==========================
+Eb/N0    bit-exact FER         float FER           iterations (exact, float)
+=======  ====================  ==================  ==========================
+4.55 dB  264 / 1000            116 / 1000          6.72, 5.96
+4.60 dB  38 / 400              15 / 400            5.92, 5.27
+4.625 dB 14 / 400              8 / 400             5.39, 4.88
+4.65 dB  3 / 400               0 / 400             5.11, 4.57
+4.70 dB  2 / 400               1 / 400             4.50, 4.18
+4.75 dB  0 / 400               0 / 400             3.99, 3.72
+=======  ====================  ==================  ==========================
+
+NAND soft read (``fer nand``, cell-voltage sigma of the 0 state):
+
+=======  ====================  ==================  ==========================
+sigma    bit-exact FER         float FER           iterations (exact, float)
+=======  ====================  ==================  ==========================
+0.0720   1 / 400               0 / 400             2.60, 2.40
+0.0735   0 / 400               0 / 400             3.25, 2.94
+0.0745   4 / 400               3 / 400             3.97, 3.50
+0.0750   11 / 400              4 / 400             4.44, 3.84
+0.0780   386 / 400             304 / 400           7.97, 7.64
+=======  ====================  ==================  ==========================
+
+* On AWGN the bit-exact decoder crosses 1e-2 at about 4.645 dB and the float decoder between 4.625 and 4.65 dB, so the gap is at most about 0.02 dB. Away from the target the gap is wider (at 4.55 dB the bit-exact decoder loses more than twice as many frames), because its waterfall is steeper.
+* On the NAND model the bit-exact decoder crosses 1e-2 at sigma 0.0745 and the float decoder at about 0.0750, a gap of about 0.06 dB. With 3 to 11 errors at the two points this is within the target but not by a margin the counts can support.
+

@@ -127,7 +127,7 @@ int main(int argc, char** argv) {
   for (int a = 4; a < argc; ++a) {
     const Point point = run_point(code, nand, std::atof(argv[a]), frames, threads);
     points.push_back(point);
-    std::printf("%-9.3f  %5d / %-5d (%.1e)  %5d / %-5d (%.1e)  %.2f, %.2f\n", point.x, point.errors_exact, frames,
+    std::printf("%-9.4f  %5d / %-5d (%.1e)  %5d / %-5d (%.1e)  %.2f, %.2f\n", point.x, point.errors_exact, frames,
                 static_cast<double>(point.errors_exact) / frames, point.errors_float, frames,
                 static_cast<double>(point.errors_float) / frames, point.iterations_exact, point.iterations_float);
     std::fflush(stdout);
