@@ -21,47 +21,47 @@ Sum-product decoders
 
 Log-domain SPA, 15 frames per point:
 
-================  =======  ============  =======  ==========
-setting           Eb/N0    frame errors  SER      iterations
-================  =======  ============  =======  ==========
-float             4.4 dB   2 / 15        7.8e-04  8.60
-B (8,2) signed    4.4 dB   15 / 15       3.2e-01  10.00
-B (8,1) signed    4.4 dB   9 / 15        3.3e-03  9.87
-B (10,2) signed   4.4 dB   1 / 15        6.9e-04  8.53
-B&C (8,1) signed  4.4 dB   15 / 15       1.1e-02  10.00
-B&C (10,2) signed 4.4 dB   2 / 15        7.5e-04  8.60
-B (6,1) cost      4.4 dB   2 / 15        9.0e-04  8.67
-B&C (6,1) cost    4.4 dB   2 / 15        7.7e-04  8.87
-float             4.6 dB   0 / 15        0        5.87
-B (8,2) signed    4.6 dB   15 / 15       3.4e-01  10.00
-B (8,1) signed    4.6 dB   1 / 15        5.4e-05  7.53
-B (10,2) signed   4.6 dB   0 / 15        0        5.80
-B&C (8,1) signed  4.6 dB   14 / 15       3.0e-03  10.00
-B&C (10,2) signed 4.6 dB   0 / 15        0        5.93
-B (6,1) cost      4.6 dB   0 / 15        0        5.87
-B&C (6,1) cost    4.6 dB   0 / 15        0        6.00
-================  =======  ============  =======  ==========
+=================  ======  ============  =======  ==========
+setting            Eb/N0   frame errors  SER      iterations
+=================  ======  ============  =======  ==========
+float              4.4 dB  2 / 15        7.8e-04  8.60
+B (8,2) signed     4.4 dB  15 / 15       3.2e-01  10.00
+B (8,1) signed     4.4 dB  9 / 15        3.3e-03  9.87
+B (10,2) signed    4.4 dB  1 / 15        6.9e-04  8.53
+B&C (8,1) signed   4.4 dB  15 / 15       1.1e-02  10.00
+B&C (10,2) signed  4.4 dB  2 / 15        7.5e-04  8.60
+B (6,1) cost       4.4 dB  2 / 15        9.0e-04  8.67
+B&C (6,1) cost     4.4 dB  2 / 15        7.7e-04  8.87
+float              4.6 dB  0 / 15        0        5.87
+B (8,2) signed     4.6 dB  15 / 15       3.4e-01  10.00
+B (8,1) signed     4.6 dB  1 / 15        5.4e-05  7.53
+B (10,2) signed    4.6 dB  0 / 15        0        5.80
+B&C (8,1) signed   4.6 dB  14 / 15       3.0e-03  10.00
+B&C (10,2) signed  4.6 dB  0 / 15        0        5.93
+B (6,1) cost       4.6 dB  0 / 15        0        5.87
+B&C (6,1) cost     4.6 dB  0 / 15        0        6.00
+=================  ======  ============  =======  ==========
 
 The (7,1) cost settings gave the same rows as (6,1).
 
 Probability-domain SPA, 30 frames per point:
 
-================  =======  ============  =======  ==========
-setting           Eb/N0    frame errors  SER      iterations
-================  =======  ============  =======  ==========
-float             4.4 dB   5 / 30        7.4e-04  8.27
-B (8,8)           4.4 dB   30 / 30       9.7e-03  10.00
-B (12,12)         4.4 dB   16 / 30       9.7e-04  9.03
-B (16,16)         4.4 dB   6 / 30        7.9e-04  8.37
-B&C (12,12)       4.4 dB   24 / 30       5.3e-02  9.60
-B&C (16,16)       4.4 dB   6 / 30        3.4e-03  8.47
-float             4.6 dB   0 / 30        0        5.87
-B (8,8)           4.6 dB   30 / 30       4.3e-02  10.00
-B (12,12)         4.6 dB   11 / 30       3.6e-04  7.43
-B (16,16)         4.6 dB   2 / 30        6.0e-05  6.17
-B&C (12,12)       4.6 dB   19 / 30       9.5e-03  8.87
-B&C (16,16)       4.6 dB   3 / 30        2.2e-03  6.30
-================  =======  ============  =======  ==========
+===========  ======  ============  =======  ==========
+setting      Eb/N0   frame errors  SER      iterations
+===========  ======  ============  =======  ==========
+float        4.4 dB  5 / 30        7.4e-04  8.27
+B (8,8)      4.4 dB  30 / 30       9.7e-03  10.00
+B (12,12)    4.4 dB  16 / 30       9.7e-04  9.03
+B (16,16)    4.4 dB  6 / 30        7.9e-04  8.37
+B&C (12,12)  4.4 dB  24 / 30       5.3e-02  9.60
+B&C (16,16)  4.4 dB  6 / 30        3.4e-03  8.47
+float        4.6 dB  0 / 30        0        5.87
+B (8,8)      4.6 dB  30 / 30       4.3e-02  10.00
+B (12,12)    4.6 dB  11 / 30       3.6e-04  7.43
+B (16,16)    4.6 dB  2 / 30        6.0e-05  6.17
+B&C (12,12)  4.6 dB  19 / 30       9.5e-03  8.87
+B&C (16,16)  4.6 dB  3 / 30        2.2e-03  6.30
+===========  ======  ============  =======  ==========
 
 We draw these conclusions from the two tables:
 
@@ -74,31 +74,31 @@ EMS widths
 
 Bit-exact EMS against float EMS, 120 frames per point. A setting gives the c2v increment width, the cost width and the bit LLR width in bits. The current values are 3, 7 and 6.
 
-==================  =======  ============  =======  ==========
-setting             Eb/N0    frame errors  SER      iterations
-==================  =======  ============  =======  ==========
-float               4.6 dB   7 / 120       1.7e-04  5.11
-inc 2, cost 7, 6    4.6 dB   10 / 120      4.2e-05  5.28
-inc 3, cost 7, 6    4.6 dB   11 / 120      5.0e-04  5.71
-inc 4, cost 7, 6    4.6 dB   120 / 120     1.3e-01  8.00
-inc 3, cost 6, 6    4.6 dB   11 / 120      5.0e-04  5.71
-inc 3, cost 8, 6    4.6 dB   11 / 120      5.0e-04  5.71
-inc 3, cost 7, 5    4.6 dB   120 / 120     1.1e-01  8.00
-float               4.7 dB   1 / 120       1.1e-05  4.11
-inc 2, cost 7, 6    4.7 dB   12 / 120      3.0e-05  4.72
-inc 3, cost 7, 6    4.7 dB   0 / 120       0        4.44
-inc 4, cost 7, 6    4.7 dB   120 / 120     1.2e-01  8.00
-inc 3, cost 6, 6    4.7 dB   0 / 120       0        4.44
-inc 3, cost 8, 6    4.7 dB   0 / 120       0        4.44
-inc 3, cost 7, 5    4.7 dB   120 / 120     9.7e-02  8.00
-float               4.8 dB   0 / 120       0        3.45
-inc 2, cost 7, 6    4.8 dB   10 / 120      1.9e-05  4.12
-inc 3, cost 7, 6    4.8 dB   1 / 120       1.4e-06  3.63
-inc 4, cost 7, 6    4.8 dB   119 / 120     9.9e-02  7.98
-inc 3, cost 6, 6    4.8 dB   1 / 120       2.7e-06  3.63
-inc 3, cost 8, 6    4.8 dB   1 / 120       1.4e-06  3.63
-inc 3, cost 7, 5    4.8 dB   117 / 120     7.4e-02  7.94
-==================  =======  ============  =======  ==========
+================  ======  ============  =======  ==========
+setting           Eb/N0   frame errors  SER      iterations
+================  ======  ============  =======  ==========
+float             4.6 dB  7 / 120       1.7e-04  5.11
+inc 2, cost 7, 6  4.6 dB  10 / 120      4.2e-05  5.28
+inc 3, cost 7, 6  4.6 dB  11 / 120      5.0e-04  5.71
+inc 4, cost 7, 6  4.6 dB  120 / 120     1.3e-01  8.00
+inc 3, cost 6, 6  4.6 dB  11 / 120      5.0e-04  5.71
+inc 3, cost 8, 6  4.6 dB  11 / 120      5.0e-04  5.71
+inc 3, cost 7, 5  4.6 dB  120 / 120     1.1e-01  8.00
+float             4.7 dB  1 / 120       1.1e-05  4.11
+inc 2, cost 7, 6  4.7 dB  12 / 120      3.0e-05  4.72
+inc 3, cost 7, 6  4.7 dB  0 / 120       0        4.44
+inc 4, cost 7, 6  4.7 dB  120 / 120     1.2e-01  8.00
+inc 3, cost 6, 6  4.7 dB  0 / 120       0        4.44
+inc 3, cost 8, 6  4.7 dB  0 / 120       0        4.44
+inc 3, cost 7, 5  4.7 dB  120 / 120     9.7e-02  8.00
+float             4.8 dB  0 / 120       0        3.45
+inc 2, cost 7, 6  4.8 dB  10 / 120      1.9e-05  4.12
+inc 3, cost 7, 6  4.8 dB  1 / 120       1.4e-06  3.63
+inc 4, cost 7, 6  4.8 dB  119 / 120     9.9e-02  7.98
+inc 3, cost 6, 6  4.8 dB  1 / 120       2.7e-06  3.63
+inc 3, cost 8, 6  4.8 dB  1 / 120       1.4e-06  3.63
+inc 3, cost 7, 5  4.8 dB  117 / 120     7.4e-02  7.94
+================  ======  ============  =======  ==========
 
 * The cost width hardly matters. Six, seven and eight bits give the same frames, and only one symbol differs at 4.8 dB. Seven bits keep a margin for tables with larger entries.
 * The increment width does not just trade storage for accuracy. Two bits leave a floor of about one frame in twelve that stops with one or two wrong symbols. Four bits make the decoder diverge at every point. Three bits are the only width that tracks float.
@@ -134,28 +134,28 @@ We have not run it with 5,000 frames per point. The figures below come from ``fe
 
 BPSK over AWGN (``fer awgn``):
 
-=======  ====================  ==================  ==========================
-Eb/N0    bit-exact FER         float FER           iterations (exact, float)
-=======  ====================  ==================  ==========================
-4.55 dB  264 / 1000            116 / 1000          6.72, 5.96
-4.60 dB  38 / 400              15 / 400            5.92, 5.27
-4.625 dB 14 / 400              8 / 400             5.39, 4.88
-4.65 dB  3 / 400               0 / 400             5.11, 4.57
-4.70 dB  2 / 400               1 / 400             4.50, 4.18
-4.75 dB  0 / 400               0 / 400             3.99, 3.72
-=======  ====================  ==================  ==========================
+========  =============  ==========  =========================
+Eb/N0     bit-exact FER  float FER   iterations (exact, float)
+========  =============  ==========  =========================
+4.55 dB   264 / 1000     116 / 1000  6.72, 5.96
+4.60 dB   38 / 400       15 / 400    5.92, 5.27
+4.625 dB  14 / 400       8 / 400     5.39, 4.88
+4.65 dB   3 / 400        0 / 400     5.11, 4.57
+4.70 dB   2 / 400        1 / 400     4.50, 4.18
+4.75 dB   0 / 400        0 / 400     3.99, 3.72
+========  =============  ==========  =========================
 
 NAND soft read (``fer nand``, cell-voltage sigma of the 0 state):
 
-=======  ====================  ==================  ==========================
-sigma    bit-exact FER         float FER           iterations (exact, float)
-=======  ====================  ==================  ==========================
-0.0720   1 / 400               0 / 400             2.60, 2.40
-0.0735   0 / 400               0 / 400             3.25, 2.94
-0.0745   4 / 400               3 / 400             3.97, 3.50
-0.0750   11 / 400              4 / 400             4.44, 3.84
-0.0780   386 / 400             304 / 400           7.97, 7.64
-=======  ====================  ==================  ==========================
+======  =============  =========  =========================
+sigma   bit-exact FER  float FER  iterations (exact, float)
+======  =============  =========  =========================
+0.0720  1 / 400        0 / 400    2.60, 2.40
+0.0735  0 / 400        0 / 400    3.25, 2.94
+0.0745  4 / 400        3 / 400    3.97, 3.50
+0.0750  11 / 400       4 / 400    4.44, 3.84
+0.0780  386 / 400      304 / 400  7.97, 7.64
+======  =============  =========  =========================
 
 * On AWGN the bit-exact decoder crosses 1e-2 at about 4.645 dB and the float decoder between 4.625 and 4.65 dB, so the gap is at most about 0.02 dB. Away from the target the gap is wider (at 4.55 dB the bit-exact decoder loses more than twice as many frames), because its waterfall is steeper.
 * On the NAND model the bit-exact decoder crosses 1e-2 at sigma 0.0745 and the float decoder at about 0.0750, a gap of about 0.06 dB. With 3 to 11 errors at the two points this is within the target but not by a margin the counts can support.
