@@ -25,7 +25,9 @@ LINT_BUILDS   :=
 ELAB_TOPS     :=
 MUTANT_UNITS  :=
 
-include $(sort $(wildcard dv/*/*.mk syn/*.mk))
+# The model fragment comes first because the others name its library in prerequisites
+include dv/model/model.mk
+include $(filter-out dv/model/model.mk,$(sort $(wildcard dv/*/*.mk syn/*.mk)))
 
 .PHONY: all lint test elab mutants clean $(TEST_TARGETS)
 all: lint test elab
