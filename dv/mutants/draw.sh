@@ -10,10 +10,12 @@ table=dv/mutants/mutants.tsv
 # Candidate lines: code only, no declarations, comments, ports or blank lines
 candidates() {
   for f in rtl/"$unit"/*.v; do
+    # Macro mappings are read only by synthesis, so no simulation can reach them
+    case $f in *_macro.v) continue ;; esac
     awk -v f="$f" '
       /^[[:space:]]*\/\// { next }
       /^[[:space:]]*$/ { next }
-      /^[[:space:]]*(module|input|output|inout|wire|reg|localparam|parameter|integer|genvar|`|end|begin|else[[:space:]]*begin|\)|\.)/ { next }
+      /^[[:space:]]*(module|input|output|inout|wire|reg|localparam|parameter|integer|genvar|`|end|begin|else[[:space:]]*begin|\)|\.|for[[:space:]]*\()/ { next }
       { printf "%s\t%d\t%s\n", f, NR, $0 }' "$f"
   done
 }
@@ -25,7 +27,12 @@ mutate() {
   local line=$1
   local ops=('s/==/!=/' 's/!=/==/' 's/&&/||/' 's/||/\&\&/' "s/1'b1/1'b0/" "s/1'b0/1'b1/" 's/ <= / < /' 's/>=/>/' 's/ + / - /' 's/ - / + /' 's/!\([a-z_]\)/\1/' 's/~\([a-z_(]\)/\1/' 's/ \^ / | /' 's/ & / | /' 's/ | / \& /')
   local op new
+  # A relational operator is only mutated where it cannot be a non-blocking assignment
+  if ! grep -Eq '^[[:space:]]*(if|else if|assign)[[:space:]]*\(?' <<<"$line"; then
+    ops=("${ops[@]/s\/ <= \/ < \//}")
+  fi
   for op in "${ops[@]}"; do
+    [ -n "$op" ] || continue
     new=$(sed "$op" <<<"$line")
     if [ "$new" != "$line" ]; then printf '%s\t%s\n' "$op" "$new"; return 0; fi
   done
