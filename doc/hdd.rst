@@ -45,19 +45,19 @@ Pipeline
 
 A column enters at S0 and its decisions are part of the accumulator output at S7.
 
-=====  ===================================================================
+=====  ======================================================================================
 stage  work
-=====  ===================================================================
+=====  ======================================================================================
 S0     column index to the code table read port
 S1     descriptor returns, rotation amounts Z - s and inverse coefficients
-S2     both layer syndromes rotated into column order (bgn_rot_col)
-S3     rotated syndromes scaled by the inverse coefficient (bgn_gf_mul_col), state or page read issued
+S2     both layer syndromes rotated into column order (bgn_rot_col), coefficient basis formed
+S3     rotated syndromes scaled by the inverse coefficient, state or page read issued
 S4     votes and update table, new decisions into the accumulator
 S5     state written, hard plane written during initialization
 S4+3   accumulator output complete, stop rules applied
-=====  ===================================================================
+=====  ======================================================================================
 
-The rotators and multipliers each have a stage of their own. The next pass issues its first column in the cycle after the stop rules, so a pass costs Nb + 7 cycles.
+The rotators and the scaling each have a stage of their own. The coefficient basis is the inverse coefficient times x^0 to x^5. It is formed once per column, and each lane then scales with AND and XOR alone, without a field reduction of its own. The next pass issues its first column in the cycle after the stop rules, so a pass costs Nb + 7 cycles.
 
 The output sweep reads the state and hard-plane memories at O0, writes the slot and forms the flip bits at O1, counts them in two stages and adds them to the 16-bit flip counters at O3.
 
@@ -91,4 +91,23 @@ syn_page_zero    both layer syndromes are zero
 syn_page_erased  zero bits among the 6N codeword bits <= threshold
 ===============  ====================================================
 
-The CRC part takes 1 to 32 bytes a beat on syn_crc_in_*, with no gaps required. It runs the CRC-32C over all D data bytes, including the four stored CRC bytes, and compares the register with the residue 0xB798B438. That value remains exactly when the stored CRC matches the CRC of bytes 0 to D-5, so the stored bytes need no alignment to a beat. syn_crc_done is a one-cycle pulse 2 cycles after the beat with syn_crc_in_last, and syn_crc_ok is valid with it and held until the next answer.
+The columns of a page must arrive in order, starting at column 0 with cmd_col_first and ending with cmd_col_last, all with the same page and code. A page starts only after the previous one has ended. The bound checker bgn_syn_chk asserts these rules, one answer for every page at the stated latency, and the framing of the CRC stream below.
+
+The CRC part takes 1 to 32 bytes a beat on syn_crc_in_*, with no gaps required. A stream opens with syn_crc_in_first and closes with syn_crc_in_last, and the next one may open in the following cycle. It runs the CRC-32C over all D data bytes, including the four stored CRC bytes, and compares the register with the residue 0xB798B438. That value remains exactly when the stored CRC matches the CRC of bytes 0 to D-5, so the stored bytes need no alignment to a beat. syn_crc_done is a one-cycle pulse 2 cycles after the beat with syn_crc_in_last, and syn_crc_ok is valid with it and held until the next answer.
+
+Synthesis
+---------
+
+``make synth-hdd`` and ``make synth-syn`` run the unit synthesis flow on bgn_hdd and bgn_syn at full size (192 lanes, 36 block columns). In bgn_hdd the RAM wrapper maps the state memory onto 24 fakeregfile_64x64 macros and the hard-plane memory onto 18 more, and the cell area below leaves them out. bgn_syn holds no memory. Results of the runs on the committed RTL:
+
+=======================  ============================  ============================
+figure                   bgn_hdd (synth-hdd)           bgn_syn (synth-syn)
+=======================  ============================  ============================
+cells                    269,402, of which 42 macros   129,961
+flops                    16,170 (2,353 with reset)     7,546 (2,313 with reset)
+standard-cell area       31,122 um2                    15,321 um2
+worst setup slack        +1,067.4 ps                   +1,307.1 ps
+synthesis and timing     729 s                         250 s
+=======================  ============================  ============================
+
+Both units meet 400 MHz at the slow corner, so no stage was added and a pass still costs Nb + 7 cycles. This includes the zero test of the 2,304 syndrome bits ahead of the stop rules and the CRC register loop. The worst path of bgn_hdd is the write enable of the 18 hard-plane macros, which one inverter drives because ABC does not see the macro pin loads. It is left to the buffering at placement. The run times were measured on a shared machine and vary with its load.

@@ -222,48 +222,59 @@ module bgn_hdd_col (
     end
   end
 
+  // New {reliability, decision} of one symbol from its state and both offsets
+  function [REL_W+SYM_W-1:0] lane_update;
+    input [SYM_W-1:0] dec;
+    input [REL_W-1:0] rel;
+    input [SYM_W-1:0] offset0;
+    input [SYM_W-1:0] offset1;
+    reg agree0;
+    reg agree1;
+    reg [SYM_W-1:0] dec_next;
+    reg [REL_W-1:0] rel_next;
+    begin
+      agree0   = (offset0 == {SYM_W{1'b0}});
+      agree1   = (offset1 == {SYM_W{1'b0}});
+      dec_next = dec;
+      rel_next = rel;
+      if (agree0 && agree1) begin
+        if (rel != REL_MAX) begin
+          rel_next = rel + 1'b1;
+        end
+      end else if (agree0 || agree1) begin
+        // One offset is zero, so the sum of both is the disagreeing vote
+        if (rel == {REL_W{1'b0}}) begin
+          dec_next = dec ^ offset0 ^ offset1;
+        end else begin
+          rel_next = rel - 1'b1;
+        end
+      end else if (offset0 == offset1) begin
+        if (rel <= 2'd1) begin
+          dec_next = dec ^ offset0;
+          rel_next = {REL_W{1'b0}};
+        end else begin
+          rel_next = rel - 2'd2;
+        end
+      end else if (rel != {REL_W{1'b0}}) begin
+        rel_next = rel - 1'b1;
+      end
+      lane_update = {rel_next, dec_next};
+    end
+  endfunction
+
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [SYM_W-1:0] dec = col_state_s4[lane*SYM_W+:SYM_W];
-      wire [REL_W-1:0] rel = col_state_s4[DEC_W+lane*REL_W+:REL_W];
-      wire [SYM_W-1:0] offset0 = offset_s4[0][lane*SYM_W+:SYM_W];
-      wire [SYM_W-1:0] offset1 = offset_s4[1][lane*SYM_W+:SYM_W];
-      wire             agree0 = (offset0 == {SYM_W{1'b0}});
-      wire             agree1 = (offset1 == {SYM_W{1'b0}});
-      wire             votes_equal = (offset0 == offset1);
-      reg  [SYM_W-1:0] dec_next;
-      reg  [REL_W-1:0] rel_next;
-
-      always @(*) begin
-        dec_next = dec;
-        rel_next = rel;
-        if (agree0 && agree1) begin
-          if (rel != REL_MAX) begin
-            rel_next = rel + 1'b1;
-          end
-        end else if (agree0 || agree1) begin
-          // One offset is zero, so the sum of both is the disagreeing vote
-          if (rel == {REL_W{1'b0}}) begin
-            dec_next = dec ^ offset0 ^ offset1;
-          end else begin
-            rel_next = rel - 1'b1;
-          end
-        end else if (votes_equal) begin
-          if (rel <= 2'd1) begin
-            dec_next = dec ^ offset0;
-            rel_next = {REL_W{1'b0}};
-          end else begin
-            rel_next = rel - 2'd2;
-          end
-        end else if (rel != {REL_W{1'b0}}) begin
-          rel_next = rel - 1'b1;
-        end
-      end
+      wire [REL_W+SYM_W-1:0] next = lane_update(
+          col_state_s4[lane*SYM_W+:SYM_W],
+          col_state_s4[DEC_W+lane*REL_W+:REL_W],
+          offset_s4[0][lane*SYM_W+:SYM_W],
+          offset_s4[1][lane*SYM_W+:SYM_W]
+      );
 
       assign col_next_s4[lane*SYM_W+:SYM_W] = col_init_s4 ?
-          col_page_s4[lane*SYM_W+:SYM_W] : dec_next;
-      assign col_next_s4[DEC_W+lane*REL_W+:REL_W] = col_init_s4 ? REL_INIT : rel_next;
+          col_page_s4[lane*SYM_W+:SYM_W] : next[SYM_W-1:0];
+      assign col_next_s4[DEC_W+lane*REL_W+:REL_W] = col_init_s4 ? REL_INIT : next[SYM_W+:REL_W];
     end
   endgenerate
 

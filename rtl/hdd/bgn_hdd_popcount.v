@@ -14,22 +14,20 @@ module bgn_hdd_popcount #(
   localparam integer GROUPS = WIDTH / GROUP;
   localparam integer GROUP_COUNT_W = $clog2(GROUP + 1);
 
-  // GROUP COUNTS
-  reg [GROUP_COUNT_W-1:0] group_count_s0[0:GROUPS-1];
-  reg [GROUP_COUNT_W-1:0] group_count_s1[0:GROUPS-1];
-  reg                     pop_en_s1;
-
-  always @(*) begin : group_count
-    integer group;
+  function [GROUP_COUNT_W-1:0] group_ones;
+    input [GROUP-1:0] bits;
     integer bit_index;
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      group_count_s0[group] = {GROUP_COUNT_W{1'b0}};
+    begin
+      group_ones = {GROUP_COUNT_W{1'b0}};
       for (bit_index = 0; bit_index < GROUP; bit_index = bit_index + 1) begin
-        group_count_s0[group] = group_count_s0[group] +
-            {{(GROUP_COUNT_W - 1) {1'b0}}, pop_bits_s0[group*GROUP+bit_index]};
+        group_ones = group_ones + {{(GROUP_COUNT_W - 1) {1'b0}}, bits[bit_index]};
       end
     end
-  end
+  endfunction
+
+  // GROUP COUNTS
+  reg [GROUPS*GROUP_COUNT_W-1:0] group_count_s1;
+  reg                            pop_en_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -43,7 +41,8 @@ module bgn_hdd_popcount #(
     integer group;
     if (pop_en_s0) begin
       for (group = 0; group < GROUPS; group = group + 1) begin
-        group_count_s1[group] <= group_count_s0[group];
+        group_count_s1[group*GROUP_COUNT_W+:GROUP_COUNT_W] <=
+            group_ones(pop_bits_s0[group*GROUP+:GROUP]);
       end
     end
   end
@@ -55,7 +54,8 @@ module bgn_hdd_popcount #(
     integer group;
     total_s1 = {COUNT_W{1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
-      total_s1 = total_s1 + {{(COUNT_W - GROUP_COUNT_W) {1'b0}}, group_count_s1[group]};
+      total_s1 = total_s1 + {{(COUNT_W - GROUP_COUNT_W) {1'b0}},
+          group_count_s1[group*GROUP_COUNT_W+:GROUP_COUNT_W]};
     end
   end
 
