@@ -45,7 +45,7 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind op old new 
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$new" "$test" "$old"
 done | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$@"' _
 
-killed=0 survived=0 other=0
+killed=0 survived=0 waived=0 other=0
 for v in "$work"/*/verdict; do
   [ -f "$v" ] || continue
   id=$(basename "$(dirname "$v")")
@@ -53,9 +53,14 @@ for v in "$work"/*/verdict; do
   cat "$v"
   case $(cat "$v") in
     *killed*) killed=$((killed + 1)) ;;
-    *SURVIVED*) survived=$((survived + 1)) ;;
+    *SURVIVED*)
+      if grep -q "^$id"$'\t' dv/mutants/waivers.tsv; then
+        echo "  waived: $(grep "^$id"$'\t' dv/mutants/waivers.tsv | cut -f2)"; waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi ;;
     *) other=$((other + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $other not run"
-[ $((killed + survived)) -gt 0 ] && [ $survived -eq 0 ]
+echo "mutants: $killed killed, $survived survived, $waived waived, $other not run"
+[ $((killed + survived + waived)) -gt 0 ] && [ $survived -eq 0 ] && [ $waived -le 2 ] && [ $other -eq 0 ]
