@@ -104,6 +104,7 @@ class Env {
 
   bgn::Regs regs;               // values the model sees
   bool soft_engine = true;      // the RTL carries the soft engine
+  bool encoder = true;          // the RTL carries the encoder
   bool live_budget = false;     // budget writes need not wait for a drain
   bool trace = false;           // print every header, write burst and completion
   uint64_t watchdog = 100000;   // cycles without a completion while jobs are active

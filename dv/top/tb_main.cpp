@@ -46,6 +46,7 @@ int main(int argc, char** argv) {
   try {
     env.reset(new tb::Env(name, seed_name, argc, argv));
     env->soft_engine = soft != "0";
+    env->encoder = plusarg(argc, argv, "encoder") != "0";
     env->trace = !plusarg(argc, argv, "trace").empty();
     test->run(*env);
   } catch (const tb::TestFailure& failure) {

@@ -68,6 +68,14 @@ static void random_frame(Env& env) {
   }
 
   const int tag = env.take_tag();
+  if (env.encoder && env.chance(0.1)) {
+    const int id = env.encode_job(code, tag);
+    if (env.chance(0.15)) {
+      const Job& job = env.sb.job(id);
+      env.dram.inject_read_error(job.buffer + 32 * env.uniform(0, (job.data_bytes - 4) / 32 - 1), env.uniform(2, 3));
+    }
+    return;
+  }
   if (roll < 10) {
     env.raw_header(env.chance(0.5) ? 0 : env.uniform(5, 15), tag, code, env.uniform(0, 4));
   } else if (roll < 12) {

@@ -10,7 +10,7 @@ TOP_DEPS     := $(TOP_SRCS) $(wildcard $(TOP_DIR)/*.h) $(wildcard rtl/*.f rtl/*/
 TOP_SOFT     := $(if $(shell grep -s 'rtl/sch/' rtl/bgn_top.f),1,0)
 TOP_ENC      := $(if $(shell grep -s 'rtl/enc/' rtl/bgn_top.f),1,0)
 TOP_TIMEOUT  ?= 600
-TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT)
+TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT) +encoder=$(TOP_ENC)
 
 $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
 	@for f in $(TOP_FLISTS); do test -f $$f || { echo "top-level testbench: file list $$f not found"; exit 1; }; done
@@ -58,3 +58,9 @@ perf-fast: $(TOP_SIM)
 	$(call top_group,perf,perf-fast)
 
 TEST_TARGETS += test-top test-top-random perf-fast
+ifeq ($(TOP_ENC),1)
+TEST_TARGETS += test-top-encode
+endif
+ifeq ($(TOP_SOFT),1)
+TEST_TARGETS += test-top-soft perf-power
+endif
