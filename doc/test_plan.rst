@@ -188,11 +188,13 @@ The testbench counts the cover points below and prints them at the end of each t
 Results
 -------
 
-On the top with the command unit, register file, power unit, fast path, syndrome unit and output path (no encoder or soft engine in ``rtl/bgn_top.f`` yet):
+On the top with the command unit, register file, power unit, fast path, syndrome unit, output path and encoder (no soft engine in ``rtl/bgn_top.f`` yet):
 
 - ``make test-top``: 21 of 21 tests pass, about 10 s of run time.
-- ``make test-top-random``: 6 of 6 seeds pass, about 55 s of run time.
+- ``make test-top-random``: 6 of 6 seeds pass, about 45 s of run time. Twelve further seeds of each random test were run by hand and passed.
+- ``make test-top-encode``: 1 of 1 test passes.
 - ``make perf-fast``: 665.7 cycles per codeword, which is 2.46 GB/s of 4,096-byte sectors at 400 MHz (target 819 cycles, 2.0 GB/s).
-- ``make test-top-soft``, ``make test-top-encode`` and ``make perf-power`` have not run against the RTL, because the units they need are not in the top.
+- ``make test-top-soft`` and ``make perf-power`` have not run against the RTL, because the soft engine is not in the top.
+- One random run on an earlier version of the command unit stopped on its one-commit-per-cycle assertion after a LENGTH_ERROR frame (TLAST after 138 of 288 beats) met a fast-path completion. It did not recur on the current RTL with the same seed, whose stimulus has since changed.
 
 Building the simulator takes about 6 minutes with two compile jobs.

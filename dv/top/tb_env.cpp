@@ -582,6 +582,7 @@ void Env::check_statistics() {
   expect(kStatFlip01, sb.flip01, "FLIP01");
   expect(kStatFlip10, sb.flip10, "FLIP10");
   expect(kStatDupTag, sb.dup_tag, "DUP_TAG");
+  if (!soft_engine) expect(kStatSoftCycles, 0, "SOFT_CYCLES");
   const uint32_t ignored = read_reg(stat_reg(kStatAbortIgn));
   if (ignored < sb.abort_ign_min || ignored > sb.abort_ign_max) {
     std::snprintf(text, sizeof text, "statistics ABORT_IGN reads %u, expected %llu to %llu", ignored,
