@@ -4,3 +4,4 @@
 -f rtl/pwr/pwr_chk.f
 -f rtl/hdd/hdd_chk.f
 -f rtl/dma/dma_chk.f
+-f rtl/enc/enc_chk.f

@@ -36,11 +36,17 @@ module bgn_cmd (
     output wire          cmd_hdd_erased,
     input  wire          hdd_pg_free_valid,
     input  wire [   2:0] hdd_pg_free_idx,
+    output wire          cmd_enc_valid,
+    input  wire          enc_cmd_ready,
+    output wire [  51:0] cmd_enc_job,
     output wire [  31:0] cmd_kill_mask,
     output wire [  31:0] cmd_kill_timeout,
     input  wire          dma_cpl_valid,
     output wire          cmd_dma_cpl_ready,
     input  wire [  63:0] dma_cpl_data,
+    input  wire          enc_cpl_valid,
+    output wire          cmd_enc_cpl_ready,
+    input  wire [  63:0] enc_cpl_data,
     output wire [   7:0] cmd_code_busy,
     output wire          cmd_cpl_pending,
     output wire          cmd_cpl_fire,
@@ -62,6 +68,8 @@ module bgn_cmd (
   wire [  BGN_CODE_IDX_W-1:0] prs_alloc_code;
   wire                        prs_start;
   wire [BGN_JOB_PAGE_LSB-1:0] prs_start_job;
+  wire                        prs_enc_valid;
+  wire [BGN_JOB_PAGE_LSB-1:0] prs_enc_job;
   wire                        prs_page_free_valid;
   wire [      BGN_PAGE_W-1:0] prs_page_free_idx;
   wire                        prs_abort_valid;
@@ -89,6 +97,7 @@ module bgn_cmd (
   wire [      BGN_PAGE_W-1:0] pool_alloc_page;
   wire [        BGN_TAGS-1:0] trk_active;
   wire                        cpq_dma_commit;
+  wire                        cpq_enc_commit;
   wire                        cpq_free_valid;
   wire [       BGN_TAG_W-1:0] cpq_free_tag;
 
@@ -113,6 +122,8 @@ module bgn_cmd (
       .prs_alloc_code     (prs_alloc_code),
       .prs_start          (prs_start),
       .prs_start_job      (prs_start_job),
+      .prs_enc_valid      (prs_enc_valid),
+      .prs_enc_job        (prs_enc_job),
       .prs_page_free_valid(prs_page_free_valid),
       .prs_page_free_idx  (prs_page_free_idx),
       .prs_abort_valid    (prs_abort_valid),
@@ -187,29 +198,33 @@ module bgn_cmd (
   );
 
   bgn_cmd_tracker u_tracker (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .prs_alloc_valid   (prs_alloc_valid),
-      .prs_alloc_tag     (prs_alloc_tag),
-      .prs_alloc_code    (prs_alloc_code),
-      .prs_abort_valid   (prs_abort_valid),
-      .prs_abort_tag     (prs_abort_tag),
-      .reg_abort_valid   (reg_abort_valid),
-      .reg_abort_tag     (reg_abort_tag),
-      .reg_cycle_limit   (reg_cycle_limit),
-      .prs_cpl_commit    (prs_cpl_commit),
-      .prs_cpl_commit_tag(prs_cpl_commit_tag),
-      .dma_cpl_valid     (dma_cpl_valid),
-      .cpq_dma_commit    (cpq_dma_commit),
-      .cpq_dma_commit_tag(dma_cpl_data[BGN_CPL_TAG_LSB+:BGN_TAG_W]),
-      .cpq_free_valid    (cpq_free_valid),
-      .cpq_free_tag      (cpq_free_tag),
-      .trk_active        (trk_active),
-      .trk_kill_mask     (cmd_kill_mask),
-      .trk_kill_timeout  (cmd_kill_timeout),
-      .trk_code_busy     (cmd_code_busy),
-      .trk_active_count  (cmd_active_tags),
-      .trk_abort_ignored (cmd_abort_ignored)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .prs_alloc_valid      (prs_alloc_valid),
+      .prs_alloc_tag        (prs_alloc_tag),
+      .prs_alloc_code       (prs_alloc_code),
+      .prs_abort_valid      (prs_abort_valid),
+      .prs_abort_tag        (prs_abort_tag),
+      .reg_abort_valid      (reg_abort_valid),
+      .reg_abort_tag        (reg_abort_tag),
+      .reg_cycle_limit      (reg_cycle_limit),
+      .prs_cpl_commit       (prs_cpl_commit),
+      .prs_cpl_commit_tag   (prs_cpl_commit_tag),
+      .dma_cpl_valid        (dma_cpl_valid),
+      .cpq_dma_commit       (cpq_dma_commit),
+      .cpq_dma_commit_tag   (dma_cpl_data[BGN_CPL_TAG_LSB+:BGN_TAG_W]),
+      .enc_cpl_valid        (enc_cpl_valid),
+      .cpq_enc_commit       (cpq_enc_commit),
+      .cpq_enc_commit_tag   (enc_cpl_data[BGN_CPL_TAG_LSB+:BGN_TAG_W]),
+      .cpq_enc_commit_status(enc_cpl_data[BGN_CPL_STATUS_LSB+:BGN_CPL_STATUS_W]),
+      .cpq_free_valid       (cpq_free_valid),
+      .cpq_free_tag         (cpq_free_tag),
+      .trk_active           (trk_active),
+      .trk_kill_mask        (cmd_kill_mask),
+      .trk_kill_timeout     (cmd_kill_timeout),
+      .trk_code_busy        (cmd_code_busy),
+      .trk_active_count     (cmd_active_tags),
+      .trk_abort_ignored    (cmd_abort_ignored)
   );
 
   bgn_cmd_cplq u_cplq (
@@ -220,14 +235,45 @@ module bgn_cmd (
       .dma_cpl_valid    (dma_cpl_valid),
       .cmd_dma_cpl_ready(cmd_dma_cpl_ready),
       .dma_cpl_data     (dma_cpl_data),
+      .enc_cpl_valid    (enc_cpl_valid),
+      .cmd_enc_cpl_ready(cmd_enc_cpl_ready),
+      .enc_cpl_data     (enc_cpl_data),
       .m_cpl_tvalid     (m_cpl_tvalid),
       .m_cpl_tready     (m_cpl_tready),
       .m_cpl_tdata      (m_cpl_tdata),
       .cpq_dma_commit   (cpq_dma_commit),
+      .cpq_enc_commit   (cpq_enc_commit),
       .cpq_free_valid   (cpq_free_valid),
       .cpq_free_tag     (cpq_free_tag),
       .cmd_cpl_pending  (cmd_cpl_pending)
   );
+
+  // ENCODE JOB QUEUE
+  // Every entry is an active tag, so 32 entries never refuse a push and an
+  // encode header never waits for the encoder. The checker reads the ready and the count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        enc_queue_in_ready;
+  wire [         BGN_TAG_W:0] enc_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BGN_JOB_PAGE_LSB-1:0] enc_queue_out;
+
+  bgn_fifo #(
+      .WIDTH (BGN_JOB_PAGE_LSB),
+      .DEPTH (BGN_TAGS),
+      .ADDR_W(BGN_TAG_W)
+  ) u_enc_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (prs_enc_valid),
+      .fifo_in_ready (enc_queue_in_ready),
+      .fifo_in_data  (prs_enc_job),
+      .fifo_out_valid(cmd_enc_valid),
+      .fifo_out_ready(enc_cmd_ready),
+      .fifo_out_data (enc_queue_out),
+      .fifo_count    (enc_queue_count)
+  );
+
+  assign cmd_enc_job  = {{BGN_PAGE_W{1'b0}}, enc_queue_out};
 
   assign cmd_busy     = |trk_active;
   assign cmd_cpl_fire = cpq_free_valid;

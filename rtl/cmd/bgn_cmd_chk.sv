@@ -12,6 +12,15 @@ module bgn_cmd_chk (
     input wire         dma_cpl_valid,
     input wire         cmd_dma_cpl_ready,
     input wire [ 63:0] dma_cpl_data,
+    input wire         enc_cpl_valid,
+    input wire         cmd_enc_cpl_ready,
+    input wire [ 63:0] enc_cpl_data,
+    input wire         cmd_enc_valid,
+    input wire         enc_cmd_ready,
+    input wire [ 51:0] cmd_enc_job,
+    input wire         prs_enc_valid,
+    input wire         enc_queue_in_ready,
+    input wire [  5:0] enc_queue_count,
     input wire         cmd_hdd_valid,
     input wire         hdd_cmd_ready,
     input wire [ 51:0] cmd_hdd_job,
@@ -28,8 +37,10 @@ module bgn_cmd_chk (
     input wire         prs_alloc_valid,
     input wire [  4:0] prs_alloc_tag,
     input wire         prs_cpl_commit,
+    input wire         prs_cpl_valid,
     input wire [  4:0] prs_cpl_commit_tag,
     input wire         cpq_dma_commit,
+    input wire         cpq_enc_commit,
     input wire         cpq_free_valid,
     input wire [  4:0] cpq_free_tag,
     input wire         prs_start,
@@ -40,6 +51,8 @@ module bgn_cmd_chk (
 
   localparam integer TAGS = 32;
   localparam integer PAGES = 8;
+  localparam [1:0] KIND_ENCODE = 2'd3;
+  localparam [1:0] PATH_ENCODE = 2'd3;
 
   // STREAM PORTS
   a_cmd_in_hold :
@@ -62,6 +75,18 @@ module bgn_cmd_chk (
       dma_cpl_data
   ));
 
+  a_enc_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_cpl_valid && !cmd_enc_cpl_ready |=> enc_cpl_valid && $stable(
+      enc_cpl_data
+  ));
+
+  a_enc_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_enc_valid && !enc_cmd_ready |=> cmd_enc_valid && $stable(
+      cmd_enc_job
+  ));
+
   a_hdd_job_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_hdd_valid && !hdd_cmd_ready |=> cmd_hdd_valid && $stable(
@@ -81,6 +106,7 @@ module bgn_cmd_chk (
   reg  [TAGS-1:0] chk_queued_q;
   wire [TAGS-1:0] chk_prs_commit = {{(TAGS - 1) {1'b0}}, prs_cpl_commit} << prs_cpl_commit_tag;
   wire [TAGS-1:0] chk_dma_commit = {{(TAGS - 1) {1'b0}}, cpq_dma_commit} << dma_cpl_data[4:0];
+  wire [TAGS-1:0] chk_enc_commit = {{(TAGS - 1) {1'b0}}, cpq_enc_commit} << enc_cpl_data[4:0];
   wire [TAGS-1:0] chk_alloc = {{(TAGS - 1) {1'b0}}, prs_alloc_valid} << prs_alloc_tag;
   wire [TAGS-1:0] chk_free = {{(TAGS - 1) {1'b0}}, cpq_free_valid} << cpq_free_tag;
 
@@ -89,8 +115,8 @@ module bgn_cmd_chk (
       chk_owed_q   <= {TAGS{1'b0}};
       chk_queued_q <= {TAGS{1'b0}};
     end else begin
-      chk_owed_q   <= (chk_owed_q | chk_alloc) & ~chk_prs_commit & ~chk_dma_commit;
-      chk_queued_q <= (chk_queued_q | chk_prs_commit | chk_dma_commit) & ~chk_free;
+      chk_owed_q <= (chk_owed_q | chk_alloc) & ~chk_prs_commit & ~chk_dma_commit & ~chk_enc_commit;
+      chk_queued_q <= (chk_queued_q | chk_prs_commit | chk_dma_commit | chk_enc_commit) & ~chk_free;
     end
   end
 
@@ -107,9 +133,39 @@ module bgn_cmd_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       cpq_dma_commit |-> chk_owed_q[dma_cpl_data[4:0]] && trk_active[dma_cpl_data[4:0]]);
 
+  a_enc_commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpq_enc_commit |-> chk_owed_q[enc_cpl_data[4:0]] && trk_active[enc_cpl_data[4:0]]);
+
   a_commits_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prs_cpl_commit && cpq_dma_commit |-> prs_cpl_commit_tag != dma_cpl_data[4:0]);
+      (prs_cpl_commit && cpq_dma_commit |-> prs_cpl_commit_tag != dma_cpl_data[4:0])
+      and (prs_cpl_commit && cpq_enc_commit |-> prs_cpl_commit_tag != enc_cpl_data[4:0]));
+
+  // The completion queue has one write port
+  a_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {prs_cpl_valid, cpq_dma_commit, cpq_enc_commit}
+  ));
+
+  a_enc_cpl_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_cpl_valid |-> enc_cpl_data[13:12] == PATH_ENCODE);
+
+  // ENCODE JOB QUEUE
+  a_enc_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_enc_valid |-> enc_queue_in_ready);
+
+  a_enc_queue_within_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_queue_count <= $countones(trk_active));
+
+  a_enc_job_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_enc_valid |-> trk_active[cmd_enc_job[4:0]] && chk_owed_q[cmd_enc_job[4:0]]);
+
+  a_enc_job_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_enc_valid |-> cmd_enc_job[6:5] == KIND_ENCODE && cmd_enc_job[51:49] == 3'd0);
 
   a_cpl_only_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,7 +184,7 @@ module bgn_cmd_chk (
   // The completion queue holds one entry per committed tag, at most 32
   a_cpl_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (prs_cpl_commit || cpq_dma_commit) |-> $countones(
+      (prs_cpl_commit || cpq_dma_commit || cpq_enc_commit) |-> $countones(
       chk_queued_q
   ) < TAGS);
 
@@ -191,6 +247,15 @@ bind bgn_cmd bgn_cmd_chk u_bgn_cmd_chk (
     .dma_cpl_valid      (dma_cpl_valid),
     .cmd_dma_cpl_ready  (cmd_dma_cpl_ready),
     .dma_cpl_data       (dma_cpl_data),
+    .enc_cpl_valid      (enc_cpl_valid),
+    .cmd_enc_cpl_ready  (cmd_enc_cpl_ready),
+    .enc_cpl_data       (enc_cpl_data),
+    .cmd_enc_valid      (cmd_enc_valid),
+    .enc_cmd_ready      (enc_cmd_ready),
+    .cmd_enc_job        (cmd_enc_job),
+    .prs_enc_valid      (prs_enc_valid),
+    .enc_queue_in_ready (enc_queue_in_ready),
+    .enc_queue_count    (enc_queue_count),
     .cmd_hdd_valid      (cmd_hdd_valid),
     .hdd_cmd_ready      (hdd_cmd_ready),
     .cmd_hdd_job        (cmd_hdd_job),
@@ -207,8 +272,10 @@ bind bgn_cmd bgn_cmd_chk u_bgn_cmd_chk (
     .prs_alloc_valid    (prs_alloc_valid),
     .prs_alloc_tag      (prs_alloc_tag),
     .prs_cpl_commit     (prs_cpl_commit),
+    .prs_cpl_valid      (prs_cpl_valid),
     .prs_cpl_commit_tag (prs_cpl_commit_tag),
     .cpq_dma_commit     (cpq_dma_commit),
+    .cpq_enc_commit     (cpq_enc_commit),
     .cpq_free_valid     (cpq_free_valid),
     .cpq_free_tag       (cpq_free_tag),
     .prs_start          (prs_start),

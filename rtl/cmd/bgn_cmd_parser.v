@@ -20,6 +20,8 @@ module bgn_cmd_parser (
     output wire [  2:0] prs_alloc_code,
     output wire         prs_start,
     output wire [ 48:0] prs_start_job,
+    output wire         prs_enc_valid,
+    output wire [ 48:0] prs_enc_job,
     output wire         prs_page_free_valid,
     output wire [  2:0] prs_page_free_idx,
     output wire         prs_abort_valid,
@@ -80,21 +82,24 @@ module bgn_cmd_parser (
   wire [       BGN_Z_W-1:0] hdr_z = reg_code_z[hdr_code*BGN_Z_W+:BGN_Z_W];
   wire [      BGN_NB_W-1:0] hdr_nb = reg_code_nb[hdr_code*BGN_NB_W+:BGN_NB_W];
 
-  // Encode and soft decode are refused with OPCODE_ERROR until the encoder
-  // and the soft engine are part of the instance.
-  wire                      hdr_op_built = (hdr_op == BGN_OP_DECODE_HARD);
-
+  wire                      hdr_is_hard = (hdr_op == BGN_OP_DECODE_HARD);
+  wire                      hdr_is_encode = (hdr_op == BGN_OP_ENCODE);
   wire                      hdr_is_abort = (hdr_op == BGN_OP_ABORT);
-  wire                      hdr_needs_page = (hdr_op == BGN_OP_DECODE_HARD);
+
+  // Soft decode is refused with OPCODE_ERROR until the soft engine is part of the instance
+  wire                      hdr_op_built = hdr_is_hard || hdr_is_encode;
+
+  wire                      hdr_needs_page = hdr_is_hard;
   wire                      hdr_dup = !hdr_is_abort && trk_active[hdr_tag];
   reg  [               3:0] hdr_status;  // OK_FAST stands for no error
 
+  // A decode header must be followed by data beats, an encode header must not
   always @(*) begin
     if (!hdr_op_built) begin
       hdr_status = BGN_ST_OPCODE_ERROR;
     end else if (!reg_code_valid[hdr_code]) begin
       hdr_status = BGN_ST_CODE_ERROR;
-    end else if (s_cmd_tlast) begin
+    end else if (s_cmd_tlast != hdr_is_encode) begin
       hdr_status = BGN_ST_LENGTH_ERROR;
     end else begin
       hdr_status = BGN_ST_OK_FAST;
@@ -111,7 +116,9 @@ module bgn_cmd_parser (
   wire        beat_fire = s_cmd_tvalid && s_cmd_tready;
   wire        hdr_fire = beat_fire && prs_at_header;
   wire        hdr_accept = hdr_fire && !hdr_is_abort && !hdr_dup;
-  wire        hdr_start = hdr_accept && (hdr_status == BGN_ST_OK_FAST);
+  wire        hdr_good = hdr_accept && (hdr_status == BGN_ST_OK_FAST);
+  wire        hdr_start = hdr_good && hdr_is_hard;
+  wire        hdr_enc = hdr_good && hdr_is_encode;
   wire        hdr_error = hdr_accept && (hdr_status != BGN_ST_OK_FAST);
 
   // DATA BEATS
@@ -246,6 +253,8 @@ module bgn_cmd_parser (
   assign prs_abort_tag = hdr_tag;
   assign prs_start = hdr_start;
   assign prs_start_job = {hdr_addr, hdr_die, hdr_code, BGN_KIND_HARD, hdr_tag};
+  assign prs_enc_valid = hdr_enc;
+  assign prs_enc_job = {hdr_addr, hdr_die, hdr_code, BGN_KIND_ENCODE, hdr_tag};
   assign prs_page_free_valid = job_fail;
   assign prs_page_free_idx = prs_page_q;
   assign prs_hdr_fire = hdr_fire;

@@ -15,6 +15,10 @@ module bgn_cmd_tracker (
     input  wire        dma_cpl_valid,
     input  wire        cpq_dma_commit,
     input  wire [ 4:0] cpq_dma_commit_tag,
+    input  wire        enc_cpl_valid,
+    input  wire        cpq_enc_commit,
+    input  wire [ 4:0] cpq_enc_commit_tag,
+    input  wire [ 3:0] cpq_enc_commit_status,
     input  wire        cpq_free_valid,
     input  wire [ 4:0] cpq_free_tag,
     output wire [31:0] trk_active,
@@ -53,18 +57,21 @@ module bgn_cmd_tracker (
   wire trk_prs_hit;
   wire trk_reg_hit;
   wire [1:0] trk_ignored_new;
+  wire trk_enc_lost;
   wire [BACKLOG_W:0] trk_ignored_sum;
 
   integer tag_index;
 
   // ONE-HOT EVENTS
-  // Completions are committed by the parser and by the output path
+  // Completions are committed by the parser, the output path and the encoder
   wire [BGN_TAGS-1:0] trk_commit = ({{(BGN_TAGS - 1) {1'b0}}, prs_cpl_commit} << prs_cpl_commit_tag)
-      | ({{(BGN_TAGS - 1) {1'b0}}, cpq_dma_commit} << cpq_dma_commit_tag);
-  // A completion offered by the output path cannot change any more, so from
-  // then on aborts and timeouts of its tag are ignored as if it were queued.
+      | ({{(BGN_TAGS - 1) {1'b0}}, cpq_dma_commit} << cpq_dma_commit_tag)
+      | ({{(BGN_TAGS - 1) {1'b0}}, cpq_enc_commit} << cpq_enc_commit_tag);
+  // A completion offered by the output path or the encoder cannot change any more,
+  // so from then on aborts and timeouts of its tag are ignored as if it were queued.
   wire [BGN_TAGS-1:0] trk_settled = trk_commit
-      | ({{(BGN_TAGS - 1) {1'b0}}, dma_cpl_valid} << cpq_dma_commit_tag);
+      | ({{(BGN_TAGS - 1) {1'b0}}, dma_cpl_valid} << cpq_dma_commit_tag)
+      | ({{(BGN_TAGS - 1) {1'b0}}, enc_cpl_valid} << cpq_enc_commit_tag);
   wire [BGN_TAGS-1:0] trk_free = {{(BGN_TAGS - 1) {1'b0}}, cpq_free_valid} << cpq_free_tag;
   wire [BGN_TAGS-1:0] trk_alloc = {{(BGN_TAGS - 1) {1'b0}}, prs_alloc_valid} << prs_alloc_tag;
   wire [BGN_TAGS-1:0] trk_abort;
@@ -161,9 +168,15 @@ module bgn_cmd_tracker (
   // An abort header and an APB abort can both miss in one cycle, while the
   // statistics input takes one pulse a cycle, so misses wait in a backlog.
   // It saturates only after 63 excess misses in a row.
+  // The encoder fixes a frame's outcome when its last beat enters the output
+  // buffer, before the completion is offered. A kill marked in between does not
+  // change the completion, so it is counted as ignored when the completion is committed.
+  assign trk_enc_lost = cpq_enc_commit && trk_killed_q[cpq_enc_commit_tag]
+      && (cpq_enc_commit_status != BGN_ST_ABORTED) && (cpq_enc_commit_status != BGN_ST_TIMEOUT);
   assign trk_ignored_new = {1'b0, prs_abort_valid && !trk_prs_hit}
       + {1'b0, reg_abort_valid && !trk_reg_hit};
   assign trk_ignored_sum = {1'b0, trk_ignored_q} + {{(BACKLOG_W - 1) {1'b0}}, trk_ignored_new}
+      + {{BACKLOG_W{1'b0}}, trk_enc_lost}
       - {{BACKLOG_W{1'b0}}, (trk_ignored_q != {BACKLOG_W{1'b0}})};
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,4 +1,4 @@
-// Output path of the fast decoder: output slots, CRC pass, DRAM writes and completions.
+// Output path: fast output slots, CRC pass, DRAM writes, completions and the encoder's reads.
 module bgn_dma (
     input  wire          clk,
     input  wire          rst_n,
@@ -27,6 +27,15 @@ module bgn_dma (
     output wire          syn_crc_in_last,
     input  wire          syn_crc_done,
     input  wire          syn_crc_ok,
+    // encoder reads
+    input  wire          enc_rd_req_valid,
+    output wire          dma_rd_req_ready,
+    input  wire [  34:0] enc_rd_req_addr,
+    input  wire [   7:0] enc_rd_req_beats,
+    output wire          dma_rd_data_valid,
+    input  wire          enc_rd_data_ready,
+    output wire [ 255:0] dma_rd_data,
+    output wire          dma_rd_data_err,
     // completions
     output wire          dma_cpl_valid,
     input  wire          cmd_dma_cpl_ready,
@@ -416,27 +425,54 @@ module bgn_dma (
   assign wr_rd_data = slot_rdata[wr_rd_slot];
   assign dma_slot_free = ~slot_busy_q & {SLOTS{dma_alive_q}};
 
-  // ENCODER READ CHANNEL
-  // The encoder's reads are not built yet, so AR stays idle and R is always accepted.
-  assign m_axi_arid = BGN_AXI_RD_ID[3:0];
-  assign m_axi_araddr = {BGN_AXI_ADDR_W{1'b0}};
-  assign m_axi_arlen = 8'd0;
-  assign m_axi_arsize = 3'd5;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = 4'b0010;
-  assign m_axi_arprot = 3'b000;
-  assign m_axi_arqos = 4'd0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = dma_alive_q;
+  // ENCODER READS
+  // The read engine's data FIFO is ready in reset, so R is held off until the
+  // first edge after reset, as every other port is.
+  wire rd_rready;
+  wire rd_data_last;
+  wire rd_idle;
+
+  bgn_dma_rd u_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_req_valid (enc_rd_req_valid),
+      .rd_req_ready (dma_rd_req_ready),
+      .rd_req_addr  (enc_rd_req_addr),
+      .rd_req_beats (enc_rd_req_beats),
+      .rd_data_valid(dma_rd_data_valid),
+      .rd_data_ready(enc_rd_data_ready),
+      .rd_data      (dma_rd_data),
+      .rd_data_err  (dma_rd_data_err),
+      .rd_data_last (rd_data_last),
+      .rd_idle      (rd_idle),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid && dma_alive_q),
+      .m_axi_rready (rd_rready)
+  );
+
+  assign m_axi_rready = rd_rready && dma_alive_q;
 
   // IDLE
-  // A claimed slot keeps the output path awake, since its writes need the slot clock
+  // A claimed slot keeps the output path awake, since its writes need the slot clock.
+  // Reads count too, because no AXI transaction may be outstanding when the Q-channel accepts.
   assign dma_idle = (res_count == 2'd0) && (crc_state_q == ST_IDLE) && !crc_gb_busy &&
-      (wq_count == 2'd0) && wr_idle && (slot_busy_q == {SLOTS{1'b0}});
+      (wq_count == 2'd0) && wr_idle && (slot_busy_q == {SLOTS{1'b0}}) && rd_idle;
 
-  wire dma_unused = ^{m_axi_arready, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast, m_axi_rvalid,
-      crc_gb_active, crc_gb_release, crc_burst_last, crc_three_k[K_W+1], crc_three_k[1:0],
-      crc_d_round[4:0]};
+  wire dma_unused = ^{rd_data_last, crc_gb_active, crc_gb_release, crc_burst_last,
+      crc_three_k[K_W+1], crc_three_k[1:0], crc_d_round[4:0]};
 
 endmodule

@@ -156,8 +156,8 @@ module bgn_dma_chk (
   else $error("B response with a foreign ID");
 
   a_ar_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_arvalid)
-  else $error("read address raised");
+  assert property (@(posedge clk) disable iff (!rst_n) dma_idle |-> !m_axi_arvalid)
+  else $error("read address raised while idle");
 
   // SLOTS
   a_claim_free :

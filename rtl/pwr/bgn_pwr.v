@@ -15,6 +15,9 @@ module bgn_pwr (
     input  wire dma_idle,
     input  wire hdd_idle,
     input  wire hdd_res_valid,
+    input  wire cmd_enc_valid,
+    input  wire enc_idle,
+    input  wire enc_rd_req_valid,
     input  wire sch_busy,
     input  wire tok_req,
     input  wire tok_gnt,
@@ -22,7 +25,8 @@ module bgn_pwr (
     output wire pwr_stopped,
     output wire pwr_hdd_en,
     output wire pwr_out_en,
-    output wire pwr_soft_en
+    output wire pwr_soft_en,
+    output wire pwr_enc_en
 );
 
   localparam [2:0] Q_RUN = 3'd0;
@@ -31,10 +35,11 @@ module bgn_pwr (
   localparam [2:0] Q_STOPPED = 3'd3;
   localparam [2:0] Q_DENIED = 3'd4;
 
-  localparam integer ENGINES = 3;
+  localparam integer ENGINES = 4;
   localparam integer ENG_HDD = 0;
   localparam integer ENG_OUT = 1;
   localparam integer ENG_SOFT = 2;
+  localparam integer ENG_ENC = 3;
   localparam [3:0] IDLE_CYCLES = 4'd15;  // enable stays on this long after busy drops
 
   // Q-CHANNEL
@@ -113,8 +118,9 @@ module bgn_pwr (
   wire [ENGINES-1:0] pwr_en;
 
   assign pwr_busy[ENG_HDD]  = !hdd_idle || cmd_hdd_valid;
-  assign pwr_busy[ENG_OUT]  = !dma_idle || !hdd_idle || hdd_res_valid;
+  assign pwr_busy[ENG_OUT]  = !dma_idle || !hdd_idle || hdd_res_valid || enc_rd_req_valid;
   assign pwr_busy[ENG_SOFT] = sch_busy;
+  assign pwr_busy[ENG_ENC]  = !enc_idle || cmd_enc_valid;
 
   genvar engine;
   generate
@@ -136,5 +142,6 @@ module bgn_pwr (
   assign pwr_hdd_en  = pwr_en[ENG_HDD];
   assign pwr_out_en  = pwr_en[ENG_OUT];
   assign pwr_soft_en = pwr_en[ENG_SOFT];
+  assign pwr_enc_en  = pwr_en[ENG_ENC];
 
 endmodule

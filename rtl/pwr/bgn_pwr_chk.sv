@@ -14,10 +14,11 @@ module bgn_pwr_chk (
     input wire pwr_hdd_en,
     input wire pwr_out_en,
     input wire pwr_soft_en,
-    input wire [2:0] pwr_busy
+    input wire pwr_enc_en,
+    input wire [3:0] pwr_busy
 );
 
-  localparam integer ENGINES = 3;
+  localparam integer ENGINES = 4;
   localparam integer IDLE_LIMIT = 16;
 
   // CONTROLLER SIDE
@@ -62,7 +63,7 @@ module bgn_pwr_chk (
   a_stopped_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !qaccept_n |-> pwr_cmd_close && !cmd_busy && !cmd_hdr_fire
-      && !pwr_hdd_en && !pwr_out_en && !pwr_soft_en);
+      && !pwr_hdd_en && !pwr_out_en && !pwr_soft_en && !pwr_enc_en);
 
   // A header taken in the closing cycle must end in a deny
   reg chk_close_hdr_q;
@@ -85,7 +86,7 @@ module bgn_pwr_chk (
 
   // ENABLE DROP
   reg [4:0] chk_idle_q[0:ENGINES-1];
-  wire [ENGINES-1:0] chk_en = {pwr_soft_en, pwr_out_en, pwr_hdd_en};
+  wire [ENGINES-1:0] chk_en = {pwr_enc_en, pwr_soft_en, pwr_out_en, pwr_hdd_en};
 
   genvar engine;
   generate
@@ -127,5 +128,6 @@ bind bgn_pwr bgn_pwr_chk u_bgn_pwr_chk (
     .pwr_hdd_en     (pwr_hdd_en),
     .pwr_out_en     (pwr_out_en),
     .pwr_soft_en    (pwr_soft_en),
+    .pwr_enc_en     (pwr_enc_en),
     .pwr_busy       (pwr_busy)
 );

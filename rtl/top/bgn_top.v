@@ -18,9 +18,7 @@ module bgn_top (
     input  wire [127:0] s_cmd_tdata,
     input  wire         s_cmd_tlast,
     output wire         m_enc_tvalid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire         m_enc_tready,   // no encoder yet
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire         m_enc_tready,
     output wire [255:0] m_enc_tdata,
     output wire         m_enc_tlast,
     output wire [  5:0] m_enc_tuser,
@@ -79,6 +77,7 @@ module bgn_top (
   wire top_rst_n;
   wire top_hdd_clk;
   wire top_out_clk;
+  wire top_enc_clk;
 
   // REGISTER FILE
   wire reg_esd;
@@ -92,13 +91,13 @@ module bgn_top (
   wire [BGN_CODES*BGN_NB_W-1:0] reg_code_nb;
   wire [BGN_COLDESC_W-1:0] reg_syn_col_desc;
   wire [BGN_COLDESC_W-1:0] reg_hdd_col_desc;
+  wire [BGN_COLDESC_W-1:0] reg_enc_col_desc;
 
-  // Outputs for the soft engine and the encoder, which are not yet in the instance
+  // Outputs for the soft engine, which is not yet in the instance
   /* verilator lint_off UNUSEDSIGNAL */
   wire reg_fallback_en;
   wire [BGN_ITER_W-1:0] reg_ems_max_iter;
   wire [BGN_CODES*2*BGN_GROUP_W-1:0] reg_code_start;
-  wire [BGN_COLDESC_W-1:0] reg_enc_col_desc;
   wire [BGN_COLDESC_W-1:0] reg_sch_col_desc;
   wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] reg_llr_table;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -118,6 +117,9 @@ module bgn_top (
   wire [BGN_TAGS-1:0] cmd_kill_mask;
   wire [BGN_TAGS-1:0] cmd_kill_timeout;
   wire cmd_dma_cpl_ready;
+  wire cmd_enc_valid;
+  wire [BGN_JOB_W-1:0] cmd_enc_job;
+  wire cmd_enc_cpl_ready;
   wire [BGN_CODES-1:0] cmd_code_busy;
   wire cmd_cpl_pending;
   wire cmd_cpl_fire;
@@ -140,6 +142,19 @@ module bgn_top (
   wire pwr_hdd_en;
   wire pwr_out_en;
   wire pwr_soft_en;
+  wire pwr_enc_en;
+
+  // ENCODER
+  wire enc_cmd_ready;
+  wire enc_cpl_valid;
+  wire [BGN_CPL_W-1:0] enc_cpl_data;
+  wire [BGN_CODE_IDX_W-1:0] enc_col_code;
+  wire [BGN_COL_W-1:0] enc_col_idx;
+  wire enc_rd_req_valid;
+  wire [BGN_BUF_ADDR_W-1:0] enc_rd_req_addr;
+  wire [7:0] enc_rd_req_beats;
+  wire enc_rd_data_ready;
+  wire enc_idle;
 
   // FAST PATH AND SYNDROME
   wire hdd_cmd_ready;
@@ -177,6 +192,10 @@ module bgn_top (
   wire dma_cpl_valid;
   wire [BGN_CPL_W-1:0] dma_cpl_data;
   wire dma_idle;
+  wire dma_rd_req_ready;
+  wire dma_rd_data_valid;
+  wire [BGN_AXI_DATA_W-1:0] dma_rd_data;
+  wire dma_rd_data_err;
 
   bgn_rst_sync #(
       .STAGES(2)
@@ -200,6 +219,13 @@ module bgn_top (
       .cg_en     (pwr_out_en || !top_rst_n),
       .cg_test_en(test_en),
       .cg_gclk   (top_out_clk)
+  );
+
+  bgn_clk_gate u_enc_clk_gate (
+      .clk       (clk),
+      .cg_en     (pwr_enc_en || !top_rst_n),
+      .cg_test_en(test_en),
+      .cg_gclk   (top_enc_clk)
   );
 
   bgn_reg u_reg (
@@ -234,8 +260,8 @@ module bgn_top (
       .hdd_col_code     (hdd_col_code),
       .hdd_col_idx      (hdd_col_idx),
       .reg_hdd_col_desc (reg_hdd_col_desc),
-      .enc_col_code     ({BGN_CODE_IDX_W{1'b0}}),
-      .enc_col_idx      ({BGN_COL_W{1'b0}}),
+      .enc_col_code     (enc_col_code),
+      .enc_col_idx      (enc_col_idx),
       .reg_enc_col_desc (reg_enc_col_desc),
       .sch_col_code     ({BGN_CODE_IDX_W{1'b0}}),
       .sch_col_idx      ({BGN_COL_W{1'b0}}),
@@ -291,11 +317,17 @@ module bgn_top (
       .cmd_hdd_erased   (cmd_hdd_erased),
       .hdd_pg_free_valid(hdd_pg_free_valid),
       .hdd_pg_free_idx  (hdd_pg_free_idx),
+      .cmd_enc_valid    (cmd_enc_valid),
+      .enc_cmd_ready    (enc_cmd_ready),
+      .cmd_enc_job      (cmd_enc_job),
       .cmd_kill_mask    (cmd_kill_mask),
       .cmd_kill_timeout (cmd_kill_timeout),
       .dma_cpl_valid    (dma_cpl_valid),
       .cmd_dma_cpl_ready(cmd_dma_cpl_ready),
       .dma_cpl_data     (dma_cpl_data),
+      .enc_cpl_valid    (enc_cpl_valid),
+      .cmd_enc_cpl_ready(cmd_enc_cpl_ready),
+      .enc_cpl_data     (enc_cpl_data),
       .cmd_code_busy    (cmd_code_busy),
       .cmd_cpl_pending  (cmd_cpl_pending),
       .cmd_cpl_fire     (cmd_cpl_fire),
@@ -311,29 +343,33 @@ module bgn_top (
 
   // The soft engine is not yet in the instance, so it never asks for a token
   bgn_pwr u_pwr (
-      .clk            (clk),
-      .rst_n          (top_rst_n),
-      .qreq_n         (qreq_n),
-      .qaccept_n      (qaccept_n),
-      .qdeny          (qdeny),
-      .qactive        (qactive),
-      .s_cmd_tvalid   (s_cmd_tvalid),
-      .cmd_hdr_fire   (cmd_hdr_fire),
-      .cmd_hdr_idle   (cmd_hdr_idle),
-      .cmd_busy       (cmd_busy),
-      .cmd_cpl_pending(cmd_cpl_pending),
-      .cmd_hdd_valid  (cmd_hdd_valid),
-      .dma_idle       (dma_idle),
-      .hdd_idle       (hdd_idle),
-      .hdd_res_valid  (hdd_res_valid),
-      .sch_busy       (1'b0),
-      .tok_req        (1'b0),
-      .tok_gnt        (tok_gnt),
-      .pwr_cmd_close  (pwr_cmd_close),
-      .pwr_stopped    (pwr_stopped),
-      .pwr_hdd_en     (pwr_hdd_en),
-      .pwr_out_en     (pwr_out_en),
-      .pwr_soft_en    (pwr_soft_en)
+      .clk             (clk),
+      .rst_n           (top_rst_n),
+      .qreq_n          (qreq_n),
+      .qaccept_n       (qaccept_n),
+      .qdeny           (qdeny),
+      .qactive         (qactive),
+      .s_cmd_tvalid    (s_cmd_tvalid),
+      .cmd_hdr_fire    (cmd_hdr_fire),
+      .cmd_hdr_idle    (cmd_hdr_idle),
+      .cmd_busy        (cmd_busy),
+      .cmd_cpl_pending (cmd_cpl_pending),
+      .cmd_hdd_valid   (cmd_hdd_valid),
+      .dma_idle        (dma_idle),
+      .hdd_idle        (hdd_idle),
+      .hdd_res_valid   (hdd_res_valid),
+      .cmd_enc_valid   (cmd_enc_valid),
+      .enc_idle        (enc_idle),
+      .enc_rd_req_valid(enc_rd_req_valid),
+      .sch_busy        (1'b0),
+      .tok_req         (1'b0),
+      .tok_gnt         (tok_gnt),
+      .pwr_cmd_close   (pwr_cmd_close),
+      .pwr_stopped     (pwr_stopped),
+      .pwr_hdd_en      (pwr_hdd_en),
+      .pwr_out_en      (pwr_out_en),
+      .pwr_soft_en     (pwr_soft_en),
+      .pwr_enc_en      (pwr_enc_en)
   );
 
   bgn_syn u_syn (
@@ -420,6 +456,14 @@ module bgn_top (
       .syn_crc_in_last  (syn_crc_in_last),
       .syn_crc_done     (syn_crc_done),
       .syn_crc_ok       (syn_crc_ok),
+      .enc_rd_req_valid (enc_rd_req_valid),
+      .dma_rd_req_ready (dma_rd_req_ready),
+      .enc_rd_req_addr  (enc_rd_req_addr),
+      .enc_rd_req_beats (enc_rd_req_beats),
+      .dma_rd_data_valid(dma_rd_data_valid),
+      .enc_rd_data_ready(enc_rd_data_ready),
+      .dma_rd_data      (dma_rd_data),
+      .dma_rd_data_err  (dma_rd_data_err),
       .dma_cpl_valid    (dma_cpl_valid),
       .cmd_dma_cpl_ready(cmd_dma_cpl_ready),
       .dma_cpl_data     (dma_cpl_data),
@@ -463,12 +507,40 @@ module bgn_top (
       .m_axi_rready     (m_axi_rready)
   );
 
-  // ENCODER STREAM AND TOKEN
-  // Held idle until the encoder and the soft engine are in the instance
-  assign m_enc_tvalid = 1'b0;
-  assign m_enc_tdata  = {BGN_ENC_W{1'b0}};
-  assign m_enc_tlast  = 1'b0;
-  assign m_enc_tuser  = {BGN_ENC_USER_W{1'b0}};
-  assign tok_req      = 1'b0;
+  bgn_enc u_enc (
+      .clk              (top_enc_clk),
+      .rst_n            (top_rst_n),
+      .enc_job_valid    (cmd_enc_valid),
+      .enc_job_ready    (enc_cmd_ready),
+      .enc_job_data     (cmd_enc_job),
+      .cmd_kill_mask    (cmd_kill_mask),
+      .cmd_kill_timeout (cmd_kill_timeout),
+      .enc_cpl_valid    (enc_cpl_valid),
+      .cmd_enc_cpl_ready(cmd_enc_cpl_ready),
+      .enc_cpl_data     (enc_cpl_data),
+      .reg_code_z       (reg_code_z),
+      .reg_code_nb      (reg_code_nb),
+      .enc_col_code     (enc_col_code),
+      .enc_col_idx      (enc_col_idx),
+      .reg_enc_col_desc (reg_enc_col_desc),
+      .enc_rd_req_valid (enc_rd_req_valid),
+      .dma_rd_req_ready (dma_rd_req_ready),
+      .enc_rd_req_addr  (enc_rd_req_addr),
+      .enc_rd_req_beats (enc_rd_req_beats),
+      .dma_rd_data_valid(dma_rd_data_valid),
+      .enc_rd_data_ready(enc_rd_data_ready),
+      .dma_rd_data      (dma_rd_data),
+      .dma_rd_data_err  (dma_rd_data_err),
+      .m_enc_tvalid     (m_enc_tvalid),
+      .m_enc_tready     (m_enc_tready),
+      .m_enc_tdata      (m_enc_tdata),
+      .m_enc_tlast      (m_enc_tlast),
+      .m_enc_tuser      (m_enc_tuser),
+      .enc_idle         (enc_idle)
+  );
+
+  // SOFT TOKEN
+  // Held idle until the soft engine is in the instance
+  assign tok_req = 1'b0;
 
 endmodule
