@@ -95,6 +95,8 @@ The columns of a page must arrive in order, starting at column 0 with cmd_col_fi
 
 The CRC part takes 1 to 32 bytes a beat on syn_crc_in_*, with no gaps required. A stream opens with syn_crc_in_first and closes with syn_crc_in_last, and the next one may open in the following cycle. It runs the CRC-32C over all D data bytes, including the four stored CRC bytes, and compares the register with the residue 0xB798B438. That value remains exactly when the stored CRC matches the CRC of bytes 0 to D-5, so the stored bytes need no alignment to a beat. syn_crc_done is a one-cycle pulse 2 cycles after the beat with syn_crc_in_last, and syn_crc_ok is valid with it and held until the next answer.
 
+``make test-syn`` runs bgn_syn with its checker against the model. It sends 300 pages on eight codes (codewords, words with one symbol error, random words and nearly erased pages, back to back or with gaps) and 200 CRC streams of 24 to 5,023 bytes (about half of them with a matching stored CRC), and resets the unit once in the middle of a page and a stream.
+
 Synthesis
 ---------
 
@@ -103,11 +105,11 @@ Synthesis
 =======================  ============================  ============================
 figure                   bgn_hdd (synth-hdd)           bgn_syn (synth-syn)
 =======================  ============================  ============================
-cells                    269,402, of which 42 macros   129,961
+cells                    268,390, of which 42 macros   129,961
 flops                    16,170 (2,353 with reset)     7,546 (2,313 with reset)
-standard-cell area       31,122 um2                    15,321 um2
+standard-cell area       31,070 um2                    15,321 um2
 worst setup slack        +1,067.4 ps                   +1,307.1 ps
-synthesis and timing     729 s                         250 s
+synthesis and timing     723 s                         250 s
 =======================  ============================  ============================
 
 Both units meet 400 MHz at the slow corner, so no stage was added and a pass still costs Nb + 7 cycles. This includes the zero test of the 2,304 syndrome bits ahead of the stop rules and the CRC register loop. The worst path of bgn_hdd is the write enable of the 18 hard-plane macros, which one inverter drives because ABC does not see the macro pin loads. It is left to the buffering at placement. The run times were measured on a shared machine and vary with its load.
