@@ -141,8 +141,9 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
                          (job.op == 2 && path == bgn::kPathSoft) || (job.op == 3 && path == bgn::kPathEncode);
     if (!path_ok) fail(job, seen + ": path cannot have stopped this job");
     if (job.abort_path >= 0 && path != job.abort_path) fail(job, seen + ": wrong stopping stage");
-    if (job.op == 3 && !job.enc_frame && path == bgn::kPathEncode)
-      fail(job, seen + ": encode job stopped before its frame was sent");
+    // A stopped encode job that had started reading owes a full-length frame marked bad.
+    if (job.op == 3 && job.reads_issued && !job.enc_frame)
+      fail(job, seen + ": encode job stopped after its reads began but sent no frame");
   } else {
     if (job.aborts) abort_ign_min += job.aborts;
     int want_status, want_path, want_iter = 0;
@@ -283,6 +284,7 @@ void Scoreboard::on_ar(uint64_t address, int beats) {
   std::snprintf(text, sizeof text, "read burst 0x%llx, %d beats", static_cast<unsigned long long>(address), beats);
   if (id < 0) env_.fail(std::string(text) + ": outside every active encode job's sector");
   Job& job = jobs_[id];
+  ++job.reads_issued;
   const uint64_t end = address + 32ull * beats;
   if (end > job.buffer + (job.data_bytes - 4 + 31) / 32 * 32) fail(job, std::string(text) + ": runs past the sector");
 }

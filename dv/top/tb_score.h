@@ -46,6 +46,7 @@ struct Job {
   bool read_error = false;
   int bursts_open = 0;
   int bursts_issued = 0;
+  int reads_issued = 0;
   bool loaded = false;          // last beat of the frame accepted
   int bytes_written = 0;
   std::vector<uint8_t> written;
