@@ -5,11 +5,6 @@
 
 namespace tb {
 
-void setup_default(Env& env, bool early_stop_disable);
-bgn::Code random_code(Env& env, int nb, int z, bool full);
-Channel light_channel(const bgn::Code& code, int errors);
-int crc_mismatch_job(Env& env, int code, int tag, int errors);
-
 // BACKPRESSURE ON EVERY PORT
 static void busy_ports(Env& env) {
   env.cmd.gap = 0.2;
@@ -208,10 +203,8 @@ void register_random(std::vector<TestInfo>& tests) {
 
 static std::vector<TestInfo> build() {
   std::vector<TestInfo> tests;
-  void register_directed(std::vector<TestInfo>&);
   register_directed(tests);
   register_random(tests);
-  void register_soft(std::vector<TestInfo>&);
   register_soft(tests);
   return tests;
 }

@@ -4,11 +4,6 @@
 
 namespace tb {
 
-void setup_default(Env& env, bool early_stop_disable);
-bgn::Code random_code(Env& env, int nb, int z, bool full);
-Channel light_channel(const bgn::Code& code, int errors);
-int crc_mismatch_job(Env& env, int code, int tag, int errors);
-
 // Graded table: strong, medium, weak and almost erased levels per hard value.
 static const int8_t kGraded[10] = {24, 12, 6, 2, -24, -12, -6, -2, 10, -10};
 

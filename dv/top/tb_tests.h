@@ -14,5 +14,14 @@ struct TestInfo {
 };
 
 const std::vector<TestInfo>& all_tests();
+void register_directed(std::vector<TestInfo>& tests);
+void register_random(std::vector<TestInfo>& tests);
+void register_soft(std::vector<TestInfo>& tests);
+
+// SHARED STIMULUS
+void setup_default(Env& env, bool early_stop_disable);
+bgn::Code random_code(Env& env, int nb, int z, bool full);
+Channel light_channel(const bgn::Code& code, int errors);
+int crc_mismatch_job(Env& env, int code, int tag, int errors);
 
 }  // namespace tb
