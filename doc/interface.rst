@@ -135,7 +135,7 @@ Nothing is written for any other status, except a job aborted or timed out after
 Encoder stream
 --------------
 
-An encode job reads D - 4 bytes from its buffer address, appends the CRC-32C, computes the parity and sends the whole codeword (ceil(6N / 256) beats, 144 on the default code) in the bit order of the algorithm specification. TUSER[4:0] carries the tag on every beat. When a read response of the job is an error, the frame still has full length, TUSER[5] is set on its last beat, and the job completes DMA_ERROR. An encode job that is aborted or times out still accepts all its outstanding read data and sends a full-length frame marked bad, and only then completes and lets the next encode job start.
+An encode job reads D - 4 bytes from its buffer address, appends the CRC-32C, computes the parity and sends the whole codeword (ceil(6N / 256) beats, 144 on the default code) in the bit order of the algorithm specification. TUSER[4:0] carries the tag on every beat. When a read response of the job is an error, the frame still has full length, TUSER[5] is set on its last beat, and the job completes DMA_ERROR. An encode job that is aborted or times out before it has issued any read completes at once, without a frame. One that has issued reads still accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job's frame start.
 
 Registers
 ---------
@@ -220,7 +220,7 @@ Power
 
 Each engine (encoder, fast path, soft engine, output path) has its own clock enable, which drops within 16 cycles once the engine is idle and its queue is empty. The register file, the command unit and the power unit stay ungated.
 
-Q-channel. When ``qreq_n`` falls, the command port stops accepting headers at the next header boundary (a frame in progress is received to its TLAST). From the next cycle on, the instance accepts (``qaccept_n`` low) once no tag is active, no AXI transaction is outstanding, the completion queue is empty and no token is held. It denies instead (``qdeny`` high) if a header was accepted in the closing cycle or ``s_cmd_tvalid`` is high while it waits. While stopped, ``s_cmd_tready`` stays low and every engine clock enable is off. The handshake is the four-phase AMBA Q-channel: after an accept, ``qreq_n`` rising makes ``qaccept_n`` rise and normal operation resume; after a deny, ``qreq_n`` rising makes ``qdeny`` fall. ``qactive`` is high whenever work is pending or a command is offered.
+Q-channel. When ``qreq_n`` falls, the command port stops accepting headers at the next header boundary (a frame in progress is received to its TLAST). From the next cycle on, the instance accepts (``qaccept_n`` low) once no tag is active, no AXI transaction is outstanding, the completion queue is empty and no token is held. It denies instead (``qdeny`` high) if a header was accepted in the closing cycle or ``s_cmd_tvalid`` is high while it waits. While stopped, ``s_cmd_tready`` stays low and every engine clock enable is off. The handshake is the four-phase AMBA Q-channel: after an accept, ``qreq_n`` rising makes ``qaccept_n`` rise and normal operation resume; after a deny, ``qreq_n`` rising makes ``qdeny`` fall. ``qactive`` is high whenever work is pending or a command is offered, and low when the instance is idle with no command offered. ``qactive`` and ``irq`` follow their conditions within two cycles.
 
 Soft token. The soft engine raises ``tok_req`` when a codeword is ready and touches no soft-engine SRAM until ``tok_gnt`` is high. It drops ``tok_req`` after that codeword's last write and asks again only after ``tok_gnt`` has fallen. The arbiter may hold ``tok_gnt`` low for any time.
 
@@ -231,7 +231,7 @@ Ordering where requests meet
 case                                                       outcome
 =========================================================  ==============================================================================
 abort of a job still loading                               remaining beats consumed, completes ABORTED (path parser)
-abort of a queued job                                      completes ABORTED when dequeued
+abort of a queued job                                      completes ABORTED when dequeued (path fast or encoder)
 abort of a job in the fast decoder                         stops at the next column pass, completes ABORTED (path fast)
 abort in the output pass before the first write            completes ABORTED, the output slot is released
 abort after the first write was issued                     completes ABORTED after the last write response; buffer bytes old or new
