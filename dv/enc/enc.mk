@@ -12,7 +12,11 @@ $(ENC_TB_BIN): dv/enc/tb_enc.cpp dv/enc/tb_enc.v $(BUILD)/model/libbgnmodel.a $(
 	  -CFLAGS -I$(abspath dv/model) -LDFLAGS $(abspath $(BUILD)/model/libbgnmodel.a) -o tb_enc \
 	  > $(ENC_TB_DIR)/build.log 2>&1 || { tail -40 $(ENC_TB_DIR)/build.log; exit 1; }
 
+# Every good frame is kept as a word file for test-galois-enc
+ENC_TB_WORDS := $(ENC_TB_DIR)/words
+
 .PHONY: test-enc
 test-enc: $(ENC_TB_BIN)
-	timeout 300 $(ENC_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(ENC_TB_SEED)
+	@rm -rf $(ENC_TB_WORDS)
+	timeout 300 $(ENC_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(ENC_TB_SEED) +words=$(ENC_TB_WORDS)
 TEST_TARGETS += test-enc

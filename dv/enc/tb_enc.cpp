@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <filesystem>
 #include <fstream>
 #include <map>
 #include <memory>
@@ -139,6 +140,7 @@ class Env {
 
   void set_code(int index, const Code& code) {
     codes[index] = code;
+    ++code_version_[index];
     uint64_t z = top_->reg_code_z, nb = top_->reg_code_nb;
     z &= ~(0xFFull << (8 * index));
     z |= static_cast<uint64_t>(code.z) << (8 * index);
@@ -233,6 +235,16 @@ class Env {
 
   bool idle() const { return top_->enc_idle && top_->rd_idle; }
 
+  // Good frames go to word files for the galois check, one file for each code loaded
+  bool write_words(const std::string& folder) {
+    std::error_code error;
+    std::filesystem::create_directories(folder, error);
+    words_folder_ = folder;
+    return !error;
+  }
+
+  long words_written() const { return words_written_; }
+
   void forget_jobs() {
     jobs.clear();
     frame_starts.clear();
@@ -258,6 +270,10 @@ class Env {
   uint32_t kill_mask_ = 0, kill_timeout_ = 0;
   bool tag_used_[kTags] = {};
   long progress_ = 0;
+  int code_version_[kCodes] = {};
+  std::string words_folder_;
+  std::set<std::string> word_files_;
+  long words_written_ = 0;
 
   bool chance(int percent) { return static_cast<int>(rng_() % 100) < percent; }
 
@@ -488,9 +504,43 @@ class Env {
       }
       EXPECT(wrong == 0, "tag %d code %d (Nb %d, Z %d): %d wrong bytes, first at byte %d", tag, job.code,
              codes[job.code].nb, codes[job.code].z, wrong, first_wrong);
+      if (!words_folder_.empty()) save_word(job);
     }
     frame_.clear();
     frame_order_.pop_front();
+  }
+
+  // Stream bit k is bit k mod 8 of frame byte k / 8, and bit 6n + i is bit i of symbol n
+  void save_word(const EncJob& job) {
+    const Code& code = codes[job.code];
+    const std::string path =
+        words_folder_ + "/code" + std::to_string(job.code) + "_" + std::to_string(code_version_[job.code]) + ".txt";
+    const bool fresh = word_files_.insert(path).second;
+    std::FILE* file = std::fopen(path.c_str(), fresh ? "w" : "a");
+    EXPECT(file != nullptr, "cannot write %s", path.c_str());
+    if (!file) return;
+
+    if (fresh) {
+      std::fprintf(file, "code %d %d %d %d\n", code.nb, code.z, code.start_group[0], code.start_group[1]);
+      for (int i = 0; i < kLayers; ++i)
+        for (int j = 0; j < code.nb; ++j)
+          if (code.e[i][j].nz)
+            std::fprintf(file, "entry %d %d 1 %d %d\n", i, j, code.e[i][j].shift, code.e[i][j].coef);
+    }
+
+    std::fprintf(file, "word");
+    for (long n = 0; n < code.n(); ++n) {
+      int symbol = 0;
+      for (int i = 0; i < 6; ++i) {
+        const long k = 6 * n + i;
+        const int bit = (k / 8 < static_cast<long>(frame_.size())) ? (frame_[k / 8] >> (k % 8)) & 1 : 0;
+        symbol |= bit << i;
+      }
+      std::fprintf(file, " %d", symbol);
+    }
+    std::fprintf(file, "\n");
+    EXPECT(std::fclose(file) == 0, "cannot write %s", path.c_str());
+    ++words_written_;
   }
 
   void on_completion() {
@@ -634,6 +684,8 @@ void phase_idle(Env& env) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  const char* words_arg = Verilated::commandArgsPlusMatch("words=");
+  const std::string words_folder = (words_arg && *words_arg) ? std::string(words_arg).substr(7) : "";
   std::mt19937_64 rng(0xE5C0DE);
 
   Code default_code_table;
@@ -643,6 +695,10 @@ int main(int argc, char** argv) {
   }
 
   Env env(0x5EED01);
+  if (!words_folder.empty() && !env.write_words(words_folder)) {
+    std::printf("FAIL: cannot create %s\n", words_folder.c_str());
+    return 1;
+  }
   env.set_code(0, default_code_table);
   for (int index = 1; index < kCodes; ++index)
     env.set_code(index, random_code(rng, index % 2 == 0, 32, 192, 3, 36));
@@ -656,6 +712,17 @@ int main(int argc, char** argv) {
   phase_errors(env, rng, 60);
   phase_reset(env, 8);
   phase_idle(env);
+
+  if (!words_folder.empty()) {
+    const std::string count_path = words_folder + "/word_count";
+    std::FILE* count = std::fopen(count_path.c_str(), "w");
+    EXPECT(count != nullptr, "cannot write %s", count_path.c_str());
+    if (count) {
+      std::fprintf(count, "%ld\n", env.words_written());
+      std::fclose(count);
+    }
+    std::printf("good frames written as words: %ld\n", env.words_written());
+  }
 
   std::printf("tb_enc: %ld checks, %d failures, %ld cycles\n", checks, failures, cycle);
   if (failures || checks == 0) {

@@ -3,12 +3,11 @@ import argparse
 import sys
 from pathlib import Path
 
-import numpy as np
-
 try:
     import galois
-except ImportError:
-    sys.exit("check_code: the galois package is not installed")
+    import numpy as np
+except ImportError as error:
+    sys.exit(f"check_code: the {error.name} package is not installed")
 
 GF = galois.GF(2**6, irreducible_poly="x^6 + x + 1")
 failures = []
@@ -147,7 +146,7 @@ def check_default(path):
     check_structure(code, "default code", girth=True)
 
 
-def check_words(folder):
+def check_words(folder, count_path=None):
     files = sorted(Path(folder).glob("*.txt"))
     if not files:
         sys.exit(f"check_code: no word files in {folder}")
@@ -178,17 +177,26 @@ def check_words(folder):
             fail(f"{path.name}: {bad} of {len(words)} words have H c != 0")
         total += len(words)
     print(f"words: H c = 0 checked on {total} words from {len(files)} codes")
+    if count_path is not None:
+        count = read_nonempty(count_path)
+        if len(count) != 1 or not count[0].strip().isdigit():
+            sys.exit(f"check_code: {count_path} not understood")
+        if int(count[0]) != total:
+            fail(f"{count[0].strip()} words written, {total} found")
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--tables", required=True)
-    parser.add_argument("--code", required=True)
+    parser.add_argument("--tables")
+    parser.add_argument("--code")
     parser.add_argument("--words", required=True)
+    parser.add_argument("--word-count")
     args = parser.parse_args()
-    check_tables(args.tables)
-    check_default(args.code)
-    check_words(args.words)
+    if args.tables:
+        check_tables(args.tables)
+    if args.code:
+        check_default(args.code)
+    check_words(args.words, args.word_count)
     if failures:
         sys.exit(f"check_code: {len(failures)} failures")
     print("check_code: all checks passed")
