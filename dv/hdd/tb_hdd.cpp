@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -10,6 +11,7 @@
 #include "Vbgn_hdd.h"
 #include "channel.h"
 #include "code.h"
+#include "gf64.h"
 #include "hdd.h"
 #include "job.h"
 #include "verilated.h"
@@ -421,6 +423,50 @@ Code random_code(std::mt19937_64& rng, int nb, int z, bool full) {
   }
 }
 
+// Symbol 47 is read without error, yet at iterations 3 and 7 both its checks vote for one other value
+// while its reliability is 3 and then 2 (a = 0, v_0 = v_1). Dropping the reliability by two lets the
+// decode reach the sent word after 15 iterations. A drop of one keeps the decode oscillating, and the
+// job ends REREAD after 16.
+Code two_step_drop_code() {
+  Code c;
+  c.nb = 3;
+  c.z = 32;
+  c.e[0][0] = Entry{true, 13, 57};
+  c.e[0][1] = Entry{true, 26, 5};
+  c.e[0][2] = Entry{true, 12, 58};
+  c.e[1][0] = Entry{true, 9, 37};
+  c.e[1][1] = Entry{true, 8, 24};
+  c.e[1][2] = Entry{true, 12, 32};
+  return c;
+}
+
+const std::pair<int, uint8_t> kTwoStepDropErrors[] = {{20, 26}, {33, 32}, {36, 38}, {37, 34}};
+
+// Symbol updates in the row a = 0, v_0 = v_1, r_n >= 2, replayed on the model's own iterations
+int two_step_drops(const Code& code, const std::vector<uint8_t>& hard, int budget) {
+  std::vector<uint8_t> decisions = hard;
+  std::vector<uint8_t> reliability(code.n(), kHddRelInit);
+  std::vector<uint8_t> s = syndrome(code, decisions);
+  int drops = 0;
+  for (int t = 1; t <= budget && std::any_of(s.begin(), s.end(), [](uint8_t v) { return v != 0; }); ++t) {
+    for (int j = 0; j < code.nb; ++j)
+      for (int c = 0; c < code.z; ++c) {
+        const int n = j * code.z + c;
+        if (reliability[n] < 2 || !code.e[0][j].nz || !code.e[1][j].nz) continue;
+        uint8_t vote[kLayers];
+        for (int i = 0; i < kLayers; ++i) {
+          const Entry& entry = code.e[i][j];
+          const int q = ((c - entry.shift) % code.z + code.z) % code.z;
+          vote[i] = decisions[n] ^ gf_mul(gf_inv(entry.coef), s[i * code.z + q]);
+        }
+        drops += vote[0] == vote[1] && vote[0] != decisions[n];
+      }
+    hdd_iteration(code, s, decisions, reliability);
+    s = syndrome(code, decisions);
+  }
+  return drops;
+}
+
 std::vector<uint8_t> codeword(std::mt19937_64& rng, const Code& code) {
   std::vector<uint8_t> sector(code.data_bytes() - 4);
   for (auto& b : sector) b = static_cast<uint8_t>(rng());
@@ -524,6 +570,27 @@ int main(int argc, char** argv) {
     bench.add_job(make_job(c, flip_bits(codeword(rng, codes[c]), 1e-4, rng), "after reset"));
   }
   bench.drain();
+
+  // TWO-STEP RELIABILITY DROP
+  const Code drop_code = two_step_drop_code();
+  std::mt19937_64 drop_rng(0x52554C45u);  // "RULE"
+  const auto drop_sent = codeword(drop_rng, drop_code);
+  auto drop_hard = drop_sent;
+  for (const auto& error : kTwoStepDropErrors) drop_hard[error.first] ^= error.second;
+  const HddResult drop_model = hdd_decode(drop_code, drop_hard, 16, true);
+  EXPECT(check_code(drop_code).empty(), "two-step drop code refused: %s", check_code(drop_code).c_str());
+  const int drops = two_step_drops(drop_code, drop_hard, 16);
+  EXPECT(drops >= 2, "two-step drop case no longer reaches its row");
+  EXPECT(drop_model.converged && drop_model.iterations == 15 && drop_model.decisions == drop_sent,
+         "two-step drop case: model gives converged %d after %d", drop_model.converged, drop_model.iterations);
+  bench.set_code(1, drop_code);
+  bench.set_registers(16, false);
+  bench.set_traffic(100, 100, 0);
+  bench.add_job(make_job(1, drop_hard, "two-step reliability drop"));
+  bench.drain();
+  bench.set_code(1, codes[1]);
+  std::printf("two-step reliability drop: %d updates in the row, model success after %d iterations\n", drops,
+              drop_model.iterations);
 
   bench.print_outcomes();
   std::printf("%d passed, %d failed (%d results, %ld cycles)\n", checks - failures, failures, bench.results(), cycle);
