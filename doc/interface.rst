@@ -239,6 +239,7 @@ abort of a tag whose completion is already queued          ignored and counted; 
 abort of a tag that is not active                          ignored and counted
 timeout                                                    as an abort with status TIMEOUT, within 32 cycles after the limit is reached
 completion and abort of the same tag in one cycle          the completion wins; the abort is ignored and counted
+abort of an encode job whose last beat is already offered  the frame stays good and completes OK_ENCODE; the abort is ignored and counted
 header for a tag whose completion is accepted that cycle   the header is a duplicate and is dropped
 VALID clear and a header for that code in one cycle        the clear is refused with PSLVERR; the header may complete CODE_ERROR
 budget write and dispatch of a job in one cycle            the job uses either value (order free)
