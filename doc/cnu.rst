@@ -98,13 +98,18 @@ Stores
 
 Both stores are bgn_ram_1r1w instances of 128 words of 208 bits, addressed by the edge counter of the input, modulo 128:
 
-================  ===========================  ===========================
-store             written                      read
-================  ===========================  ===========================
-message store     at the input, from the port  at the arm of the edge
-forward store     one cycle after the forward   at the arm of edge k+1, only when the
-                  operation of edge k ends     forward ring no longer holds F_k
-================  ===========================  ===========================
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - written
+     - read
+   * - message store
+     - at the input, from the port
+     - at the arm of the edge
+   * - forward store
+     - one cycle after the forward operation of edge k ends
+     - at the arm of edge k+1, only when the forward ring no longer holds F_k
 
 The addresses wrap by arrival, while a check is read in reverse order, so the address span in flight is larger than the number of live edges. With arrivals at one per cycle, the span between the newest input and the edge being armed is at most dc + 36 edges (72), because a check is armed at most 36 - dc cycles late. 128 words cover this with margin, and the checker keeps a live map of both stores and asserts that no input takes an address that is still to be read.
 
