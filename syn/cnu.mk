@@ -3,7 +3,7 @@
 # elaboration takes minutes, so the lane stands in for it in elab.
 SYN_UNITS += cnu
 SYN_TOP_cnu := bgn_cnu_lane
-SYN_FILELISTS_cnu := rtl/cnu/cnu.f
+SYN_FILELISTS_cnu := rtl/common/common.f rtl/cnu/cnu.f
 
-LINT_BUILDS += bgn_cnu:rtl/cnu/cnu.f bgn_cnu_lane:rtl/cnu/cnu.f
-ELAB_TOPS += bgn_cnu_lane:rtl/cnu/cnu.f
+LINT_BUILDS += bgn_cnu:rtl/cnu/cnu_lint.f bgn_cnu_lane:rtl/cnu/cnu_lint.f
+ELAB_TOPS += bgn_cnu_lane:rtl/cnu/cnu_lint.f

@@ -8,7 +8,7 @@ CNU_TB_LANES ?= 2
 
 $(CNU_TB_BIN): $(CNU_TB_SRC) dv/model/ems.h rtl/cnu/cnu.f rtl/cnu/cnu_chk.f $(wildcard rtl/cnu/*.v rtl/cnu/*.sv rtl/common/*.v rtl/include/*.vh)
 	@mkdir -p $(CNU_TB_DIR)
-	$(VERILATOR) $(VFLAGS) -f rtl/cnu/cnu.f -f rtl/cnu/cnu_chk.f --top-module bgn_cnu -GLANES=$(CNU_TB_LANES) --Mdir $(CNU_TB_DIR) -o Vbgn_cnu \
+	$(VERILATOR) $(VFLAGS) -f rtl/cnu/cnu_lint.f -f rtl/cnu/cnu_chk.f --top-module bgn_cnu -GLANES=$(CNU_TB_LANES) --Mdir $(CNU_TB_DIR) -o Vbgn_cnu \
 	  -CFLAGS "-I$(abspath dv/model) -DCNU_LANES=$(CNU_TB_LANES)" $(abspath $(CNU_TB_SRC))
 
 .PHONY: test-cnu

@@ -7,7 +7,7 @@ HDD_TB_RTL  := $(wildcard rtl/hdd/*.v rtl/hdd/*.sv rtl/hdd/*.f rtl/common/*.v)
 $(HDD_TB_BIN): dv/hdd/tb_hdd.cpp $(MODEL_LIB) $(HDD_TB_RTL)
 	@mkdir -p $(HDD_TB_DIR)
 	$(VERILATOR) $(VFLAGS) --top-module bgn_hdd -Mdir $(HDD_TB_DIR)/obj \
-	  -f rtl/hdd/hdd.f -f rtl/hdd/hdd_chk.f dv/hdd/tb_hdd.cpp \
+	  -f rtl/hdd/hdd_lint.f -f rtl/hdd/hdd_chk.f dv/hdd/tb_hdd.cpp \
 	  -CFLAGS -I$(abspath $(MODEL_DIR)) -LDFLAGS $(abspath $(MODEL_LIB)) -o tb_hdd \
 	  > $(HDD_TB_DIR)/build.log 2>&1 || { tail -40 $(HDD_TB_DIR)/build.log; exit 1; }
 

@@ -1,6 +1,6 @@
 # Fast-path decoder and syndrome unit: lint and elaboration builds.
-LINT_BUILDS += bgn_hdd:rtl/hdd/hdd.f bgn_syn:rtl/syn/syn.f
-ELAB_TOPS   += bgn_hdd:rtl/hdd/hdd.f bgn_syn:rtl/syn/syn.f
+LINT_BUILDS += bgn_hdd:rtl/hdd/hdd_lint.f bgn_syn:rtl/syn/syn_lint.f
+ELAB_TOPS   += bgn_hdd:rtl/hdd/hdd_lint.f bgn_syn:rtl/syn/syn_lint.f
 
 # SYNDROME UNIT TESTBENCH
 # The model library is named by its path, because its variable is set by a
@@ -12,7 +12,7 @@ SYN_TB_MODEL := $(BUILD)/model/libbgnmodel.a
 $(SYN_TB_BIN): dv/hddsyn/tb_syn.cpp $(SYN_TB_MODEL) $(wildcard rtl/syn/*.v rtl/syn/*.sv rtl/syn/*.f rtl/common/*.v)
 	@mkdir -p $(SYN_TB_DIR)
 	$(VERILATOR) $(VFLAGS) --top-module bgn_syn -Mdir $(SYN_TB_DIR)/obj \
-	  -f rtl/syn/syn.f -f rtl/syn/syn_chk.f rtl/common/bgn_col_acc_chk.sv dv/hddsyn/tb_syn.cpp \
+	  -f rtl/syn/syn_lint.f -f rtl/syn/syn_chk.f rtl/common/bgn_col_acc_chk.sv dv/hddsyn/tb_syn.cpp \
 	  -CFLAGS -I$(abspath dv/model) -LDFLAGS $(abspath $(SYN_TB_MODEL)) -o tb_syn \
 	  > $(SYN_TB_DIR)/build.log 2>&1 || { tail -40 $(SYN_TB_DIR)/build.log; exit 1; }
 

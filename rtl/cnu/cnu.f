@@ -1,4 +1,3 @@
-rtl/common/bgn_ram_1r1w.v
 rtl/cnu/bgn_cnu_ecn.v
 rtl/cnu/bgn_cnu_fwd_slot.v
 rtl/cnu/bgn_cnu_bwd_slot.v
