@@ -56,9 +56,11 @@ module bgn_syn_chk #(
       {cmd_col_first, cmd_col_last, cmd_col_idx, cmd_col_page, cmd_col_code}
   ));
 
-  a_col_first_opens :
+  // The command unit abandons a page whose frame fails or is killed, so a first
+  // column may arrive while a page is still open and restarts it
+  a_col_continues_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_col_valid |-> cmd_col_first == !page_open_q);
+      cmd_col_valid && !cmd_col_first |-> page_open_q);
 
   a_col_first_idx :
   assert property (@(posedge clk) disable iff (!rst_n)
