@@ -49,12 +49,12 @@ Plan review
      - Reset with read bursts and write data outstanding. Old read beats arrived as a new job's data and new W beats paired with old AW addresses.
      - high
      - ``rst_n`` is also the interface reset of the stream and AXI ports, and the far side drops in-flight transfers with it.
-     - Top-level directed test (make test-top): reset with write bursts outstanding, then new jobs against the model. Read bursts: not built yet (encoder).
+     - Top-level directed test (make test-top): reset with write bursts outstanding, then new jobs against the model. Resets with read bursts outstanding in the random group (make test-top-random) and in the encoder unit test (make test-enc).
    * - 8
      - QREQn falls in the cycle a header is accepted. The accept logic saw an empty tracker and stopped the instance with a live tag.
      - high
      - The command port closes at the next header boundary and the accept is decided a cycle later on registered state, denied if a header was taken or TVALID is high.
-     - Bound checker of the power unit, top-level directed test of QREQn falling with a header offered. SymbiYosys proof not built yet.
+     - Bound checker of the power unit, top-level directed test of QREQn falling with a header offered (make test-top). SymbiYosys proof not built yet.
    * - 9
      - User data is the 4,096-byte sector, so 250 MB/s needs 6,553 cycles per codeword, and an exposed layer turnaround gives 6,860.
      - high
@@ -92,7 +92,7 @@ Second review
      - An aborted or timed-out encode job leaves read data outstanding on the shared read ID. The next encode job takes it as its own sector, and the aborted frame has no TLAST.
      - high
      - An aborted encode job accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job start.
-     - Rule in the interface specification (Encoder stream). Not built yet (encoder); the case is in the test plan.
+     - Rule in the interface specification (Encoder stream). Encoder unit test with aborts and timeouts before and after reads (make test-enc), and encode aborts in the top-level random group (make test-top-random).
    * - 14
      - The next layer's decision writes reach the output slot before the early-stop test of the previous layer returns, so a good codeword can fail its CRC, or a wrong one can pass with a nonzero syndrome.
      - high
