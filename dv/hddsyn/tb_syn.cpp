@@ -42,6 +42,7 @@ int main(int argc, char** argv) {
   std::unique_ptr<Vbgn_syn> top(new Vbgn_syn);
   std::mt19937_64 rng(0x5eed0003);
   int errors = 0;
+  const int kPages = 400;
   Code codes[8];
   codes[0] = default_code();
   for (int k = 1; k < 8; ++k)
@@ -52,7 +53,7 @@ int main(int argc, char** argv) {
 
   // pages
   std::deque<Page> to_send, expect;
-  for (int p = 0; p < 300; ++p) {
+  for (int p = 0; p < kPages; ++p) {
     Page pg;
     pg.idx = rng() % 8;
     pg.code = rng() % 8;
@@ -97,16 +98,48 @@ int main(int argc, char** argv) {
   int crc_ok_count = 0;
   for (auto& st : crc_send) crc_ok_count += st.ok;
 
-  top->rst_n = 0;
-  top->clk = 0;
-  top->eval();
-  for (int i = 0; i < 3; ++i) {
-    top->clk = 1;
-    top->eval();
+  // Column and CRC payloads are don't-care while their valids are low, so they are randomized
+  // during reset. A held last flag leaves a page end in the pipeline when reset is released.
+  auto hold_reset = [&](bool last) {
+    top->rst_n = 0;
+    top->cmd_col_valid = 0;
+    top->syn_crc_in_valid = 0;
+    for (int i = 0; i < 3; ++i) {
+      top->cmd_col_first = rng() & 1;
+      top->cmd_col_last = last || (rng() & 1);
+      top->cmd_col_idx = rng() % 36;
+      top->cmd_col_page = rng() % 8;
+      top->cmd_col_code = rng() % 8;
+      for (int w = 0; w < 36; ++w) top->cmd_col_data[w] = rng();
+      for (int w = 0; w < 8; ++w) top->syn_crc_in_data[w] = rng();
+      top->syn_crc_in_bytes = 1 + rng() % 32;
+      top->syn_crc_in_first = rng() & 1;
+      top->syn_crc_in_last = rng() & 1;
+      top->clk = 0;
+      top->eval();
+      top->clk = 1;
+      top->eval();
+    }
     top->clk = 0;
     top->eval();
-  }
-  top->rst_n = 1;
+    top->rst_n = 1;
+  };
+  hold_reset(true);
+
+  // Reset plan. A reset hits either in mid-page or a set number of cycles after the last
+  // column of a page, and the next page starts a set number of cycles after release. Only the
+  // first reset also waits for a CRC stream in progress.
+  struct ResetPlan {
+    uint64_t not_before;
+    bool mid_page;
+    int gap;          // cycles after a last column
+    int start_delay;  // cycles from release to the first column
+  };
+  std::vector<ResetPlan> plans;
+  plans.push_back({7000, true, 0, 0});
+  for (int k = 0; k < 16; ++k) plans.push_back({7500 + 400ull * k, k % 4 == 3, k % 4, (k / 4) % 4});
+  size_t plans_done = 0;
+  int since_last = -1;
 
   uint32_t desc_q = 0;
   int col = 0;
@@ -115,39 +148,43 @@ int main(int argc, char** argv) {
   uint64_t cycle = 0;
   bool back_to_back = false;
   const uint64_t kWatchdog = 3000000;
-  const uint64_t kResetAfter = 7000;
-  bool reset_done = false, after_reset = false;
+  bool after_reset = false;
+  int start_delay = -1;
   int pages_lost = 0, streams_lost = 0;
   while ((!to_send.empty() || !expect.empty() || !crc_send.empty() || !crc_expect.empty()) && cycle < kWatchdog) {
     // reset in mid-traffic: answers still owed are lost, partial pages and streams start again
     after_reset = false;
-    if (!reset_done && cycle >= kResetAfter && col > 0 && crc_pos > 0) {
-      top->rst_n = 0;
-      top->cmd_col_valid = 0;
-      top->syn_crc_in_valid = 0;
-      for (int i = 0; i < 3; ++i) {
-        top->clk = 0;
-        top->eval();
-        top->clk = 1;
-        top->eval();
+    if (plans_done < plans.size() && cycle >= plans[plans_done].not_before) {
+      const ResetPlan& plan = plans[plans_done];
+      const bool hit = plan.mid_page ? col > 0 && (crc_pos > 0 || plans_done > 0) : since_last == plan.gap;
+      if (hit) {
+        hold_reset(!plan.mid_page);
+        cycle += 3;
+        pages_lost += expect.size();
+        streams_lost += crc_expect.size();
+        expect.clear();
+        crc_expect.clear();
+        col = 0;
+        crc_pos = 0;
+        back_to_back = true;
+        after_reset = true;  // a CRC beat in the first cycle after reset
+        start_delay = plan.start_delay;
+        ++plans_done;
       }
-      top->clk = 0;
-      top->eval();
-      top->rst_n = 1;
-      cycle += 3;
-      pages_lost += expect.size();
-      streams_lost += crc_expect.size();
-      expect.clear();
-      crc_expect.clear();
-      col = 0;
-      crc_pos = 0;
-      back_to_back = true;  // a column and a beat in the first cycle after reset
-      after_reset = true;
-      reset_done = true;
     }
+    if (since_last >= 0) ++since_last;
 
     // column stream
-    bool send = !to_send.empty() && (back_to_back || rng() % 3 == 0);
+    bool send;
+    if (start_delay > 0) {
+      send = false;
+      --start_delay;
+    } else if (start_delay == 0) {
+      send = !to_send.empty();
+      start_delay = -1;
+    } else {
+      send = !to_send.empty() && (back_to_back || rng() % 3 == 0);
+    }
     top->cmd_col_valid = send;
     top->reg_erased_thr = rng() % 100;
     if (send) {
@@ -240,6 +277,7 @@ int main(int argc, char** argv) {
         col = 0;
         expect.push_back(to_send.front());
         to_send.pop_front();
+        since_last = 0;
         back_to_back = rng() % 2;
       }
     }
@@ -253,16 +291,16 @@ int main(int argc, char** argv) {
       }
     }
   }
-  std::printf("syn: %d pages (%d zero, %d erased, %d lost to reset), %d crc streams (%d good, %d lost to reset), "
+  std::printf("syn: %d pages (%d zero, %d erased, %d lost to %zu resets), %d crc streams (%d good, %d lost to reset), "
               "%d errors, %llu cycles\n",
-              pages_seen, zero_seen, erased_seen, pages_lost, streams_seen, crc_ok_count, streams_lost, errors,
+              pages_seen, zero_seen, erased_seen, pages_lost, plans_done, streams_seen, crc_ok_count, streams_lost, errors,
               (unsigned long long)cycle);
   if (cycle >= kWatchdog) std::printf("watchdog: run did not finish in %llu cycles\n", (unsigned long long)kWatchdog);
-  if (!reset_done) {
-    std::printf("the reset in mid-traffic did not happen\n");
+  if (plans_done != plans.size()) {
+    std::printf("only %zu of %zu resets in traffic happened\n", plans_done, plans.size());
     ++errors;
   }
-  if (pages_seen + pages_lost != 300 || streams_seen + streams_lost != 200 || erased_seen < 20 || zero_seen < 20) {
+  if (pages_seen + pages_lost != kPages || streams_seen + streams_lost != 200 || erased_seen < 20 || zero_seen < 20) {
     std::printf("not every page and stream was answered, or too few erased or zero pages\n");
     ++errors;
   }
