@@ -98,7 +98,7 @@ malformed_headers      seed_bad_frames               bad opcodes with and withou
 abort_stages           seed_abort_walk               abort while loading (APB), queued, in the fast decoder, in the output pass with AW held off, after the first write, with the completion already queued (ignored), and of idle tags, each followed by a job on the same tag
 duplicate_tag          seed_duplicate                a header for an active tag is dropped with its data, IRQ DUP and its W1C, the tag works after its completion, and a header offered from the cycle after a completion is accepted as a new job
 timeout                seed_cycle_limit              TIMEOUT while loading and in the decoder, within the sweep bound plus 200 cycles, and no timeout below the limit
-code_reload            seed_code_in_use              clearing VALID, CODE_GEOM and entry writes refused while a job on the code is active, accepted after, CODE_ERROR for a cleared code, a new code at the same index decodes
+code_reload            seed_code_in_use              clearing VALID, CODE_GEOM and entry writes refused while a job on the code is active, writing 1 to a VALID code accepted with CODE_CTRL unchanged (active and idle), the code decodes again, clearing accepted once idle and VALID reads 0, CODE_ERROR for a cleared code, a new code at the same index decodes
 budget_change          seed_budget_step              an HDD_ITER write during a decode leaves it at 16 iterations and the next job runs 3
 single_job_idle        seed_one_then_silence         one hard job then silence completes, QACTIVE falls, the Q-channel accepts, a header offered while stopped waits, and work resumes
 wide_then_narrow       seed_wide_narrow              36-column and 8-column codes alternate back to back in both orders
@@ -111,6 +111,21 @@ dma_error              seed_bad_responses            SLVERR and DECERR each give
 =====================  ============================  ===========================================================================================
 
 Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` and ``seed_abort_rain`` (300 frames each) and ``seed_reset_storm`` and ``seed_reset_drizzle`` (200 frames each with a reset every 15). The throughput seed is ``seed_full_stream`` (40 codewords, the first 8 not counted).
+
+Unit testbenches
+----------------
+
+Each unit testbench below builds its unit with the bound checker under the same Verilator options as the top and compares every answer with the reference model or an independent implementation.
+
+=========================  ==================================================================================================
+target                     checks
+=========================  ==================================================================================================
+``make test-syn``          Syndrome unit on 400 pages of eight codes (Z from 32 to 192, Nb from 3 to 36): codewords, single symbol errors, random words and erased pages with up to 139 zero bits. Each answer (page index, syndrome zero, erased against a random threshold sampled at the first column) is compared with the model, and so is the CRC verdict of 200 byte streams. Seventeen resets hit the traffic: one in mid-page, four more in mid-page and twelve at 0, 1 or 2 cycles after the last column of a page. The next page starts 0 to 3 cycles after release. During every reset, the first one included, the payloads are random with the valids low, and the last flag is held high except in mid-page. An answer with no page owed fails, so does any page or stream left unanswered except those lost to a reset.
+``make test-hdd``          Besides the random jobs, one case takes the two-step reliability drop. A three-column code at Z = 32 with four symbol errors makes an error-free symbol see both checks vote for one other value while its reliability is 3 and then 2. The model converges after 15 iterations only with a drop of two, and the case checks that the row is reached before comparing the RTL result.
+``make test-galois-enc``   Runs ``test-enc`` and checks H c = 0 on every good frame of the encoder unit testbench with the ``galois`` package, an implementation independent of the reference model. It fails when a word file is missing or the number of words differs from the count the testbench wrote.
+=========================  ==================================================================================================
+
+``make test-syn`` passes with 388 pages answered, 12 lost to the 17 resets and 200 CRC streams answered. The same stimulus also passed with random initial state seeds 1 to 5, 8 and 9. The answers are checked for value, count and order, not for latency, which the unit contract does not fix.
 
 Cover points
 ------------

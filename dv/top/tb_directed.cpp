@@ -500,17 +500,28 @@ static void test_code_reload(Env& env) {
   env.cpl.stall = true;
   const int id = env.decode_job(1, 5, false, light_channel(first, 3));
   env.run_until([&] { return env.sb.job(id).state == Job::kActive; }, 2000, "header acceptance");
+  const uint32_t loaded = env.read_reg(code_reg(1, kRegCodeCtrl));
   env.write_refused(code_reg(1, kRegCodeCtrl), 0);
   env.write_refused(code_reg(1, kRegCodeGeom), 0x1040);
   env.write_refused(entry_reg(1, 0, 0), 0x4001);
+  env.write_reg(code_reg(1, kRegCodeCtrl), 1);
   env.run_until([&] { return env.top->m_cpl_tvalid != 0; }, 20000, "the stalled completion");
   env.write_refused(code_reg(1, kRegCodeCtrl), 0);
   env.cpl.stall = false;
   env.wait_job(id);
 
+  // Setting VALID again on an idle code
+  env.write_reg(code_reg(1, kRegCodeCtrl), 1);
+  if (env.read_reg(code_reg(1, kRegCodeCtrl)) != loaded) env.fail("writing 1 to a VALID code changed CODE_CTRL");
+  env.wait_job(env.decode_job(1, 8, false, light_channel(first, 3)));
+
+  // Clear once idle
   env.clear_code(1);
+  if (env.read_reg(code_reg(1, kRegCodeCtrl)) & 1) env.fail("VALID still set after the clear");
   const int refused = env.raw_header(kOpDecodeHard, 6, 1, 10);
   env.load_code(1, second);
+  env.write_reg(code_reg(1, kRegCodeCtrl), 1);
+  if (!(env.read_reg(code_reg(1, kRegCodeCtrl)) & 1)) env.fail("writing 1 to a VALID code cleared it");
   env.wait_job(env.decode_job(1, 7, false, light_channel(second, 3)));
   env.finish();
   expect_status(env, refused, bgn::kStCodeError);
