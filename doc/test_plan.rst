@@ -115,7 +115,7 @@ Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` a
 Unit testbenches
 ----------------
 
-Each unit testbench below builds its unit with the bound checker under the same Verilator options as the top and compares every answer with the reference model or an independent implementation.
+The syndrome and fast-path testbenches build their unit with its bound checker under the same Verilator options as the top and compare every answer with the reference model. The encoder word check is a Python script on the output of the encoder testbench.
 
 =========================  ==================================================================================================
 target                     checks
