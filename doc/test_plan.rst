@@ -79,6 +79,13 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - SOFT_CYCLES over the run at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, and the same figure at the full command rate
      - built, needs the soft engine
 
+Cases planned for the soft engine that the soft group does not hold yet:
+
+- an early stop found at a layer boundary, with a decision of the next layer changing, which must not reach the CRC, the flip counts or DRAM,
+- soft decodes on codes with Z not a multiple of 16, so that the last group is partial and windows wrap into a bank twice,
+- two soft codewords back to back on one code, and a soft job right after reset (first-touch rule),
+- a bound assertion that no one-port macro sees two accesses in a cycle and that the write buffer never overflows.
+
 ``test-top``, ``test-top-random`` and ``perf-fast`` are in ``make test``. The soft, encoder and power groups join it once those units are in ``rtl/bgn_top.f``, and until then their targets fail with a message saying so. Encode and soft headers are tested only in those groups, since the parser of a top without the unit reports them as unknown opcodes.
 
 Directed tests
