@@ -69,6 +69,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | bgn_hdd | 400 MHz, slow corner | 268,390 cells with 42 macros, slack +1,067.4 ps | synth-hdd |
 | bgn_syn | 400 MHz, slow corner | 129,961 cells, slack +1,307.1 ps | synth-syn |
 | bgn_col_acc | 400 MHz, slow corner | 118,937 cells, slack +1,682.0 ps | synth-col_acc |
+| bgn_enc | 400 MHz, slow corner | 263,109 cells, slack +998.3 ps | synth-enc |
 
 Unit synthesis is before placement and without wire load (see the synthesis note). The whole instance has not been placed and routed.
 
