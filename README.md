@@ -94,4 +94,5 @@ Unit synthesis is before placement and without wire load (see the synthesis note
 - make pnr, make synth of the whole instance, the gate-level check from X, coverage and the SymbiYosys proofs of the tag tracker and the Q-channel are not built.
 - The RAM macro tiling used by synthesis has been synthesized but never simulated.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
-- One mutant of the check-node unit survives and is waived with its reason in `dv/mutants/waivers.tsv`.
+- Of the 30 mutants in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 29 are killed by their tests. One mutant of the check-node unit survives and is waived with its reason in `dv/mutants/waivers.tsv`.
+- `.ci/run` took 50 minutes on 8 cores: about 20 for lint, test and elab, and the rest for the mutant table. That is above the ten-minute aim. Most of the time goes to Verilator builds of the 192-lane datapaths, once for the tests and once per mutant.
