@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <stdexcept>
 
+#include "ems_util.h"
 #include "gf64.h"
 
 namespace bgn {
@@ -169,31 +170,7 @@ Message msg_scale(const Message& msg, uint8_t coef) {
 
 Message zero_message() { return Message{}; }
 
-namespace {
-
-// First-occurrence cost of every symbol, the floor for the rest.
-struct CostLookup {
-  int cost[64];
-  CostLookup(const Message& msg, int floor) {
-    for (int& value : cost) value = floor;
-    for (int k = kMsgLen - 1; k >= 0; --k) cost[msg[k].sym & 63] = msg[k].cost;
-  }
-};
-
-template <typename T, typename Key>
-void stable_insertion_sort(T* items, int count, Key key) {
-  for (int k = 1; k < count; ++k) {
-    const T item = items[k];
-    int m = k;
-    while (m > 0 && key(items[m - 1]) > key(item)) {
-      items[m] = items[m - 1];
-      --m;
-    }
-    items[m] = item;
-  }
-}
-
-}  // namespace
+using CostLookup = FirstCostLookup<int, Message>;
 
 Message vn_v2c(const Message& posterior, const Message& c2v_old, const EmsConfig& config) {
   const CostLookup old(c2v_old, msg_floor(c2v_old));

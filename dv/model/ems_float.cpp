@@ -5,32 +5,14 @@
 #include <cmath>
 #include <stdexcept>
 
+#include "ems_util.h"
 #include "gf64.h"
 
 namespace bgn {
 
 namespace {
 
-struct FloatLookup {
-  double cost[64];
-  FloatLookup(const FloatMessage& msg, double floor) {
-    for (double& value : cost) value = floor;
-    for (int k = kMsgLen - 1; k >= 0; --k) cost[msg[k].sym & 63] = msg[k].cost;
-  }
-};
-
-template <typename T, typename Key>
-void stable_insertion_sort(T* items, int count, Key key) {
-  for (int k = 1; k < count; ++k) {
-    const T item = items[k];
-    int m = k;
-    while (m > 0 && key(items[m - 1]) > key(item)) {
-      items[m] = items[m - 1];
-      --m;
-    }
-    items[m] = item;
-  }
-}
+using FloatLookup = FirstCostLookup<double, FloatMessage>;
 
 FloatMessage scale(const FloatMessage& msg, uint8_t coef) {
   FloatMessage out = msg;
