@@ -200,4 +200,36 @@ localparam integer BGN_RES_F01_LSB   = BGN_RES_ITER_LSB + BGN_ITER_W;         //
 localparam integer BGN_RES_F10_LSB   = BGN_RES_F01_LSB + BGN_FLIP_W;          // 70
 localparam integer BGN_RES_W         = BGN_RES_F10_LSB + BGN_FLIP_W;          // 86
 
+// SOFT JOB DESCRIPTOR {erased, zero, page B, page A, job}
+// The job's page field holds the hard plane. Fallback jobs leave pages A and B unused.
+localparam integer BGN_SJOB_PAGE_A_LSB = BGN_JOB_W;                            // 52
+localparam integer BGN_SJOB_PAGE_B_LSB = BGN_SJOB_PAGE_A_LSB + BGN_PAGE_W;    // 55
+localparam integer BGN_SJOB_ZERO_BIT   = BGN_SJOB_PAGE_B_LSB + BGN_PAGE_W;    // 58, hard plane is a codeword
+localparam integer BGN_SJOB_ERASED_BIT = BGN_SJOB_ZERO_BIT + 1;               // 59
+localparam integer BGN_SJOB_W          = BGN_SJOB_ERASED_BIT + 1;             // 60
+
+// SOFT RESULT {page B, page A, page, iterations, status, kind, from page, slot, addr, code, tag}
+localparam integer BGN_SRES_TAG_LSB    = 0;
+localparam integer BGN_SRES_CODE_LSB   = BGN_SRES_TAG_LSB + BGN_TAG_W;          // 5
+localparam integer BGN_SRES_ADDR_LSB   = BGN_SRES_CODE_LSB + BGN_CODE_IDX_W;    // 8
+localparam integer BGN_SRES_SLOT_BIT   = BGN_SRES_ADDR_LSB + BGN_BUF_ADDR_W;    // 43
+localparam integer BGN_SRES_SRC_BIT    = BGN_SRES_SLOT_BIT + 1;                 // 44, data is the hard plane
+localparam integer BGN_SRES_KIND_LSB   = BGN_SRES_SRC_BIT + 1;                  // 45
+localparam integer BGN_SRES_STAT_LSB   = BGN_SRES_KIND_LSB + BGN_JOB_KIND_W;    // 47
+localparam integer BGN_SRES_ITER_LSB   = BGN_SRES_STAT_LSB + BGN_CPL_STATUS_W;  // 51
+localparam integer BGN_SRES_PAGE_LSB   = BGN_SRES_ITER_LSB + BGN_ITER_W;        // 56
+localparam integer BGN_SRES_PAGE_A_LSB = BGN_SRES_PAGE_LSB + BGN_PAGE_W;        // 59
+localparam integer BGN_SRES_PAGE_B_LSB = BGN_SRES_PAGE_A_LSB + BGN_PAGE_W;      // 62
+localparam integer BGN_SRES_W          = BGN_SRES_PAGE_B_LSB + BGN_PAGE_W;      // 65
+
+// SOFT ENGINE
+localparam integer BGN_SOFT_SLOTS   = 2;
+localparam integer BGN_GROUPS_MAX   = (BGN_Z_MAX + BGN_LANES - 1) / BGN_LANES;   // 12
+localparam integer BGN_GROUP_ROWS   = BGN_GROUPS_MAX;                            // bank rows per column
+localparam integer BGN_BANK_DEPTH   = BGN_NB_MAX * BGN_GROUP_ROWS;               // 432 symbols per bank
+localparam integer BGN_BANK_ADDR_W  = 9;
+localparam integer BGN_POST_W       = BGN_MSG_W + BGN_COST_W;                    // 215, entries and floor
+localparam integer BGN_C2V_DEPTH    = BGN_LAYERS * BGN_GROUPS_MAX * BGN_NB_MAX;  // 864 edges per lane
+localparam integer BGN_C2V_ADDR_W   = 10;
+
 // verilator lint_on UNUSEDPARAM
