@@ -206,6 +206,7 @@ static std::vector<TestInfo> build() {
   register_directed(tests);
   register_random(tests);
   register_soft(tests);
+  register_power(tests);
   return tests;
 }
 
