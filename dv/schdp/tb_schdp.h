@@ -1,0 +1,228 @@
+#pragma once
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "ems.h"
+#include "gf64.h"
+#include "verilated.h"
+
+namespace schdp {
+
+using bgn::C2vWord;
+using bgn::Message;
+using bgn::MsgEntry;
+using bgn::Posterior;
+
+#ifndef SCHDP_LANES
+#define SCHDP_LANES 16
+#endif
+constexpr int kLanes = SCHDP_LANES;
+constexpr int kEntryBits = 13;
+constexpr int kMsgBits = 208;
+constexpr int kC2vBits = 141;
+constexpr int kCostBits = 7;
+constexpr int kSymBits = 6;
+constexpr int kIncLsb = 96;
+
+// BUS PACKING
+inline void put_bits(uint32_t* words, int lsb, int width, uint32_t value) {
+  for (int b = 0; b < width; ++b) {
+    const int bit = lsb + b;
+    const uint32_t mask = 1u << (bit & 31);
+    if ((value >> b) & 1)
+      words[bit >> 5] |= mask;
+    else
+      words[bit >> 5] &= ~mask;
+  }
+}
+
+inline uint32_t get_bits(const uint32_t* words, int lsb, int width) {
+  uint32_t value = 0;
+  for (int b = 0; b < width; ++b) value |= ((words[(lsb + b) >> 5] >> ((lsb + b) & 31)) & 1u) << b;
+  return value;
+}
+
+// Buses narrower than 65 bits are plain integers in the Verilated model
+template <std::size_t Words>
+uint32_t* words_of(VlWide<Words>& signal) {
+  return signal.data();
+}
+inline uint32_t* words_of(uint32_t& signal) { return &signal; }
+inline uint32_t* words_of(uint64_t& signal) { return reinterpret_cast<uint32_t*>(&signal); }
+
+inline void put_msg(uint32_t* words, int lsb, const Message& msg) {
+  for (int e = 0; e < bgn::kMsgLen; ++e)
+    put_bits(words, lsb + e * kEntryBits, kEntryBits, (static_cast<uint32_t>(msg[e].cost) << kSymBits) | msg[e].sym);
+}
+
+inline Message get_msg(const uint32_t* words, int lsb) {
+  Message msg{};
+  for (int e = 0; e < bgn::kMsgLen; ++e) {
+    const uint32_t field = get_bits(words, lsb + e * kEntryBits, kEntryBits);
+    msg[e].sym = static_cast<uint8_t>(field & 63);
+    msg[e].cost = static_cast<uint8_t>(field >> kSymBits);
+  }
+  return msg;
+}
+
+inline void put_c2v(uint32_t* words, int lsb, const C2vWord& word) {
+  for (int k = 0; k < bgn::kMsgLen; ++k) put_bits(words, lsb + k * kSymBits, kSymBits, word.sym[k]);
+  for (int k = 1; k < bgn::kMsgLen; ++k) put_bits(words, lsb + kIncLsb + (k - 1) * 3, 3, word.inc[k - 1]);
+}
+
+inline C2vWord get_c2v(const uint32_t* words, int lsb) {
+  C2vWord word;
+  for (int k = 0; k < bgn::kMsgLen; ++k) word.sym[k] = static_cast<uint8_t>(get_bits(words, lsb + k * kSymBits, kSymBits));
+  for (int k = 1; k < bgn::kMsgLen; ++k)
+    word.inc[k - 1] = static_cast<uint8_t>(get_bits(words, lsb + kIncLsb + (k - 1) * 3, 3));
+  return word;
+}
+
+inline bool same_msg(const Message& a, const Message& b) {
+  for (int e = 0; e < bgn::kMsgLen; ++e)
+    if (a[e].sym != b[e].sym || a[e].cost != b[e].cost) return false;
+  return true;
+}
+
+inline std::string msg_text(const Message& msg) {
+  std::string text;
+  char item[16];
+  for (const MsgEntry& entry : msg) {
+    std::snprintf(item, sizeof item, "%s%02x/%d", text.empty() ? "" : " ", entry.sym, entry.cost);
+    text += item;
+  }
+  return text;
+}
+
+inline std::string c2v_text(const C2vWord& word) {
+  std::string text;
+  char item[16];
+  for (int k = 0; k < bgn::kMsgLen; ++k) {
+    std::snprintf(item, sizeof item, "%s%02x+%d", k ? " " : "", word.sym[k], k ? word.inc[k - 1] : 0);
+    text += item;
+  }
+  return text;
+}
+
+// STIMULUS
+class Stimulus {
+ public:
+  explicit Stimulus(uint32_t seed) : rng_(seed) {}
+
+  int below(int n) { return static_cast<int>(rng_() % static_cast<uint32_t>(n)); }
+  bool chance(int percent) { return below(100) < percent; }
+  uint8_t coef() { return static_cast<uint8_t>(1 + below(63)); }
+
+  // Distinct symbols, cost 0 first, nondecreasing steps up to max_step, clamped at 127
+  Message sorted_message(int max_step, bool subgroup = false) {
+    std::array<uint8_t, 64> pool;
+    for (int x = 0; x < 64; ++x) pool[x] = static_cast<uint8_t>(x);
+    std::shuffle(pool.begin(), pool.end(), rng_);
+    // Symbols 0..15 are closed under addition, so check-node outputs repeat symbols
+    if (subgroup) {
+      for (int k = 0; k < 16; ++k) pool[k] = static_cast<uint8_t>(k);
+      std::shuffle(pool.begin(), pool.begin() + 16, rng_);
+    }
+    Message msg{};
+    int cost = 0;
+    for (int k = 0; k < bgn::kMsgLen; ++k) {
+      if (k > 0) cost = std::min(cost + below(max_step + 1), bgn::kMsgCostMax);
+      msg[k].sym = pool[k];
+      msg[k].cost = static_cast<uint8_t>(cost);
+    }
+    return msg;
+  }
+
+  // Demapped vector of random bit LLRs
+  Posterior demapped(int magnitude_max) {
+    std::array<int8_t, 6> llr;
+    for (int8_t& value : llr) value = static_cast<int8_t>(below(2 * magnitude_max + 1) - magnitude_max);
+    return bgn::ems_demap(llr);
+  }
+
+  // One output of the model's check node on random v2c, still in the check domain
+  Message cnu_output(bool subgroup) {
+    const int degree = 2 + below(subgroup ? 10 : 8);
+    std::vector<Message> v2c(degree);
+    const int max_step = chance(25) ? 1 : 1 + below(30);
+    for (Message& msg : v2c) msg = sorted_message(max_step, subgroup);
+    const std::vector<Message> c2v = bgn::cnu_check(v2c);
+    return c2v[below(degree)];
+  }
+
+  // Posterior after a model update, which reaches the 127 clamp more often
+  Posterior updated() {
+    const Posterior start = demapped(31);
+    const Message old = bgn::decompress(bgn::compress(cnu_output(chance(30))));
+    const Message v2c = bgn::vn_v2c(start.msg, old);
+    const Message c2v = bgn::decompress(bgn::compress(cnu_output(chance(30))));
+    return bgn::vn_update(v2c, c2v);
+  }
+
+  Posterior posterior() {
+    switch (below(6)) {
+      case 0:
+        return demapped(1 + below(31));
+      case 1:
+        return updated();
+      case 2: {
+        // All costs equal
+        Posterior post;
+        post.msg = sorted_message(0);
+        post.floor = 0;
+        return post;
+      }
+      case 3: {
+        Posterior post;
+        post.msg = sorted_message(chance(50) ? 127 : 20);
+        post.floor = bgn::kMsgCostMax;
+        return post;
+      }
+      default:
+        return demapped(31);
+    }
+  }
+
+  // Stored c2v word in the variable domain, sometimes built around the posterior's symbols
+  C2vWord c2v_word(const Message& post) {
+    C2vWord word;
+    switch (below(6)) {
+      case 0:
+      case 1:
+        return bgn::compress(bgn::msg_scale(cnu_output(chance(30)), coef()));
+      case 2:
+        // Symbols taken from the posterior, repeats allowed
+        for (uint8_t& sym : word.sym) sym = post[below(16)].sym;
+        for (uint8_t& inc : word.inc) inc = static_cast<uint8_t>(below(8));
+        return word;
+      case 3: {
+        // Fill: the last symbols repeat at the largest steps
+        const int kept = 1 + below(16);
+        for (int k = 0; k < 16; ++k) word.sym[k] = k < kept ? post[below(16)].sym : word.sym[kept - 1];
+        for (int k = 1; k < 16; ++k) word.inc[k - 1] = static_cast<uint8_t>(k < kept ? below(8) : 7);
+        return word;
+      }
+      case 4:
+        // Flat or steepest costs
+        for (uint8_t& sym : word.sym) sym = static_cast<uint8_t>(below(64));
+        for (uint8_t& inc : word.inc) inc = chance(50) ? 0 : 7;
+        return word;
+      default:
+        for (uint8_t& sym : word.sym) sym = static_cast<uint8_t>(below(64));
+        for (uint8_t& inc : word.inc) inc = static_cast<uint8_t>(below(8));
+        return word;
+    }
+  }
+
+  std::mt19937& rng() { return rng_; }
+
+ private:
+  std::mt19937 rng_;
+};
+
+}  // namespace schdp

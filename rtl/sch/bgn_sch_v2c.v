@@ -1,0 +1,49 @@
+// v2c messages of one slot, sixteen lanes, from posteriors and stored c2v.
+module bgn_sch_v2c #(
+    parameter integer LANES = 16
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 v2c_in_valid,
+    input  wire [LANES*208-1:0] v2c_in_post,
+    input  wire [LANES*141-1:0] v2c_in_c2v,
+    input  wire                 v2c_in_c2v_zero,
+    input  wire [          5:0] v2c_in_coef,
+    output wire                 v2c_out_valid,
+    output wire [LANES*208-1:0] v2c_out_msg
+);
+
+  `include "bgn_defs.vh"
+
+  // A slot presented in cycle t leaves in cycle t + SCH_V2C_LATENCY
+  localparam integer SCH_V2C_LATENCY = 3;
+
+  // VALID PIPELINE
+  reg [SCH_V2C_LATENCY-1:0] v2c_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v2c_valid_q <= {SCH_V2C_LATENCY{1'b0}};
+    end else begin
+      v2c_valid_q <= {v2c_valid_q[SCH_V2C_LATENCY-2:0], v2c_in_valid};
+    end
+  end
+
+  assign v2c_out_valid = v2c_valid_q[SCH_V2C_LATENCY-1];
+
+  // LANES
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      bgn_sch_v2c_lane u_lane (
+          .clk          (clk),
+          .lane_post    (v2c_in_post[lane*BGN_MSG_W+:BGN_MSG_W]),
+          .lane_c2v     (v2c_in_c2v[lane*BGN_C2V_W+:BGN_C2V_W]),
+          .lane_c2v_zero(v2c_in_c2v_zero),
+          .lane_coef    (v2c_in_coef),
+          .lane_msg     (v2c_out_msg[lane*BGN_MSG_W+:BGN_MSG_W])
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,120 @@
+// Input contract and posterior-form assertions for the variable-node update.
+module bgn_sch_vnu_chk #(
+    parameter integer LANES   = 16,
+    parameter integer LATENCY = 3
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 vnu_in_valid,
+    input wire [LANES*208-1:0] vnu_in_c2v,
+    input wire [LANES*208-1:0] vnu_in_v2c,
+    input wire [          5:0] vnu_in_coef,
+    input wire                 vnu_out_valid,
+    input wire [LANES*208-1:0] vnu_out_post,
+    input wire [  LANES*7-1:0] vnu_out_floor,
+    input wire [  LANES*6-1:0] vnu_out_dec
+);
+
+  localparam integer ENTRIES = 16;
+  localparam integer ENTRY_W = 13;
+  localparam integer MSG_W = ENTRIES * ENTRY_W;
+  localparam integer SYM_W = 6;
+  localparam integer COST_W = 7;
+
+  function automatic [COST_W-1:0] cost_of(input [MSG_W-1:0] msg, input integer index);
+    cost_of = msg[index*ENTRY_W+SYM_W+:COST_W];
+  endfunction
+
+  function automatic [SYM_W-1:0] sym_of(input [MSG_W-1:0] msg, input integer index);
+    sym_of = msg[index*ENTRY_W+:SYM_W];
+  endfunction
+
+  function automatic bit sorted(input [MSG_W-1:0] msg);
+    bit ok;
+    ok = (cost_of(msg, 0) == 0);
+    for (int k = 1; k < ENTRIES; k++) begin
+      if (cost_of(msg, k) < cost_of(msg, k - 1)) ok = 0;
+    end
+    return ok;
+  endfunction
+
+  function automatic bit distinct(input [MSG_W-1:0] msg);
+    bit ok;
+    ok = 1;
+    for (int k = 1; k < ENTRIES; k++) begin
+      for (int j = 0; j < k; j++) begin
+        if (sym_of(msg, k) == sym_of(msg, j)) ok = 0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // FRAMING
+  a_in_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(vnu_in_valid));
+
+  a_in_coef :
+  assert property (@(posedge clk) disable iff (!rst_n) vnu_in_valid |-> !$isunknown(
+      vnu_in_coef
+  ) && vnu_in_coef != 0);
+
+  a_out_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY vnu_out_valid == $past(
+      vnu_in_valid, LATENCY
+  ));
+
+  // MESSAGES
+  // A masked lane may carry any v2c, so the posterior rules are checked
+  // only for lanes whose v2c symbols were distinct, as a posterior's are.
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [ MSG_W-1:0] in_c2v = vnu_in_c2v[lane*MSG_W+:MSG_W];
+      wire [ MSG_W-1:0] in_v2c = vnu_in_v2c[lane*MSG_W+:MSG_W];
+      wire [ MSG_W-1:0] post = vnu_out_post[lane*MSG_W+:MSG_W];
+      wire [COST_W-1:0] floor_cost = vnu_out_floor[lane*COST_W+:COST_W];
+      wire              in_distinct = vnu_in_valid && distinct(in_v2c);
+
+      a_in_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n) vnu_in_valid |-> sorted(
+          in_c2v
+      ) && sorted(
+          in_v2c
+      ));
+
+      a_out_post :
+      assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY vnu_out_valid && $past(
+          in_distinct, LATENCY
+      ) |-> sorted(
+          post
+      ) && distinct(
+          post
+      ) && floor_cost >= cost_of(
+          post, ENTRIES - 1
+      ));
+
+      a_out_dec :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          vnu_out_valid |-> vnu_out_dec[lane*SYM_W+:SYM_W] == sym_of(
+          post, 0
+      ));
+    end
+  endgenerate
+
+endmodule
+
+bind bgn_sch_vnu bgn_sch_vnu_chk #(
+    .LANES  (LANES),
+    .LATENCY(SCH_VNU_LATENCY)
+) u_bgn_sch_vnu_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .vnu_in_valid (vnu_in_valid),
+    .vnu_in_c2v   (vnu_in_c2v),
+    .vnu_in_v2c   (vnu_in_v2c),
+    .vnu_in_coef  (vnu_in_coef),
+    .vnu_out_valid(vnu_out_valid),
+    .vnu_out_post (vnu_out_post),
+    .vnu_out_floor(vnu_out_floor),
+    .vnu_out_dec  (vnu_out_dec)
+);
