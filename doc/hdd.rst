@@ -16,7 +16,14 @@ The hard plane is copied into its own memory during the initialization pass, so 
 Passes
 ------
 
-Every pass issues one column a cycle and is followed by the accumulator latency. The initialization pass reads the page instead of the state memory and writes decision = hard symbol and reliability = 1. An iteration pass reads the state, forms both votes from the syndromes of the previous pass and writes the updated state. Both kinds feed the new decisions into the accumulator, which holds the next syndromes once the last column has been added. At that point the syndromes are copied into the registers that the next pass rotates, and the stop rules are applied.
+Every pass issues one column a cycle and is followed by the accumulator latency. The initialization pass reads the page instead of the state memory and writes decision = hard symbol and reliability = 1. An iteration pass reads the state, forms both votes from the syndromes and check counts of the previous pass and writes the updated state. Both kinds feed the new decisions into the syndrome accumulator, which holds the next syndromes once the last column has been added. At that point the syndromes are copied into the registers that the next pass rotates, and the stop rules are applied.
+
+Check counts
+------------
+
+The check counts of the algorithm specification are gathered beside the syndromes. In every iteration pass, each lane raises a flag when both of its offsets are nonzero (a = 0). The count accumulator (bgn_hdd_cnt) rotates the 192 flags of a column into check order with the column's shift, once per layer, and adds them into one 2-bit saturating counter per check. A zero entry adds nothing. The accumulator has the latency of bgn_col_acc, so its sums are complete in the same cycle as the syndromes and are copied with them into the count registers (cnt0_q and cnt1_q). The initialization pass raises no flags, so the counts that the first iteration reads are all 0.
+
+The next pass rotates the counts back into column order at S3 with the same amount as the syndromes, and the update at S4 reads the two counts of each lane. The counts add 768 flops for the sums, 768 for the copies and about 1,400 pipeline flops. They use four more instances of bgn_rot_col (one per layer in each direction), with each count or flag in the low bits of a symbol lane. The unused lane bits are constant, so synthesis removes them.
 
 The front samples HDD_MAX_ITER and the early-stop disable bit when it takes the job. A budget of 0 is treated as 1 and one above 16 as 16. After each pass, with t the number of iterations run:
 
@@ -51,8 +58,8 @@ stage  work
 S0     column index to the code table read port
 S1     descriptor returns, rotation amounts Z - s and inverse coefficients
 S2     both layer syndromes rotated into column order (bgn_rot_col), coefficient basis formed
-S3     rotated syndromes scaled by the inverse coefficient, state or page read issued
-S4     votes and update table, new decisions into the accumulator
+S3     rotated syndromes scaled by the inverse coefficient, counts rotated, state or page read issued
+S4     votes, counts and update table, new decisions and a = 0 flags into the accumulators
 S5     state written, hard plane written during initialization
 S4+3   accumulator output complete, stop rules applied
 =====  ======================================================================================
@@ -76,7 +83,35 @@ A state word holds the 192 decisions (6 bits each) in the column word layout, fo
 Throughput
 ----------
 
-On the default code (Nb = 32, Z = 192) with early stop disabled and 16 iterations, a job takes 17 passes of 39 cycles plus 3 cycles to hand over, which is 666 cycles per codeword in steady state against the target of 819. We measured this in a unit-level Verilator simulation of bgn_hdd alone, with 24 back-to-back jobs with 3 bit errors each, an output path that accepts every result and frees every slot at once, and the interval between consecutive results taken from the fifth result on. Every interval was 666 cycles. That simulation is not part of make test, but ``make perf-fast`` measures the same case at the instance top (665.7 cycles per codeword over 40 jobs).
+On the default code (Nb = 32, Z = 192) with early stop disabled and 16 iterations, a job takes 17 passes of 39 cycles plus 3 cycles to hand over, which is 666 cycles per codeword in steady state against the target of 819. We measured this in a unit-level Verilator simulation of bgn_hdd alone, with 24 back-to-back jobs with 3 bit errors each, an output path that accepts every result and frees every slot at once, and the interval between consecutive results taken from the fifth result on. Every interval was 666 cycles. That simulation is not part of make test, but ``make perf-fast`` measures the same case at the instance top (665.7 cycles per codeword over 40 jobs). With the check counts, perf-fast gives 664.7 cycles per codeword (2.46 GB/s of sectors). The counts do not change the pass length.
+
+Error rates
+-----------
+
+``make model-hdd-rates`` decodes random frames of the default code with the model's fast path (16 iterations, early stop) and counts frames that do not converge (failed) and frames that converge to another codeword (wrong), which the CRC catches. The binary symmetric channel (BSC) flips each codeword bit with the raw bit error rate. The NAND rows take the hard read of the NAND read model at the given cell-voltage sigma. We ran it with ``HDD_RATE_FRAMES=10000`` on the update rule without check counts (before) and with them (after).
+
+==========  ============  ==============  ==============  =================
+channel     raw BER       FER before      FER after       iterations after
+==========  ============  ==============  ==============  =================
+BSC         1.0e-5        1.1e-3          0               0.30
+BSC         2.0e-5        4.5e-3          0               0.53
+BSC         5.0e-5        2.4e-2          6.0e-4          0.88
+BSC         1.0e-4        9.0e-2          2.4e-3          1.14
+BSC         2.0e-4        3.0e-1          1.4e-2          1.72
+BSC         3.0e-4        5.5e-1          5.2e-2          2.80
+BSC         5.0e-4        8.7e-1          2.2e-1          5.96
+BSC         7.0e-4        9.8e-1          4.6e-1          9.62
+BSC         1.0e-3        9.99e-1         8.0e-1          13.96
+NAND 0.045  5.5e-5        1.8e-2          2.0e-4          0.82
+NAND 0.050  2.3e-4        2.6e-1          1.3e-2          1.62
+NAND 0.055  6.8e-4        5.4e-1          5.2e-2          2.78
+==========  ============  ==============  ==============  =================
+
+The FER columns count failed and wrong frames together, out of 10,000 frames per point. With the counts, wrong frames appear from a raw bit error rate of 3e-4 on (4 at 3e-4 and 47 at 1e-3), where the run before had one, at 5e-4. The fast path now decodes about 99.8% of frames at 1e-4 and 98.6% at 2e-4.
+
+The sent word of a row is a repeated byte, and the NAND read model's error rate depends on the stored bits, so a NAND row does not behave like the BSC row at its nominal raw error rate. Both columns use the same words.
+
+We traced one remaining failure at 1e-4, and it started with a wrong flip in the first iteration. A clean symbol whose two checks both held an error saw two equal wrong votes (about 1 chance in 63 for such a symbol) and took that value. This left three wrong symbols in one check whose contributions cancel, so each of them was the one wrong symbol of an unsatisfied check in which every symbol sees the same votes, and the decode could not continue. We have not classified the other failures. A pair of errors that cancel in their shared check fails for the same reason (see the algorithm specification).
 
 bgn_syn
 -------
@@ -99,6 +134,8 @@ The CRC part takes 1 to 32 bytes a beat on syn_crc_in_*, with no gaps required. 
 
 Synthesis
 ---------
+
+The figures below were taken before the check counts were added to bgn_hdd, and synth-hdd has not been run since.
 
 ``make synth-hdd`` and ``make synth-syn`` run the unit synthesis flow on bgn_hdd and bgn_syn at full size (192 lanes, 36 block columns). In bgn_hdd the RAM wrapper maps the state memory onto 24 fakeregfile_64x64 macros and the hard-plane memory onto 18 more, and the cell area below leaves them out. bgn_syn holds no memory. Results of the runs on the committed RTL:
 

@@ -130,7 +130,7 @@ Accuracy target
 
 ``make fer`` compares the bit-exact and float EMS decoders on BPSK/AWGN and on the NAND soft-read model and reports the SNR at which each reaches a frame error rate of 1e-2, by log-linear interpolation between the points. The requirement is a gap within 0.1 dB with 5,000 frames per point (``FER_FRAMES``). For the NAND model the gap is given in dB of the cell-voltage sigma (20 log10 of the sigma ratio).
 
-We have not run it with 5,000 frames per point. The figures below come from ``fer`` runs of 400 frames per point (1,000 at 4.55 dB), spread over several runs with different point lists. A frame and its noise depend only on the point and the frame number, so points from different runs combine. Each crossing rests on points with 3 to 40 frame errors, so the gaps below are estimates and do not establish the requirement.
+We started a run at the required size with ``make fer FER_FRAMES=5000 FER_THREADS=3 FER_AWGN_POINTS="4.6 4.65 4.7" FER_NAND_POINTS="0.074 0.075 0.076"``, on a machine shared with other jobs. Only the first point had finished when this note was written. At 4.6 dB on AWGN, the bit-exact decoder lost 416 of 5,000 frames (8.3e-2, 5.84 iterations on average) and the float decoder 165 of 5,000 (3.3e-2, 5.18 iterations). This point lies above the 1e-2 crossing for both decoders, so the run does not yet give a gap, and the NAND points had not started. The figures below come from ``fer`` runs of 400 frames per point (1,000 at 4.55 dB), spread over several runs with different point lists. A frame and its noise depend only on the point and the frame number, so points from different runs combine. Each crossing rests on points with 3 to 40 frame errors, so the gaps below are estimates and do not establish the requirement.
 
 BPSK over AWGN (``fer awgn``):
 

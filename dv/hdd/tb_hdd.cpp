@@ -423,29 +423,30 @@ Code random_code(std::mt19937_64& rng, int nb, int z, bool full) {
   }
 }
 
-// Symbol 47 is read without error, yet at iterations 3 and 7 both its checks vote for one other value
-// while its reliability is 3 and then 2 (a = 0, v_0 = v_1). Dropping the reliability by two lets the
-// decode reach the sent word after 15 iterations. A drop of one keeps the decode oscillating, and the
-// job ends REREAD after 16.
+// Three errors on this code reach the row a = 0, v_0 = v_1, r_n >= 2 three
+// times. Dropping the reliability by two lets the decode reach the sent word
+// after 9 iterations. A drop of one keeps it from converging, and the job ends
+// REREAD after 16.
 Code two_step_drop_code() {
   Code c;
   c.nb = 3;
   c.z = 32;
-  c.e[0][0] = Entry{true, 13, 57};
-  c.e[0][1] = Entry{true, 26, 5};
-  c.e[0][2] = Entry{true, 12, 58};
-  c.e[1][0] = Entry{true, 9, 37};
-  c.e[1][1] = Entry{true, 8, 24};
-  c.e[1][2] = Entry{true, 12, 32};
+  c.e[0][0] = Entry{true, 6, 56};
+  c.e[0][1] = Entry{true, 17, 31};
+  c.e[0][2] = Entry{true, 5, 22};
+  c.e[1][0] = Entry{true, 3, 61};
+  c.e[1][1] = Entry{true, 4, 50};
+  c.e[1][2] = Entry{true, 1, 8};
   return c;
 }
 
-const std::pair<int, uint8_t> kTwoStepDropErrors[] = {{20, 26}, {33, 32}, {36, 38}, {37, 34}};
+const std::pair<int, uint8_t> kTwoStepDropErrors[] = {{0, 26}, {72, 4}, {43, 31}};
 
 // Symbol updates in the row a = 0, v_0 = v_1, r_n >= 2, replayed on the model's own iterations
 int two_step_drops(const Code& code, const std::vector<uint8_t>& hard, int budget) {
   std::vector<uint8_t> decisions = hard;
   std::vector<uint8_t> reliability(code.n(), kHddRelInit);
+  std::vector<uint8_t> counts(kLayers * code.z, 0);
   std::vector<uint8_t> s = syndrome(code, decisions);
   int drops = 0;
   for (int t = 1; t <= budget && std::any_of(s.begin(), s.end(), [](uint8_t v) { return v != 0; }); ++t) {
@@ -461,7 +462,7 @@ int two_step_drops(const Code& code, const std::vector<uint8_t>& hard, int budge
         }
         drops += vote[0] == vote[1] && vote[0] != decisions[n];
       }
-    hdd_iteration(code, s, decisions, reliability);
+    hdd_iteration(code, s, counts, decisions, reliability);
     s = syndrome(code, decisions);
   }
   return drops;
@@ -571,6 +572,39 @@ int main(int argc, char** argv) {
   }
   bench.drain();
 
+  // TWO ERRORS IN ONE CHECK, ONE ERROR PER COLUMN
+  // Pairs whose errors cancel in the shared check are left out, because the
+  // decoder cannot place them.
+  bench.set_registers(16, false);
+  bench.set_traffic(100, 90, 0);
+  std::mt19937_64 pair_rng(0x50414952u);  // "PAIR"
+  int pairs = 0, pairs_decoded = 0;
+  while (pairs < 40) {
+    const int layer = static_cast<int>(pair_rng() % kLayers);
+    const int row = static_cast<int>(pair_rng() % dc.z);
+    const int first_col = static_cast<int>(pair_rng() % dc.nb);
+    const int second_col = (first_col + 1 + static_cast<int>(pair_rng() % (dc.nb - 1))) % dc.nb;
+    const uint8_t first_error = static_cast<uint8_t>(1 + pair_rng() % 63);
+    const uint8_t second_error = static_cast<uint8_t>(1 + pair_rng() % 63);
+    if (gf_mul(dc.e[layer][first_col].coef, first_error) == gf_mul(dc.e[layer][second_col].coef, second_error))
+      continue;
+    auto word = sent;
+    word[dc.symbol(layer, first_col, row)] ^= first_error;
+    word[dc.symbol(layer, second_col, row)] ^= second_error;
+    const HddResult expect = hdd_decode(dc, word, 16, true);
+    pairs_decoded += expect.converged && expect.decisions == sent;
+    bench.add_job(make_job(0, word, "pair in layer " + std::to_string(layer) + " check " + std::to_string(row)));
+    ++pairs;
+  }
+  EXPECT(pairs_decoded == pairs, "model decodes %d of %d shared-check pairs", pairs_decoded, pairs);
+  for (int j = 0; j < dc.nb; ++j) {
+    auto word = sent;
+    word[j * dc.z + static_cast<int>(pair_rng() % dc.z)] ^= static_cast<uint8_t>(1 + pair_rng() % 63);
+    bench.add_job(make_job(0, word, "one error in column " + std::to_string(j)));
+  }
+  bench.drain();
+  std::printf("shared-check pairs and single errors: %d jobs\n", pairs + dc.nb);
+
   // TWO-STEP RELIABILITY DROP
   const Code drop_code = two_step_drop_code();
   std::mt19937_64 drop_rng(0x52554C45u);  // "RULE"
@@ -581,7 +615,7 @@ int main(int argc, char** argv) {
   EXPECT(check_code(drop_code).empty(), "two-step drop code refused: %s", check_code(drop_code).c_str());
   const int drops = two_step_drops(drop_code, drop_hard, 16);
   EXPECT(drops >= 2, "two-step drop case no longer reaches its row");
-  EXPECT(drop_model.converged && drop_model.iterations == 15 && drop_model.decisions == drop_sent,
+  EXPECT(drop_model.converged && drop_model.iterations == 9 && drop_model.decisions == drop_sent,
          "two-step drop case: model gives converged %d after %d", drop_model.converged, drop_model.iterations);
   bench.set_code(1, drop_code);
   bench.set_registers(16, false);

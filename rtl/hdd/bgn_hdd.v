@@ -38,6 +38,7 @@ module bgn_hdd (
   localparam integer DEC_W = BGN_COL_BITS;
   localparam integer STATE_W = BGN_COL_BITS + BGN_Z_MAX * BGN_HDD_REL_W;
   localparam integer COL_ADDR_W = BGN_COL_W;
+  localparam integer CNT_COL_W = 2 * BGN_Z_MAX;  // 2-bit check counts
 
   localparam [2:0] FRONT_IDLE = 3'd0;
   localparam [2:0] FRONT_DISPATCH = 3'd1;
@@ -142,6 +143,8 @@ module bgn_hdd (
   // COLUMN DATAPATH (S1 TO S4)
   reg  [        DEC_W-1:0] syn0_q;
   reg  [        DEC_W-1:0] syn1_q;
+  reg  [    CNT_COL_W-1:0] cnt0_q;
+  reg  [    CNT_COL_W-1:0] cnt1_q;
   wire                     valid_s3;
   wire                     init_s3;
   wire [   COL_ADDR_W-1:0] col_s3;
@@ -153,6 +156,7 @@ module bgn_hdd (
   wire [BGN_COLDESC_W-1:0] desc_s4;
   wire [      STATE_W-1:0] state_rd_data;
   wire [      STATE_W-1:0] next_s4;
+  wire [    BGN_Z_MAX-1:0] flag_s4;
 
   bgn_hdd_col u_col (
       .clk         (clk),
@@ -160,6 +164,8 @@ module bgn_hdd (
       .col_z       (ctx_z_q),
       .col_syn0    (syn0_q),
       .col_syn1    (syn1_q),
+      .col_cnt0    (cnt0_q),
+      .col_cnt1    (cnt1_q),
       .col_valid_s1(valid_s1),
       .col_init_s1 (init_s1),
       .col_first_s1(first_s1),
@@ -177,7 +183,8 @@ module bgn_hdd (
       .col_last_s4 (last_s4),
       .col_idx_s4  (col_s4),
       .col_desc_s4 (desc_s4),
-      .col_next_s4 (next_s4)
+      .col_next_s4 (next_s4),
+      .col_flag_s4 (flag_s4)
   );
 
   // The initialization pass reads the page where an iteration reads state
@@ -264,6 +271,22 @@ module bgn_hdd (
       .acc_syn1 (acc_syn1)
   );
 
+  // Check counts for the next pass, aligned with the syndromes
+  wire [CNT_COL_W-1:0] acc_cnt0;
+  wire [CNT_COL_W-1:0] acc_cnt1;
+
+  bgn_hdd_cnt u_cnt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cnt_clear(valid_s4 && first_s4),
+      .cnt_valid(valid_s4),
+      .cnt_flags(flag_s4),
+      .cnt_desc (desc_s4),
+      .cnt_z    (ctx_z_q),
+      .cnt_sum0 (acc_cnt0),
+      .cnt_sum1 (acc_cnt1)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_last_q <= {ACC_LATENCY{1'b0}};
@@ -279,6 +302,8 @@ module bgn_hdd (
     if (pass_done) begin
       syn0_q <= acc_syn0;
       syn1_q <= acc_syn1;
+      cnt0_q <= acc_cnt0;
+      cnt1_q <= acc_cnt1;
     end
   end
 

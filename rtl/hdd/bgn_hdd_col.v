@@ -5,6 +5,8 @@ module bgn_hdd_col (
     input  wire [   7:0] col_z,
     input  wire [1151:0] col_syn0,
     input  wire [1151:0] col_syn1,
+    input  wire [ 383:0] col_cnt0,
+    input  wire [ 383:0] col_cnt1,
     input  wire          col_valid_s1,
     input  wire          col_init_s1,
     input  wire          col_first_s1,
@@ -22,7 +24,8 @@ module bgn_hdd_col (
     output reg           col_last_s4,
     output reg  [   5:0] col_idx_s4,
     output reg  [  29:0] col_desc_s4,
-    output wire [1535:0] col_next_s4
+    output wire [1535:0] col_next_s4,
+    output wire [ 191:0] col_flag_s4
 );
 
   `undef BGN_DEFS_VH
@@ -36,6 +39,11 @@ module bgn_hdd_col (
   localparam [REL_W-1:0] REL_INIT = BGN_HDD_REL_INIT[REL_W-1:0];
   localparam integer BASIS_W = SYM_W * SYM_W;
   localparam [SYM_W-1:0] POLY_LOW = BGN_GF_POLY[SYM_W-1:0];
+  localparam integer CNT_W = BGN_HDD_CNT_W;
+  localparam integer CNT_COL_W = CNT_W * LANES;
+  localparam [CNT_W-1:0] CNT_ZERO = 2'd0;
+  localparam [CNT_W-1:0] CNT_ONE = 2'd1;
+  localparam [CNT_W-1:0] CNT_MANY = BGN_HDD_CNT_MANY[CNT_W-1:0];
 
   // One step of the basis: sym * x, with x^6 folded back as x + 1
   function [SYM_W-1:0] times_x;
@@ -156,12 +164,13 @@ module bgn_hdd_col (
   assign basis_s2[1] = basis_of(coef_inv_s2[1]);
 
   // S3 SCALE BY INVERSE COEFFICIENT
-  reg                col_first_s3;
-  reg                col_last_s3;
-  reg  [       29:0] col_desc_s3;
-  reg  [BASIS_W-1:0] basis_s3     [0:BGN_LAYERS-1];
-  reg  [  DEC_W-1:0] syn_rot_s3   [0:BGN_LAYERS-1];
-  wire [  DEC_W-1:0] offset_s3    [0:BGN_LAYERS-1];
+  reg                    col_first_s3;
+  reg                    col_last_s3;
+  reg  [           29:0] col_desc_s3;
+  reg  [    BASIS_W-1:0] basis_s3     [0:BGN_LAYERS-1];
+  reg  [      DEC_W-1:0] syn_rot_s3   [0:BGN_LAYERS-1];
+  wire [      DEC_W-1:0] offset_s3    [0:BGN_LAYERS-1];
+  reg  [BGN_SHIFT_W-1:0] back_shift_s3[0:BGN_LAYERS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,6 +191,8 @@ module bgn_hdd_col (
       basis_s3[1]   <= basis_s2[1];
       syn_rot_s3[0] <= syn_rot_s2[0];
       syn_rot_s3[1] <= syn_rot_s2[1];
+      back_shift_s3[0] <= back_shift_s2[0];
+      back_shift_s3[1] <= back_shift_s2[1];
     end
   end
 
@@ -197,10 +208,50 @@ module bgn_hdd_col (
     end
   endgenerate
 
+  // S3 COUNT ROTATION
+  // Counts ride in the low bits of symbol lanes so that the shared rotator can
+  // be used. The upper bits of each lane are constant and drop out in synthesis.
+  wire [DEC_W-1:0] cnt_lanes[0:BGN_LAYERS-1];
+  wire [DEC_W-1:0] cnt_rot_s3[0:BGN_LAYERS-1];
+  wire [CNT_COL_W-1:0] cnt_col_s3[0:BGN_LAYERS-1];
+
+  genvar cnt_lane;
+  generate
+    for (cnt_lane = 0; cnt_lane < LANES; cnt_lane = cnt_lane + 1) begin : g_cnt_lane
+      assign cnt_lanes[0][cnt_lane*SYM_W+:SYM_W] = {
+        {(SYM_W - CNT_W) {1'b0}}, col_cnt0[cnt_lane*CNT_W+:CNT_W]
+      };
+      assign cnt_lanes[1][cnt_lane*SYM_W+:SYM_W] = {
+        {(SYM_W - CNT_W) {1'b0}}, col_cnt1[cnt_lane*CNT_W+:CNT_W]
+      };
+      assign cnt_col_s3[0][cnt_lane*CNT_W+:CNT_W] = cnt_rot_s3[0][cnt_lane*SYM_W+:CNT_W];
+      assign cnt_col_s3[1][cnt_lane*CNT_W+:CNT_W] = cnt_rot_s3[1][cnt_lane*SYM_W+:CNT_W];
+    end
+  endgenerate
+
+  bgn_rot_col #(
+      .LANES(LANES)
+  ) u_cnt_rot0 (
+      .rot_in   (cnt_lanes[0]),
+      .rot_z    (col_z),
+      .rot_shift(back_shift_s3[0]),
+      .rot_out  (cnt_rot_s3[0])
+  );
+
+  bgn_rot_col #(
+      .LANES(LANES)
+  ) u_cnt_rot1 (
+      .rot_in   (cnt_lanes[1]),
+      .rot_z    (col_z),
+      .rot_shift(back_shift_s3[1]),
+      .rot_out  (cnt_rot_s3[1])
+  );
+
   // S4 VOTES AND UPDATE
   // The vote of layer i differs from the decision by offset i, so a zero
   // offset is an agreeing vote.
   reg [DEC_W-1:0] offset_s4[0:BGN_LAYERS-1];
+  reg [CNT_COL_W-1:0] cnt_s4[0:BGN_LAYERS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,24 +270,31 @@ module bgn_hdd_col (
       col_desc_s4  <= col_desc_s3;
       offset_s4[0] <= offset_s3[0];
       offset_s4[1] <= offset_s3[1];
+      cnt_s4[0]    <= cnt_col_s3[0];
+      cnt_s4[1]    <= cnt_col_s3[1];
     end
   end
 
-  // New {reliability, decision} of one symbol from its state and both offsets
+  // New {reliability, decision} of one symbol from its state, both offsets and
+  // the counts of its two checks
   function [REL_W+SYM_W-1:0] lane_update;
     input [SYM_W-1:0] dec;
     input [REL_W-1:0] rel;
     input [SYM_W-1:0] offset0;
     input [SYM_W-1:0] offset1;
+    input [CNT_W-1:0] count0;
+    input [CNT_W-1:0] count1;
     reg agree0;
     reg agree1;
+    reg [CNT_W-1:0] count_against;
     reg [SYM_W-1:0] dec_next;
     reg [REL_W-1:0] rel_next;
     begin
-      agree0   = (offset0 == {SYM_W{1'b0}});
-      agree1   = (offset1 == {SYM_W{1'b0}});
-      dec_next = dec;
-      rel_next = rel;
+      agree0        = (offset0 == {SYM_W{1'b0}});
+      agree1        = (offset1 == {SYM_W{1'b0}});
+      count_against = agree0 ? count1 : count0;
+      dec_next      = dec;
+      rel_next      = rel;
       if (agree0 && agree1) begin
         if (rel != REL_MAX) begin
           rel_next = rel + 1'b1;
@@ -244,7 +302,9 @@ module bgn_hdd_col (
       end else if (agree0 || agree1) begin
         // One offset is zero, so the sum of both is the disagreeing vote
         if (rel == {REL_W{1'b0}}) begin
-          dec_next = dec ^ offset0 ^ offset1;
+          if (count_against == CNT_ZERO) begin
+            dec_next = dec ^ offset0 ^ offset1;
+          end
         end else begin
           rel_next = rel - 1'b1;
         end
@@ -255,6 +315,12 @@ module bgn_hdd_col (
         end else begin
           rel_next = rel - 2'd2;
         end
+      end else if (count0 == CNT_ONE && count1 == CNT_MANY) begin
+        dec_next = dec ^ offset0;
+        rel_next = {REL_W{1'b0}};
+      end else if (count1 == CNT_ONE && count0 == CNT_MANY) begin
+        dec_next = dec ^ offset1;
+        rel_next = {REL_W{1'b0}};
       end else if (rel != {REL_W{1'b0}}) begin
         rel_next = rel - 1'b1;
       end
@@ -265,16 +331,24 @@ module bgn_hdd_col (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [SYM_W-1:0] lane_offset0 = offset_s4[0][lane*SYM_W+:SYM_W];
+      wire [SYM_W-1:0] lane_offset1 = offset_s4[1][lane*SYM_W+:SYM_W];
       wire [REL_W+SYM_W-1:0] next = lane_update(
           col_state_s4[lane*SYM_W+:SYM_W],
           col_state_s4[DEC_W+lane*REL_W+:REL_W],
-          offset_s4[0][lane*SYM_W+:SYM_W],
-          offset_s4[1][lane*SYM_W+:SYM_W]
+          lane_offset0,
+          lane_offset1,
+          cnt_s4[0][lane*CNT_W+:CNT_W],
+          cnt_s4[1][lane*CNT_W+:CNT_W]
       );
 
       assign col_next_s4[lane*SYM_W+:SYM_W] = col_init_s4 ?
           col_page_s4[lane*SYM_W+:SYM_W] : next[SYM_W-1:0];
       assign col_next_s4[DEC_W+lane*REL_W+:REL_W] = col_init_s4 ? REL_INIT : next[SYM_W+:REL_W];
+
+      // Both votes disagree. The initialization pass has no votes and counts nothing.
+      assign col_flag_s4[lane] = !col_init_s4 && (lane_offset0 != {SYM_W{1'b0}}) &&
+          (lane_offset1 != {SYM_W{1'b0}});
     end
   endgenerate
 

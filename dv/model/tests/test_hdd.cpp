@@ -17,13 +17,15 @@ static bool all_zero(const std::vector<uint8_t>& s) {
   return true;
 }
 
-// Second implementation of the fast path: votes are scattered from the checks
-// and the decision table is written as a lookup on (a, v0 == v1, r).
+// Second implementation of the fast path: votes are scattered from the checks,
+// the a = 0 symbols are gathered per check afterwards and the decision table
+// is written as a chain of (a, v0 == v1, r, counts) tests.
 static HddResult reference_hdd(const Code& code, const std::vector<uint8_t>& hard, int max_iter, bool early_stop) {
   const int z = code.z;
   HddResult res;
   res.decisions = hard;
   res.reliability.assign(code.n(), 1);
+  res.counts.assign(kLayers * z, 0);
   std::vector<uint8_t> s = syndrome(code, res.decisions);
   if (early_stop && all_zero(s)) {
     res.converged = true;
@@ -31,33 +33,54 @@ static HddResult reference_hdd(const Code& code, const std::vector<uint8_t>& har
   }
   for (int t = 1; t <= max_iter; ++t) {
     std::vector<uint8_t> votes[kLayers] = {res.decisions, res.decisions};
+    std::vector<int> seen[kLayers] = {std::vector<int>(code.n(), 0), std::vector<int>(code.n(), 0)};
     for (int i = 0; i < kLayers; ++i)
       for (int j = 0; j < code.nb; ++j) {
         if (!code.e[i][j].nz) continue;
         for (int r = 0; r < z; ++r) {
           const int n = code.symbol(i, j, r);
           votes[i][n] = res.decisions[n] ^ gf_div(s[i * z + r], code.e[i][j].coef);
+          seen[i][n] = res.counts[i * z + r];
+        }
+      }
+    std::vector<uint8_t> counts(kLayers * z, 0);
+    for (int i = 0; i < kLayers; ++i)
+      for (int j = 0; j < code.nb; ++j) {
+        if (!code.e[i][j].nz) continue;
+        for (int r = 0; r < z; ++r) {
+          const int n = code.symbol(i, j, r);
+          if (votes[0][n] != res.decisions[n] && votes[1][n] != res.decisions[n] && counts[i * z + r] < 2)
+            ++counts[i * z + r];
         }
       }
     for (int n = 0; n < code.n(); ++n) {
       const uint8_t d = res.decisions[n], v0 = votes[0][n], v1 = votes[1][n];
-      const int r = res.reliability[n];
+      const int r = res.reliability[n], k0 = seen[0][n], k1 = seen[1][n];
       const int a = (v0 == d) + (v1 == d);
       if (a == 2) {
         res.reliability[n] = r == 3 ? 3 : r + 1;
-      } else if (a == 1 && r == 0) {
-        res.decisions[n] = v0 == d ? v1 : v0;
+      } else if (a == 1 && r == 0 && v0 != d && k0 == 0) {
+        res.decisions[n] = v0;
+      } else if (a == 1 && r == 0 && v1 != d && k1 == 0) {
+        res.decisions[n] = v1;
       } else if (a == 1) {
-        res.reliability[n] = r - 1;
+        res.reliability[n] = r ? r - 1 : 0;
       } else if (v0 == v1 && r <= 1) {
         res.decisions[n] = v0;
         res.reliability[n] = 0;
       } else if (v0 == v1) {
         res.reliability[n] = r - 2;
+      } else if (k0 == 1 && k1 == 2) {
+        res.decisions[n] = v0;
+        res.reliability[n] = 0;
+      } else if (k1 == 1 && k0 == 2) {
+        res.decisions[n] = v1;
+        res.reliability[n] = 0;
       } else {
         res.reliability[n] = r ? r - 1 : 0;
       }
     }
+    res.counts = counts;
     s = syndrome(code, res.decisions);
     res.iterations = t;
     if (all_zero(s) && (early_stop || t == max_iter)) {
@@ -104,8 +127,10 @@ static void test_single_error_by_hand() {
 // symbol m = 32 + 14 of p0. Iteration 1: both see a = 1 with r = 1, so nothing
 // changes. Iteration 2: both have r = 0 and flip, which moves the error to m
 // as f = e h_00 / h_01. Iteration 3: m sees two equal votes and is corrected,
-// while symbol 7 flips back. From then on the pattern repeats with period 2,
-// so the decode never converges.
+// while symbol 7 flips back. m was then the one a = 0 symbol of check 3, so in
+// iteration 4 neither symbol acts on that check's vote and nothing changes.
+// Iteration 5 repeats iteration 2, so the pattern has period 3 and the decode
+// never converges.
 static void test_weight_one_oscillation() {
   const Code code = make_code(3, 32, {{0, 0, 4, 6}, {0, 1, 11, 9}, {1, 1, 2, 13}, {1, 2, 20, 17}});
   CHECK(check_code(code).empty(), "staircase hand code refused: %s", check_code(code).c_str());
@@ -119,16 +144,20 @@ static void test_weight_one_oscillation() {
 
   std::vector<uint8_t> moved = sent;
   moved[m] ^= f;
-  for (int budget : {1, 2, 3, 4, 15, 16}) {
+  for (int budget : {1, 2, 3, 4, 5, 6, 15, 16}) {
     const HddResult res = hdd_decode(code, received, budget, true);
     CHECK(!res.converged && res.iterations == budget, "budget %d: converged %d after %d", budget, res.converged,
           res.iterations);
-    const std::vector<uint8_t>& expected = (budget == 1 || budget % 2 == 1) ? received : moved;
+    const std::vector<uint8_t>& expected = budget % 3 == 2 ? moved : received;
     CHECK(res.decisions == expected, "budget %d: decisions differ from the hand trace", budget);
   }
   const HddResult res = hdd_decode(code, received, 3, true);
   CHECK(res.reliability[7] == 0 && res.reliability[m] == 0, "oscillating symbols at r = 0");
   CHECK(res.reliability[64 + (m - 32 - 2 + 20) % 32] == 2, "layer-1 partner of m at r = 2");
+  int other_counts = 0;
+  for (int k = 0; k < 64; ++k) other_counts += k != 3 && k != 32 + (m - 32 - 2 + 32) % 32 && res.counts[k] != 0;
+  CHECK(res.counts[3] == 1 && res.counts[32 + (m - 32 - 2 + 32) % 32] == 1 && other_counts == 0,
+        "m alone counted in both its checks after iteration 3");
 }
 
 static void test_default_code_errors() {
@@ -157,6 +186,117 @@ static void test_default_code_errors() {
   received[n2] ^= 0x20;
   res = hdd_decode(code, received, 16, true);
   CHECK(res.converged && res.iterations == 1 && res.decisions == sent, "two errors: %d iterations", res.iterations);
+}
+
+// TWO ERRORS IN ONE CHECK, BY HAND
+// Symbols of columns 4 and 9 in layer-0 check 10 of the default code. Iteration
+// 1 runs without counts: both wrong symbols see two different wrong votes and
+// every clean symbol of the three unsatisfied checks sees one, so all of them
+// drop to r = 0 and nothing flips. Check 10 counts both wrong symbols and
+// their layer-1 checks count one each. Iteration 2: each wrong symbol takes the
+// vote of its layer-1 check, and the clean symbols ignore the vote of check 10.
+static void test_shared_check_by_hand() {
+  const Code& code = default_code();
+  const int z = code.z;
+  std::mt19937_64 rng(0x50414952u);
+  const std::vector<uint8_t> sent = random_word(rng, code);
+  const int first = code.symbol(0, 4, 10), second = code.symbol(0, 9, 10);
+  const uint8_t first_error = 0x15, second_error = 0x2A;
+  CHECK(gf_mul(code.e[0][4].coef, first_error) != gf_mul(code.e[0][9].coef, second_error),
+        "hand pair must not cancel in check 10");
+  std::vector<uint8_t> decisions = sent;
+  decisions[first] ^= first_error;
+  decisions[second] ^= second_error;
+  const int row_first = ((first % z) - code.e[1][4].shift + z) % z;
+  const int row_second = ((second % z) - code.e[1][9].shift + z) % z;
+
+  std::vector<uint8_t> reliability(code.n(), kHddRelInit);
+  std::vector<uint8_t> counts(kLayers * z, 0);
+  std::vector<uint8_t> s = syndrome(code, decisions);
+  const std::vector<uint8_t> received = decisions;
+  hdd_iteration(code, s, counts, decisions, reliability);
+  CHECK(decisions == received, "iteration 1 flips nothing");
+  int wrong_rel = 0;
+  for (int n = 0; n < code.n(); ++n) {
+    const int j = n / z, c = n % z;
+    bool touched = false;
+    for (int i = 0; i < kLayers; ++i) {
+      const int row = (c - code.e[i][j].shift + z) % z;
+      touched |= (i == 0 && row == 10) || (i == 1 && (row == row_first || row == row_second));
+    }
+    wrong_rel += reliability[n] != (touched ? 0 : 2);
+  }
+  CHECK(wrong_rel == 0, "%d reliabilities differ from the hand trace after iteration 1", wrong_rel);
+  int wrong_counts = 0;
+  for (int k = 0; k < kLayers * z; ++k) {
+    const int expected = k == 10 ? 2 : (k == z + row_first || k == z + row_second) ? 1 : 0;
+    wrong_counts += counts[k] != expected;
+  }
+  CHECK(wrong_counts == 0, "%d check counts differ from the hand trace after iteration 1", wrong_counts);
+
+  s = syndrome(code, decisions);
+  hdd_iteration(code, s, counts, decisions, reliability);
+  CHECK(decisions == sent, "iteration 2 corrects both symbols and nothing else");
+  CHECK(reliability[first] == 0 && reliability[second] == 0, "corrected symbols at r = 0");
+}
+
+// TWO ERRORS IN ONE CHECK, RANDOM
+// Pairs whose errors cancel in the shared check (h1 e1 = h2 e2, one value pair
+// in 63) are skipped. That check is then satisfied, and each wrong symbol is
+// the one wrong symbol of an unsatisfied check in which every symbol sees the
+// same votes, so no rule of the decoder can tell it from its neighbours.
+static void test_shared_check_pairs() {
+  const Code& code = default_code();
+  std::mt19937_64 rng(0x53484152u);
+  const std::vector<uint8_t> sent = random_word(rng, code);
+  int decoded = 0, failed = 0, cancelled = 0, slow = 0;
+  for (int trial = 0; trial < 4000; ++trial) {
+    const int layer = static_cast<int>(rng() % kLayers);
+    const int row = static_cast<int>(rng() % code.z);
+    const int first_col = static_cast<int>(rng() % code.nb);
+    int second_col = static_cast<int>(rng() % (code.nb - 1));
+    second_col += second_col >= first_col;
+    const uint8_t first_error = static_cast<uint8_t>(1 + rng() % 63);
+    const uint8_t second_error = static_cast<uint8_t>(1 + rng() % 63);
+    if (gf_mul(code.e[layer][first_col].coef, first_error) == gf_mul(code.e[layer][second_col].coef, second_error)) {
+      ++cancelled;
+      continue;
+    }
+    std::vector<uint8_t> received = sent;
+    received[code.symbol(layer, first_col, row)] ^= first_error;
+    received[code.symbol(layer, second_col, row)] ^= second_error;
+    const HddResult res = hdd_decode(code, received, 16, true);
+    if (res.converged && res.decisions == sent) {
+      ++decoded;
+      slow += res.iterations != 2;
+    } else {
+      ++failed;
+      if (failed <= 5)
+        std::printf("pair layer %d row %d columns %d and %d, errors %02x and %02x: converged %d after %d\n", layer, row,
+                    first_col, second_col, first_error, second_error, res.converged, res.iterations);
+    }
+  }
+  std::printf("shared-check pairs: %d decoded, %d failed, %d cancelling pairs skipped\n", decoded, failed, cancelled);
+  CHECK(failed == 0, "%d of %d shared-check pairs not decoded", failed, decoded + failed);
+  CHECK(slow == 0, "%d shared-check pairs took other than 2 iterations", slow);
+  CHECK(decoded > 3800, "too few pairs run (%d)", decoded);
+}
+
+// ONE ERROR IN EVERY BLOCK COLUMN
+static void test_single_errors_every_column() {
+  const Code& code = default_code();
+  std::mt19937_64 rng(0x53494E47u);
+  const std::vector<uint8_t> sent = random_word(rng, code);
+  int wrong = 0, runs = 0;
+  for (int j = 0; j < code.nb; ++j)
+    for (int trial = 0; trial < 8; ++trial) {
+      std::vector<uint8_t> received = sent;
+      received[j * code.z + static_cast<int>(rng() % code.z)] ^= static_cast<uint8_t>(1 + rng() % 63);
+      const HddResult res = hdd_decode(code, received, 16, true);
+      ++runs;
+      wrong += !(res.converged && res.iterations == 1 && res.decisions == sent);
+    }
+  CHECK(wrong == 0, "%d of %d single errors not corrected in one iteration", wrong, runs);
 }
 
 static void test_stop_rules() {
@@ -206,6 +346,16 @@ static void test_against_reference() {
       std::vector<uint8_t> received = sent;
       const int errors = static_cast<int>(rng() % 8);
       for (int k = 0; k < errors; ++k) received[rng() % code.n()] ^= static_cast<uint8_t>(1 + rng() % 63);
+      // a pair in one check on every other trial
+      const int layer = static_cast<int>(rng() % kLayers), row = static_cast<int>(rng() % code.z);
+      std::vector<int> columns;
+      for (int j = 0; j < code.nb; ++j)
+        if (code.e[layer][j].nz) columns.push_back(j);
+      if (trial % 2 == 1 && columns.size() >= 2) {
+        const size_t first = rng() % columns.size(), second = (first + 1 + rng() % (columns.size() - 1)) % columns.size();
+        received[code.symbol(layer, columns[first], row)] ^= static_cast<uint8_t>(1 + rng() % 63);
+        received[code.symbol(layer, columns[second], row)] ^= static_cast<uint8_t>(1 + rng() % 63);
+      }
       const int budget = 1 + static_cast<int>(rng() % 16);
       const bool early = rng() % 4 != 0;
       const HddResult a = hdd_decode(code, received, budget, early);
@@ -213,7 +363,7 @@ static void test_against_reference() {
       ++runs;
       converged += a.converged;
       mismatches += a.converged != b.converged || a.iterations != b.iterations || a.decisions != b.decisions ||
-                    a.reliability != b.reliability;
+                    a.reliability != b.reliability || a.counts != b.counts;
     }
   }
   CHECK(mismatches == 0, "%d of %d random decodes differ from the second implementation", mismatches, runs);
@@ -225,6 +375,9 @@ int main() {
   test_single_error_by_hand();
   test_weight_one_oscillation();
   test_default_code_errors();
+  test_shared_check_by_hand();
+  test_shared_check_pairs();
+  test_single_errors_every_column();
   test_stop_rules();
   test_against_reference();
   return check::finish();

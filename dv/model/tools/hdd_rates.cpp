@@ -43,7 +43,7 @@ int main(int argc, char** argv) {
 
   std::printf("%-12s %10s %7s %7s %7s %8s %10s\n", "channel", "raw BER", "frames", "failed", "wrong", "mean it",
               "FER");
-  for (double p : {1e-4, 2e-4, 3e-4, 5e-4, 7e-4, 1e-3}) {
+  for (double p : {1e-5, 2e-5, 5e-5, 1e-4, 2e-4, 3e-4, 5e-4, 7e-4, 1e-3}) {
     const auto sent = encode(code, std::vector<uint8_t>(code.data_bytes() - 4, static_cast<uint8_t>(data_rng())));
     print("bsc", p, run(sent, frames, rng, p, nullptr));
   }
