@@ -141,3 +141,119 @@ ssyn_done_zero     out   1           both syndromes were zero after that update
 =================  ====  ==========  ==============================================================
 
 The test result covers exactly the updates up to and including the one marked last. Updates presented after it are applied but do not change that result. Because every symbol's first write uses a previous decision of zero, the syndromes equal H times the decisions once every symbol has been written, which is the case from the end of the first iteration.
+
+Scheduler
+---------
+
+bgn_sch runs one codeword at a time. Inside it, a group sequencer walks the layered schedule and issues one slot (16 lanes, one edge each) a cycle into a read pipeline. The read pipeline fetches the posteriors and the stored c2v messages, forms the v2c messages and feeds the CNU. A write-back path takes each c2v message back from the CNU, forms the new posterior and decision, writes them, and passes the decisions to the syndrome tracker and the slot writer. A control block around them runs the job flow, the token and the result.
+
+=====================  ==========================================================================
+file                   contents
+=====================  ==========================================================================
+bgn_sch.v              top level, wiring of the blocks below and the three datapath units
+bgn_sch_ctl.v          job flow, column descriptors, token, stop test and result
+bgn_sch_seq.v          group sequencer, scoreboard stamps, idle slots after split writes
+bgn_sch_rd.v           page read and windows, demapper feed, memory reads, v2c and CNU feed
+bgn_sch_mem.v          posterior banks and c2v stores
+bgn_sch_wb.v           edge context store, CNU to VNU, memory writes, stamp and syndrome updates
+bgn_sch_slot.v         decision queue and soft slot writes
+bgn_sch_queue.v        small flop queue with flush, used for the sidebands and the decision queue
+=====================  ==========================================================================
+
+Schedule
+~~~~~~~~
+
+An iteration runs layer 0 and then layer 1. We number the layers of a codeword n = 0, 1, 2 and so on, so layer n belongs to iteration n / 2 + 1. A layer walks its groups from the starting group of the code table, wrapping from the last group to group 0. Within a group the sequencer walks the layer's nonzero columns, ascending in layer 0 and descending in layer 1, which is the CNU edge order. The CNU returns a check's c2v messages last edge first, so a layer writes its columns in the order in which the next layer reads them.
+
+For group g of layer i and column j with shift s, lane l takes check 16 g + l and symbol (16 g + s + l) mod Z. The window base is (16 g + s) mod Z. Lanes with 16 g + l >= Z are masked. A masked lane feeds the CNU the fixed message with symbol e and cost 0 in entry e, and writes nothing.
+
+Before the loop starts, the controller copies the column descriptors of the job's code into registers (one lookup a cycle) and builds the two column lists. EMS_ITER, the early-stop disable and the die table are sampled when the job is taken. A budget of 0 runs one iteration and a budget above 16 runs 16.
+
+First touch. In iteration 1, a read of column j in layer 0, or in layer 1 when (0, j) is zero, takes its posterior from bgn_llr. The read pipeline reads the column's three plane words, cuts the window out of each with bgn_rot_win16 and feeds the demapper. Hard-input jobs drive ``llr_in_soft`` low. Every c2v read in iteration 1 returns the all-zero message (``v2c_in_c2v_zero``), so the c2v store needs no valid bits.
+
+Scoreboard
+~~~~~~~~~~
+
+A read of column j in layer n depends on the last layer before n in which column j is nonzero (layer n - 1 when both entries of j are nonzero, else layer n - 2). Its live symbols were written there by the checks (base - s') mod Z onwards, where s' is that layer's shift. Those checks fall in at most three groups: the group of lane 0, the next group, and group 0 when they wrap past Z.
+
+The sequencer keeps a 3-bit stamp per (column, group), set to n mod 8 when group g of layer n writes column j. A dependent read may issue when every source group's stamp minus the source layer, modulo 8, is 0, 1 or 2. The stamp can be one or two layers ahead when the source group has already written column j in the reading layer. Stamps are set to 7 at the start of a codeword, so nothing reads as written. First-touch reads do not wait.
+
+The check is the last of six sequencer stages (counters, column, descriptor, base, source check of lane 0, source groups). A read that is not ready holds all six stages. The stamps are updated in the cycle of the posterior write, and the read reaches the memory four cycles after it leaves the sequencer, so a write and a read of one address never meet.
+
+Pipeline timing
+~~~~~~~~~~~~~~~
+
+Cycle counts are relative to the cycle a slot leaves the sequencer.
+
+=============================  ===============================================================
+cycle                          work
+=============================  ===============================================================
+1                              page read of the column (first touch only)
+2                              three windows cut from the page data, registered
+3                              demapper input
+4                              posterior bank and c2v reads
+5                              posterior banks to lanes
+6                              v2c input, edge context written
+6 + SCH_V2C_LATENCY            v2c output, masked lanes replaced
+7 + SCH_V2C_LATENCY            CNU input
+CNU output t                   edge context read, CNU output registered
+t + 1                          VNU input with the edge's coefficient
+t + 1 + SCH_VNU_LATENCY        posterior, c2v and stamp writes, syndrome update, decision queued
+=============================  ===============================================================
+
+The v2c and VNU sidebands travel in queues that are pushed at the unit's input and popped at its output, so the scheduler does not depend on the two latencies. The CNU takes its first output of a check 24 cycles after the last input. With the current latencies (3 and 3) a slot's posterior is written about 38 cycles after its check's last edge left the sequencer.
+
+On the default code the starting groups keep the first group of a layer clear of the previous layer's last two groups, and the second group clear of its last group. The first reads of a layer then find their sources written about 20 cycles earlier, and the second and third groups have about the same margin, so the sequencer does not stall between layers. We expect 12 x 32 = 384 cycles per layer with no turnaround, and 16 x 384 = 6,144 cycles for 8 iterations. Each codeword adds about 130 cycles for the descriptor copy, the slot claim and token, the pipeline drain, the last stop test and the result. The unit testbench measures 6,280 cycles per default codeword at 8 iterations with early stop disabled, against the specification's limit of 6,553.
+
+Stop test
+~~~~~~~~~
+
+The last write of a layer is edge 0 of its last group. It carries ``ssyn_upd_last``, and the tracker answers once for every layer. The controller counts the answers. The answer for layer 0 of iteration 1 is ignored. With early stop enabled, a zero answer for layer n >= 1 ends the decode with iteration count n / 2 + 1. The answer for the last layer ends it in any case, and a zero syndrome then gives OK_SOFT.
+
+Decisions go to the slot through a 64-entry queue. An entry of layer n leaves the queue only once the answers for layers 0 to n - 1 have come in. When a decode stops at layer n, the entries of later layers are dropped from the queue, so they reach neither the test nor the slot, and the CNU never has to stall. At the end of a codeword the controller drops the lanes (``sch_cnu_flush``) and waits at least 16 cycles and until both sidebands are empty, so that a late answer cannot reach the next codeword. It drops ``tok_req`` once the queue is empty and the last slot write has left.
+
+Memories
+~~~~~~~~
+
+Both memories are bgn_ram_1r1w instances, so a read and a write never compete for a port. The plan's split of the banks into two one-port macros by column parity is not built. With one read and one write port per bank, the padding of odd-degree groups, the paired stalls and the write buffer that the split needed all go away, at the cost of two-port macros.
+
+==================  ============  ==============  ==========================================
+array               instances     words x bits    address
+==================  ============  ==============  ==========================================
+posterior head      16 (bank)     36 x 215        column j
+posterior body      16 (bank)     396 x 215       11 j + c / 16 - 1
+c2v store           16 (lane)     864 x 141       432 i + 36 g + k
+edge context        1             128 x 142       edge order, modulo 128
+==================  ============  ==============  ==========================================
+
+Symbol c of column j is in bank c mod 16, at row 12 j + c / 16 of the layout above. Row 0 of every column sits in the head array and rows 1 to 11 in the body array. A window that wraps at Z when Z is not a multiple of 16 can hit a bank twice, but then one of the two symbols is in row 0 (symbols 0 to 14) and the other in row 1 or above (symbols at or above Z - 15). Each bank therefore sees at most one head access and one body access per slot, and the window is read and written in one slot. A posterior word is the 16 entries with the floor above them. The floor is written but not read, because v2c takes the floor of its own message.
+
+The c2v store of lane l holds the records of lane l's checks: record (i, g) for layer i and group g, edge k of the record at 432 i + 36 g + k, in edge order.
+
+The edge context holds each in-flight edge's column, window base, live lanes, coefficient, c2v address, layer, group, last-of-layer flag and the 16 previous decisions (entry 0 of the posterior read, or zero at a first touch). It is written in issue order, and a queue of the last edge of every check in the CNU gives the read address at ``cnu_out_first``, from which the write-back counts down.
+
+Soft slot writes. The soft slots have 16 banks with one write port each, so a window that hits a bank twice takes two slot writes: the first writes every direct lane and every wrapped lane without a partner, the second the wrapped lanes (row 0) that share a bank. The sequencer adds one idle slot after a check for each such window in it, plus the degree drop at a layer end, so the CNU output leaves room for the second writes before the next check's outputs. This only happens when Z is not a multiple of 16.
+
+Abort, timeout and reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A kill bit of the job's tag is checked in every state that holds a job. During a decode it stops the sequencer at once, gates every memory write and the CNU input, pulses ``sch_cnu_flush`` and empties the decision queue, so the last slot write leaves at most one cycle after the kill bit is seen. The result is ABORTED or TIMEOUT with 0 iterations. The stamps, the syndromes and the decision queue are cleared again when the next codeword starts. A job killed while its token request is pending returns its result at once. The request then stays up until the grant arrives and is dropped unused, so the four-phase handshake holds.
+
+Result fields. The from-page bit is set on every result that has no slot: a zero-iteration decode, an erased job, and a job killed before its slot was claimed. The slot field is valid only when the from-page bit is clear.
+
+rst_n clears the control state, the stamps and the queues. The RAM contents are not reset. Nothing reads a posterior or c2v word before the codeword has written it, because of first touch and ``v2c_in_c2v_zero``.
+
+Verification
+~~~~~~~~~~~~
+
+The bound checker bgn_sch_chk asserts:
+
+* that every SRAM access (page read, demapper input, CNU input, posterior and c2v reads and writes, edge context writes, slot writes) happens with ``tok_req`` and ``tok_gnt`` both high, and the four-phase order of the token,
+* the result handshake, one result for every job taken, and the one-hot slot claim,
+* the CNU framing that the scheduler drives,
+* that no read passes a pending write, with a pending bit per symbol that a read sets and the symbol's write clears,
+* that no slot write belongs to a layer after a stop.
+
+bgn_sch_queue_chk asserts that no queue overflows or underflows.
+
+The unit testbench (``make test-sch``) runs bgn_sch with bgn_cnu and bgn_llr against the C++ model. The decoder results, the slot contents, the token rule and the throughput are its checks.

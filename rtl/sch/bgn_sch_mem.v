@@ -1,0 +1,173 @@
+// Posterior banks and per-lane c2v stores of the soft engine.
+module bgn_sch_mem (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [   7:0] mem_z,
+    input  wire          mem_rd_en,
+    input  wire [   5:0] mem_rd_col,
+    input  wire [   7:0] mem_rd_base,
+    input  wire          mem_c2v_rd_en,
+    input  wire [   9:0] mem_c2v_rd_addr,
+    output reg  [3327:0] mem_rd_post,
+    output wire [2255:0] mem_rd_c2v,
+    input  wire          mem_wr_en,
+    input  wire [   5:0] mem_wr_col,
+    input  wire [   7:0] mem_wr_base,
+    input  wire [   4:0] mem_wr_live,
+    input  wire [3439:0] mem_wr_post,
+    input  wire          mem_c2v_wr_en,
+    input  wire [   9:0] mem_c2v_wr_addr,
+    input  wire [  15:0] mem_c2v_wr_mask,
+    input  wire [2255:0] mem_c2v_wr_data
+);
+
+  `include "bgn_defs.vh"
+
+  // Each bank is split into a head array for row 0 of every column and a body
+  // array for rows 1 to 11. A window that wraps at Z hits a bank at most twice,
+  // once in row 0 and once in a higher row, so it is read and written in one slot
+  localparam integer HEAD_DEPTH = BGN_NB_MAX;
+  localparam integer HEAD_ADDR_W = 6;
+  localparam integer BODY_ROWS = BGN_GROUP_ROWS - 1;
+  localparam integer BODY_DEPTH = BGN_NB_MAX * BODY_ROWS;
+  localparam integer BODY_ADDR_W = 9;
+
+  // READ ADDRESSES
+  wire [8:0] rd_col_body = {3'd0, mem_rd_col} * 9'd11;
+  wire [8:0] wr_col_body = {3'd0, mem_wr_col} * 9'd11;
+
+  wire [BGN_POST_W-1:0] head_rd_data[0:BGN_LANES-1];
+  wire [BGN_POST_W-1:0] body_rd_data[0:BGN_LANES-1];
+  wire [BGN_POST_W-1:0] wr_lane_data[0:BGN_LANES-1];
+  reg [BGN_LANES-1:0] rd_head_sel_q;
+  reg [7:0] rd_base_q;
+
+  genvar bank;
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < BGN_LANES; lane = lane + 1) begin : g_wr_lane
+      assign wr_lane_data[lane] = mem_wr_post[lane*BGN_POST_W+:BGN_POST_W];
+    end
+  endgenerate
+
+  // POSTERIOR BANKS
+  generate
+    for (bank = 0; bank < BGN_LANES; bank = bank + 1) begin : g_bank
+      localparam [3:0] BANK = bank;
+
+      wire [3:0] rd_lane = BANK - mem_rd_base[3:0];
+      wire [8:0] rd_sym = {1'b0, mem_rd_base} + {5'd0, rd_lane};
+      wire rd_in_body = (rd_sym >= 9'd16) && (rd_sym < {1'b0, mem_z});
+      wire [8:0] rd_body_addr = rd_col_body + {5'd0, rd_sym[7:4]} - 9'd1;
+
+      // Direct lane of this bank, and the wrapped lane that takes symbol BANK
+      wire [3:0] wr_lane = BANK - mem_wr_base[3:0];
+      wire [8:0] wr_sym = {1'b0, mem_wr_base} + {5'd0, wr_lane};
+      wire wr_dir_live = ({1'b0, wr_lane} < mem_wr_live) && (wr_sym < {1'b0, mem_z});
+      wire [8:0] wr_wrap_lane = {5'd0, BANK} + {1'b0, mem_z} - {1'b0, mem_wr_base};
+      wire wr_wrap_live = (wr_wrap_lane < {4'd0, mem_wr_live});
+      wire wr_head = wr_wrap_live || (wr_dir_live && wr_sym < 9'd16);
+      wire wr_body = wr_dir_live && (wr_sym >= 9'd16);
+      wire [8:0] wr_body_addr = wr_col_body + {5'd0, wr_sym[7:4]} - 9'd1;
+
+      bgn_ram_1r1w #(
+          .WIDTH (BGN_POST_W),
+          .DEPTH (HEAD_DEPTH),
+          .ADDR_W(HEAD_ADDR_W)
+      ) u_head (
+          .clk        (clk),
+          .ram_wr_en  (mem_wr_en && wr_head),
+          .ram_wr_addr(mem_wr_col),
+          .ram_wr_data(wr_wrap_live ? wr_lane_data[wr_wrap_lane[3:0]] : wr_lane_data[wr_lane]),
+          .ram_rd_en  (mem_rd_en),
+          .ram_rd_addr(mem_rd_col),
+          .ram_rd_data(head_rd_data[bank])
+      );
+
+      bgn_ram_1r1w #(
+          .WIDTH (BGN_POST_W),
+          .DEPTH (BODY_DEPTH),
+          .ADDR_W(BODY_ADDR_W)
+      ) u_body (
+          .clk        (clk),
+          .ram_wr_en  (mem_wr_en && wr_body),
+          .ram_wr_addr(wr_body_addr),
+          .ram_wr_data(wr_lane_data[wr_lane]),
+          .ram_rd_en  (mem_rd_en && rd_in_body),
+          .ram_rd_addr(rd_body_addr),
+          .ram_rd_data(body_rd_data[bank])
+      );
+
+      always @(posedge clk) begin
+        if (mem_rd_en) begin
+          rd_head_sel_q[bank] <= !rd_in_body;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (mem_rd_en) begin
+      rd_base_q <= mem_rd_base;
+    end
+  end
+
+  // BANKS TO LANES
+  wire [BGN_MSG_W-1:0] dir_data[0:BGN_LANES-1];
+  wire [3:0] rd_wrap_rot = rd_base_q[3:0] - mem_z[3:0];
+  wire [8:0] rd_span = {1'b0, mem_z} - {1'b0, rd_base_q};
+
+  generate
+    for (bank = 0; bank < BGN_LANES; bank = bank + 1) begin : g_dir
+      assign dir_data[bank] = rd_head_sel_q[bank] ?
+          head_rd_data[bank][BGN_MSG_W-1:0] : body_rd_data[bank][BGN_MSG_W-1:0];
+    end
+
+    for (lane = 0; lane < BGN_LANES; lane = lane + 1) begin : g_rd_lane
+      localparam [3:0] LANE = lane;
+      wire [3:0] dir_bank = LANE + rd_base_q[3:0];
+      wire [3:0] wrap_bank = LANE + rd_wrap_rot;
+
+      always @(posedge clk) begin
+        mem_rd_post[lane*BGN_MSG_W+:BGN_MSG_W] <= ({5'd0, LANE} < rd_span) ?
+            dir_data[dir_bank] : head_rd_data[wrap_bank][BGN_MSG_W-1:0];
+      end
+    end
+  endgenerate
+
+  // C2V STORES
+  reg c2v_rd_en_q;
+  reg [BGN_C2V_ADDR_W-1:0] c2v_rd_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c2v_rd_en_q <= 1'b0;
+    end else begin
+      c2v_rd_en_q <= mem_c2v_rd_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    c2v_rd_addr_q <= mem_c2v_rd_addr;
+  end
+
+  generate
+    for (lane = 0; lane < BGN_LANES; lane = lane + 1) begin : g_c2v
+      bgn_ram_1r1w #(
+          .WIDTH (BGN_C2V_W),
+          .DEPTH (BGN_C2V_DEPTH),
+          .ADDR_W(BGN_C2V_ADDR_W)
+      ) u_c2v (
+          .clk        (clk),
+          .ram_wr_en  (mem_c2v_wr_en && mem_c2v_wr_mask[lane]),
+          .ram_wr_addr(mem_c2v_wr_addr),
+          .ram_wr_data(mem_c2v_wr_data[lane*BGN_C2V_W+:BGN_C2V_W]),
+          .ram_rd_en  (c2v_rd_en_q),
+          .ram_rd_addr(c2v_rd_addr_q),
+          .ram_rd_data(mem_rd_c2v[lane*BGN_C2V_W+:BGN_C2V_W])
+      );
+    end
+  endgenerate
+
+endmodule

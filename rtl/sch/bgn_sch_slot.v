@@ -1,0 +1,139 @@
+// Decision writes to the claimed soft slot, held back until the stop test of the layer before.
+module bgn_sch_slot (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         slot_flush,
+    input  wire [  7:0] slot_z,
+    input  wire         slot_sel,
+    input  wire [  5:0] slot_tests_done,
+    input  wire         slot_stop,
+    input  wire [  5:0] slot_stop_layer,
+    input  wire         slot_push,
+    input  wire [  5:0] slot_push_layer,
+    input  wire [  5:0] slot_push_col,
+    input  wire [  7:0] slot_push_base,
+    input  wire [  4:0] slot_push_live,
+    input  wire [ 95:0] slot_push_dec,
+    output reg  [ 15:0] sch_slot_wr_en,
+    output reg          sch_slot_wr_slot,
+    output reg  [143:0] sch_slot_wr_addr,
+    output reg  [ 95:0] sch_slot_wr_data,
+    output reg  [  5:0] slot_wr_layer,
+    output wire         slot_idle
+);
+
+  `include "bgn_defs.vh"
+
+  localparam integer DEPTH = 64;
+  localparam integer ADDR_W = 6;
+  localparam integer ENTRY_W = 6 + 6 + 8 + 5 + 96;
+
+  // PENDING DECISIONS
+  wire head_valid;
+  wire [ENTRY_W-1:0] head;
+  wire pop;
+  wire drop;
+
+  bgn_sch_queue #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_flush(slot_flush || drop),
+      .queue_push(slot_push),
+      .queue_push_data({
+        slot_push_dec, slot_push_live, slot_push_base, slot_push_col, slot_push_layer
+      }),
+      .queue_pop(pop),
+      .queue_valid(head_valid),
+      .queue_head(head)
+  );
+
+  wire [5:0] head_layer = head[5:0];
+  wire [5:0] head_col = head[11:6];
+  wire [7:0] head_base = head[19:12];
+  wire [4:0] head_live = head[24:20];
+  wire [95:0] head_dec = head[120:25];
+
+  // A layer's decisions go out once the test of the layer before it has
+  // passed without a stop; a stop drops the rest of the queue, which is all
+  // from later layers
+  wire release_ok = (head_layer <= slot_tests_done);
+  assign drop = head_valid && slot_stop && (head_layer > slot_stop_layer);
+
+  // BANK MAPPING
+  wire [8:0] col_row = {3'd0, head_col} * 9'd12;
+  wire [8:0] span = {1'b0, slot_z} - {1'b0, head_base};
+  reg [15:0] dir_live;
+  reg [15:0] wrap_live;
+  reg [8:0] dir_row[0:15];
+  reg [5:0] dir_dec[0:15];
+  reg [5:0] wrap_dec[0:15];
+  reg [3:0] dir_lane;
+  reg [8:0] dir_sym;
+  reg [8:0] wrap_lane;
+  integer bank;
+
+  always @(*) begin
+    for (bank = 0; bank < BGN_LANES; bank = bank + 1) begin
+      dir_lane        = bank[3:0] - head_base[3:0];
+      dir_sym         = {1'b0, head_base} + {5'd0, dir_lane};
+      dir_live[bank]  = ({1'b0, dir_lane} < head_live) && (dir_sym < {1'b0, slot_z});
+      dir_row[bank]   = col_row + {5'd0, dir_sym[7:4]};
+      dir_dec[bank]   = head_dec[dir_lane*6+:6];
+      wrap_lane       = bank[8:0] + span;
+      wrap_live[bank] = (wrap_lane < {4'd0, head_live});
+      wrap_dec[bank]  = head_dec[wrap_lane[3:0]*6+:6];
+    end
+  end
+
+  wire [15:0] split = dir_live & wrap_live;
+
+  // WRITE PASSES
+  // A bank that takes a direct and a wrapped symbol of one window writes the
+  // wrapped one (row 0) in a second pass
+  reg second_q;
+  wire go = head_valid && release_ok && !drop && !slot_flush;
+  assign pop = go && (second_q || (split == 16'd0));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q <= 1'b0;
+    end else if (slot_flush || drop) begin
+      second_q <= 1'b0;
+    end else if (go) begin
+      second_q <= !second_q && (split != 16'd0);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_slot_wr_en <= 16'd0;
+    end else if (!go) begin
+      sch_slot_wr_en <= 16'd0;
+    end else if (second_q) begin
+      sch_slot_wr_en <= split;
+    end else begin
+      sch_slot_wr_en <= dir_live | wrap_live;
+    end
+  end
+
+  always @(posedge clk) begin
+    sch_slot_wr_slot <= slot_sel;
+    slot_wr_layer    <= head_layer;
+    for (bank = 0; bank < BGN_LANES; bank = bank + 1) begin
+      if (dir_live[bank] && !second_q) begin
+        sch_slot_wr_addr[bank*9+:9] <= dir_row[bank];
+        sch_slot_wr_data[bank*6+:6] <= dir_dec[bank];
+      end else begin
+        sch_slot_wr_addr[bank*9+:9] <= col_row;
+        sch_slot_wr_data[bank*6+:6] <= wrap_dec[bank];
+      end
+    end
+  end
+
+  assign slot_idle = !head_valid && (sch_slot_wr_en == 16'd0);
+
+endmodule

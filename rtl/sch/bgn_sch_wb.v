@@ -1,0 +1,244 @@
+// Write-back of the soft engine: edge context, CNU to VNU, posterior, c2v, stamps, syndromes and slot.
+module bgn_sch_wb (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          wb_live,
+    input  wire          edge_valid,
+    input  wire [   5:0] edge_col,
+    input  wire [   7:0] edge_base,
+    input  wire [   4:0] edge_live,
+    input  wire [   5:0] edge_coef,
+    input  wire [   9:0] edge_c2v_addr,
+    input  wire [   5:0] edge_layer,
+    input  wire [   3:0] edge_group,
+    input  wire          edge_last,
+    input  wire          edge_layer_end,
+    input  wire [  95:0] edge_old_dec,
+    input  wire          cnu_out_valid,
+    input  wire          cnu_out_first,
+    input  wire [3327:0] cnu_out_c2v,
+    input  wire [3327:0] cnu_out_v2c,
+    output wire          vnu_in_valid,
+    output wire [3327:0] vnu_in_c2v,
+    output wire [3327:0] vnu_in_v2c,
+    output wire [   5:0] vnu_in_coef,
+    input  wire          vnu_out_valid,
+    input  wire [2255:0] vnu_out_c2v,
+    input  wire [3327:0] vnu_out_post,
+    input  wire [ 111:0] vnu_out_floor,
+    input  wire [  95:0] vnu_out_dec,
+    output wire          mem_wr_en,
+    output wire [   5:0] mem_wr_col,
+    output wire [   7:0] mem_wr_base,
+    output wire [   4:0] mem_wr_live,
+    output wire [3439:0] mem_wr_post,
+    output wire          mem_c2v_wr_en,
+    output wire [   9:0] mem_c2v_wr_addr,
+    output wire [  15:0] mem_c2v_wr_mask,
+    output wire [2255:0] mem_c2v_wr_data,
+    output wire          stamp_valid,
+    output wire [   5:0] stamp_col,
+    output wire [   3:0] stamp_group,
+    output wire [   2:0] stamp_layer,
+    output wire          wb_upd_valid,
+    output wire [   5:0] wb_upd_col,
+    output wire [   7:0] wb_upd_base,
+    output wire [  15:0] wb_upd_mask,
+    output wire [  95:0] wb_upd_old,
+    output wire [  95:0] wb_upd_new,
+    output wire          wb_upd_last,
+    output wire [   5:0] wb_upd_layer,
+    output wire [   4:0] wb_upd_live,
+    output wire          wb_busy
+);
+
+  `include "bgn_defs.vh"
+
+  localparam integer CTX_DEPTH = 128;
+  localparam integer CTX_ADDR_W = 7;
+  localparam integer CHECKS = 64;
+  localparam integer CHECK_ADDR_W = 6;
+  localparam integer VNU_SIDE_DEPTH = 32;
+  localparam integer VNU_SIDE_ADDR_W = 5;
+
+  // Context fields, low to high
+  localparam integer CTX_COL_LSB = 0;
+  localparam integer CTX_BASE_LSB = CTX_COL_LSB + 6;
+  localparam integer CTX_LIVE_LSB = CTX_BASE_LSB + 8;
+  localparam integer CTX_ADDR_LSB = CTX_LIVE_LSB + 5;
+  localparam integer CTX_LAYER_LSB = CTX_ADDR_LSB + 10;
+  localparam integer CTX_GROUP_LSB = CTX_LAYER_LSB + 6;
+  localparam integer CTX_END_BIT = CTX_GROUP_LSB + 4;
+  localparam integer CTX_OLD_LSB = CTX_END_BIT + 1;
+  localparam integer CTX_COEF_LSB = CTX_OLD_LSB + 96;
+  localparam integer SIDE_W = CTX_COEF_LSB;
+  localparam integer CTX_W = CTX_COEF_LSB + 6;
+
+  // EDGE CONTEXT STORE
+  wire edge_take = edge_valid && wb_live;
+  reg [CTX_ADDR_W-1:0] ctx_wr_ptr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_wr_ptr_q <= {CTX_ADDR_W{1'b0}};
+    end else if (!wb_live) begin
+      ctx_wr_ptr_q <= {CTX_ADDR_W{1'b0}};
+    end else if (edge_take) begin
+      ctx_wr_ptr_q <= ctx_wr_ptr_q + 1'b1;
+    end
+  end
+
+  wire [CTX_W-1:0] ctx_wr_data = {
+    edge_coef,
+    edge_old_dec,
+    edge_layer_end,
+    edge_group,
+    edge_layer,
+    edge_c2v_addr,
+    edge_live,
+    edge_base,
+    edge_col
+  };
+
+  // Last edge of every check not yet returned by the CNU
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire check_valid;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CTX_ADDR_W-1:0] check_head;
+  wire cnu_take = cnu_out_valid && wb_live;
+
+  bgn_sch_queue #(
+      .WIDTH (CTX_ADDR_W),
+      .DEPTH (CHECKS),
+      .ADDR_W(CHECK_ADDR_W)
+  ) u_checks (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .queue_flush    (!wb_live),
+      .queue_push     (edge_take && edge_last),
+      .queue_push_data(ctx_wr_ptr_q),
+      .queue_pop      (cnu_take && cnu_out_first),
+      .queue_valid    (check_valid),
+      .queue_head     (check_head)
+  );
+
+  // The CNU returns a check's edges last first
+  reg [CTX_ADDR_W-1:0] ctx_rd_prev_q;
+  wire [CTX_ADDR_W-1:0] ctx_rd_addr = cnu_out_first ? check_head : ctx_rd_prev_q - 1'b1;
+  wire [CTX_W-1:0] ctx_rd_data;
+
+  always @(posedge clk) begin
+    if (cnu_take) begin
+      ctx_rd_prev_q <= ctx_rd_addr;
+    end
+  end
+
+  bgn_ram_1r1w #(
+      .WIDTH (CTX_W),
+      .DEPTH (CTX_DEPTH),
+      .ADDR_W(CTX_ADDR_W)
+  ) u_ctx (
+      .clk        (clk),
+      .ram_wr_en  (edge_take),
+      .ram_wr_addr(ctx_wr_ptr_q),
+      .ram_wr_data(ctx_wr_data),
+      .ram_rd_en  (cnu_take),
+      .ram_rd_addr(ctx_rd_addr),
+      .ram_rd_data(ctx_rd_data)
+  );
+
+  // CNU OUTPUT TO VNU
+  // The CNU output is registered so that the edge's coefficient, read from the
+  // context store, arrives with it
+  reg cr_valid_q;
+  reg [BGN_LANES*BGN_MSG_W-1:0] cr_c2v_q;
+  reg [BGN_LANES*BGN_MSG_W-1:0] cr_v2c_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_valid_q <= 1'b0;
+    end else begin
+      cr_valid_q <= cnu_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cnu_take) begin
+      cr_c2v_q <= cnu_out_c2v;
+      cr_v2c_q <= cnu_out_v2c;
+    end
+  end
+
+  assign vnu_in_valid = cr_valid_q && wb_live;
+  assign vnu_in_c2v   = cr_c2v_q;
+  assign vnu_in_v2c   = cr_v2c_q;
+  assign vnu_in_coef  = ctx_rd_data[CTX_COEF_LSB+:6];
+
+  // VNU SIDEBAND
+  wire side_valid;
+  wire [SIDE_W-1:0] side;
+
+  bgn_sch_queue #(
+      .WIDTH (SIDE_W),
+      .DEPTH (VNU_SIDE_DEPTH),
+      .ADDR_W(VNU_SIDE_ADDR_W)
+  ) u_side (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .queue_flush    (1'b0),
+      .queue_push     (vnu_in_valid),
+      .queue_push_data(ctx_rd_data[SIDE_W-1:0]),
+      .queue_pop      (vnu_out_valid),
+      .queue_valid    (side_valid),
+      .queue_head     (side)
+  );
+
+  // WRITES
+  wire w_valid = vnu_out_valid && side_valid && wb_live;
+  wire [4:0] w_live = side[CTX_LIVE_LSB+:5];
+  reg [BGN_LANES-1:0] w_mask;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < BGN_LANES; lane = lane + 1) begin
+      w_mask[lane] = (lane < w_live);
+    end
+  end
+
+  genvar post_lane;
+  generate
+    for (post_lane = 0; post_lane < BGN_LANES; post_lane = post_lane + 1) begin : g_post
+      assign mem_wr_post[post_lane*BGN_POST_W+:BGN_POST_W] = {
+        vnu_out_floor[post_lane*BGN_COST_W+:BGN_COST_W],
+        vnu_out_post[post_lane*BGN_MSG_W+:BGN_MSG_W]
+      };
+    end
+  endgenerate
+
+  assign mem_wr_en       = w_valid;
+  assign mem_wr_col      = side[CTX_COL_LSB+:6];
+  assign mem_wr_base     = side[CTX_BASE_LSB+:8];
+  assign mem_wr_live     = w_live;
+  assign mem_c2v_wr_en   = w_valid;
+  assign mem_c2v_wr_addr = side[CTX_ADDR_LSB+:10];
+  assign mem_c2v_wr_mask = w_mask;
+  assign mem_c2v_wr_data = vnu_out_c2v;
+
+  assign stamp_valid     = w_valid;
+  assign stamp_col       = side[CTX_COL_LSB+:6];
+  assign stamp_group     = side[CTX_GROUP_LSB+:4];
+  assign stamp_layer     = side[CTX_LAYER_LSB+:3];
+
+  assign wb_upd_valid    = w_valid;
+  assign wb_upd_col      = side[CTX_COL_LSB+:6];
+  assign wb_upd_base     = side[CTX_BASE_LSB+:8];
+  assign wb_upd_mask     = w_mask;
+  assign wb_upd_old      = side[CTX_OLD_LSB+:96];
+  assign wb_upd_new      = vnu_out_dec;
+  assign wb_upd_last     = side[CTX_END_BIT];
+  assign wb_upd_layer    = side[CTX_LAYER_LSB+:6];
+  assign wb_upd_live     = w_live;
+
+  assign wb_busy         = cr_valid_q || side_valid;
+
+endmodule

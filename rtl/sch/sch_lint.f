@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+-f rtl/sch/sch.f
