@@ -43,3 +43,32 @@ synth-col_acc     bgn_col_acc   118,937   14,078        +1,682.0                
 ================  ============  ========  ============  ======================  ========
 
 Both units meet 400 MHz at the slow corner without changes. bgn_llr has 10,663 flip-flops. Its worst path runs from the die table through the LLR lookup and the half sort into the first pipeline register. The run times were measured on a shared machine and vary with its load.
+
+Whole instance
+--------------
+
+``make synth-top``, or its alias ``make synth``, synthesizes bgn_top with every unit of ``rtl/bgn_top.f`` and their RAM macros. It uses the unit script and constraints above, so the instance is timed at 400 MHz at the slow corner with an ideal clock and 0 ps port delays.
+
+While the top's file lists carry no CNU lane, the instance is synthesized flat into $(BUILD)/synth-top-flat. With the soft engine in, a flat run would be several million cells, because one bgn_cnu_lane is already about 208,000 cells and the instance has sixteen. That is far beyond two hours of Yosys and ABC and more memory than the shared build machine has. The target then keeps the lanes as hierarchy and makes two runs:
+
+* synth-top-lane synthesizes and times bgn_cnu_lane alone, as ``make synth-cnu`` does,
+* synth-top-rest synthesizes bgn_top with every bgn_cnu_lane instance read as a black box (the slang option ``--blackboxed-module``) and times the rest of the instance.
+
+The instance line adds the lane's figures once for every black-box instance that the rest netlist contains. TOP_SYN_HIER=0 or 1 on the make command line forces either form.
+
+Note that a path which enters or leaves a lane is cut at the black box in the rest run and sees only the 0 ps port delays in the lane run, so it is not timed end to end. OpenSTA reads no parameter overrides, so they are removed from the black-box instances before timing, and the netlist as Yosys wrote it is kept as netlist_params.v.
+
+The target prints one line for each part and fails when a run fails or a figure is missing from its reports:
+
+============  =================================================================
+line          content
+============  =================================================================
+flat          bgn_top, when the lists carry no lane
+bgn_cnu_lane  one lane
+bgn_top rest  the instance without its lanes
+instance      rest plus the lane figures times the number of lane instances
+============  =================================================================
+
+Each line gives the cell count, the number of RAM macros, the standard-cell area, the macro area and the worst setup slack. The macro area is read from the fakeram and fakeregfile libraries, because the Yosys area covers standard cells only. The slack of the instance line is the worse of the two runs. Per-unit figures come from the unit targets, since a flat netlist no longer shows which unit a cell belongs to.
+
+No whole-instance figures are recorded here yet.

@@ -1,7 +1,693 @@
+#include <algorithm>
+#include <cstdio>
+#include <memory>
+#include <string>
+
 #include "tb_tests.h"
 
 namespace tb {
 
-void register_power(std::vector<TestInfo>& tests) { (void)tests; }
+static uint32_t read_stat(Env& env, int index) { return env.read_reg(stat_reg(index)); }
+
+static void expect_reg(Env& env, uint16_t address, uint32_t want, const char* name) {
+  const uint32_t seen = env.read_reg(address);
+  if (seen != want) {
+    char text[120];
+    std::snprintf(text, sizeof text, "%s (0x%04x) reads 0x%08x, expected 0x%08x", name, address, seen, want);
+    env.fail(text);
+  }
+}
+
+static void need_soft_engine(Env& env) {
+  if (!env.soft_engine) env.fail("the soft engine is not in this build");
+}
+
+// Q-CHANNEL RULES
+// Follows every request from the edge at which QREQn is first sampled low to its answer, and
+// checks the answer against what the command port did in between.
+class QRules {
+ public:
+  explicit QRules(Env& env) : env_(env) {}
+
+  void sample() {
+    const Vbgn_top& top = *env_.top;
+    const uint64_t now = env_.cycle();
+    if (env_.in_reset() || env_.edges_since_release() < 2) {
+      open_ = false;
+      return;
+    }
+    if (top.qreq_n) {
+      open_ = false;
+      return;
+    }
+    if (!open_) {
+      open_ = true;
+      answered_ = false;
+      low_edge_ = now;
+      header_closing_ = header_waiting_ = data_waiting_ = false;
+      ++requests;
+    }
+    if (answered_) return;
+
+    // An answer seen at this edge was registered at the one before, so this edge's port activity
+    // is counted only after the answer is judged
+    if (!top.qaccept_n) {
+      answered_ = true;
+      accepted = true;
+      denied = false;
+      answer_edge = now;
+      if (header_closing_) env_.fail("Q-channel accepted although a header was taken in the closing cycle");
+      if (header_waiting_) env_.fail("Q-channel accepted although a header was offered while it waited");
+      if (env_.sb.active_count()) env_.fail("Q-channel accepted with a tag active");
+      if (!env_.dram.quiet()) env_.fail("Q-channel accepted with AXI transfers outstanding");
+      if (top.m_cpl_tvalid) env_.fail("Q-channel accepted with a completion queued");
+      if (top.tok_req || top.tok_gnt) env_.fail("Q-channel accepted with the token requested or held");
+    } else if (top.qdeny) {
+      answered_ = true;
+      accepted = false;
+      denied = true;
+      answer_edge = now;
+      if (!header_closing_ && !header_waiting_ && !data_waiting_)
+        env_.fail("Q-channel denied with no header in the closing cycle and nothing offered");
+    }
+    if (answered_) return;
+
+    const bool header_now = env_.cmd.last_header_cycle == now && env_.cmd.beats_accepted > 0;
+    if (header_now && now > low_edge_) {
+      char text[120];
+      std::snprintf(text, sizeof text, "header accepted %llu edges after QREQn fell",
+                    static_cast<unsigned long long>(now - low_edge_));
+      env_.fail(text);
+    }
+    if (header_now) header_closing_ = true;
+    if (env_.cmd.offering()) (env_.cmd.beat_in_frame() == 0 ? header_waiting_ : data_waiting_) = true;
+    if (top.s_cmd_tvalid && !env_.cmd.offering()) data_waiting_ = true;
+  }
+
+  bool header_in_closing() const { return header_closing_; }
+  bool header_offered() const { return header_waiting_; }
+  uint64_t low_edge() const { return low_edge_; }
+
+  uint64_t requests = 0;
+  bool accepted = false;
+  bool denied = false;
+  uint64_t answer_edge = 0;
+
+ private:
+  Env& env_;
+  bool open_ = false;
+  bool answered_ = false;
+  uint64_t low_edge_ = 0;
+  bool header_closing_ = false;
+  bool header_waiting_ = false;
+  bool data_waiting_ = false;
+};
+
+static std::shared_ptr<QRules> watch_qchannel(Env& env) {
+  auto rules = std::make_shared<QRules>(env);
+  env.monitors.push_back([rules] { rules->sample(); });
+  return rules;
+}
+
+static void wait_answer(Env& env, uint64_t limit) {
+  env.run_until([&] { return env.qchannel.accepted() || env.qchannel.denied(); }, limit, "a Q-channel answer");
+}
+
+// Holds the instance stopped for a while and checks that it stays quiet: no header is taken, the
+// soft enable stays off and the registers still answer.
+static void hold_stopped(Env& env, int cycles) {
+  const uint32_t soft_before = read_stat(env, kStatSoftCycles);
+  const uint32_t status = env.read_reg(kRegStatus);
+  if (!((status >> 16) & 1)) env.fail("STATUS does not show the Q-channel stop");
+  if (status & 63) env.fail("STATUS shows active tags while stopped");
+  env.run(cycles);
+  if (read_stat(env, kStatSoftCycles) != soft_before) env.fail("soft engine enabled while stopped");
+}
+
+static void resume(Env& env) {
+  env.qchannel.request_run();
+  env.run_until([&] { return !env.qchannel.accepted() && !env.qchannel.denied(); }, 200,
+                "the Q-channel to return to run");
+}
+
+// QREQN AGAINST A HEADER
+// QREQn falls at a set offset from the cycle a header is first offered (negative: QREQn first).
+static void test_qchannel_races(Env& env) {
+  setup_default(env, false);
+  auto rules = watch_qchannel(env);
+  const auto& code = bgn::default_code();
+  const int offsets[] = {-3, -2, -1, 0, 0, 1, 2, 3, 8, 300};
+  for (int offset : offsets) {
+    env.wait_idle();
+    env.run(env.uniform(20, 40));
+    env.cmd.hold = true;
+    const int id = env.decodable_job(0, env.take_tag(), 3);
+    const int offer_step = std::max(0, -offset);
+    const int stop_step = std::max(0, offset);
+    for (int step = 0; step <= std::max(offer_step, stop_step); ++step) {
+      if (step == offer_step) env.cmd.hold = false;
+      if (step == stop_step) env.qchannel.request_stop();
+      env.tick();
+    }
+    wait_answer(env, 40000);
+
+    char text[160];
+    std::snprintf(text, sizeof text, "offset %d: %s, header %s", offset,
+                  env.qchannel.accepted() ? "accepted" : "denied",
+                  rules->header_in_closing() ? "taken in the closing cycle"
+                  : rules->header_offered()  ? "offered while waiting"
+                                             : "taken before QREQn fell");
+    env.note(text);
+    if (offset == 0 && !env.qchannel.denied()) env.fail("QREQn falling as the header was offered was not denied");
+    if (offset >= 300 && !env.qchannel.accepted()) env.fail("QREQn after the whole frame was taken was not accepted");
+
+    // A header that came after the accept waits for the resume
+    if (env.qchannel.accepted()) {
+      if (env.sb.job(id).state == Job::kActive) env.fail("accepted while the job was active");
+      hold_stopped(env, 40);
+      const int waiting = env.sb.job(id).state == Job::kBuilt ? id : env.decodable_job(0, env.take_tag(), 2);
+      env.run(60);
+      if (env.sb.job(waiting).state != Job::kBuilt) env.fail("header accepted while stopped");
+      resume(env);
+      env.wait_job(waiting);
+    } else {
+      env.run(env.uniform(0, 30));
+      resume(env);
+    }
+    env.wait_job(id);
+  }
+
+  // Work pending at the request: a stalled completion, then write responses held back
+  env.wait_idle();
+  env.cpl.stall = true;
+  const int stalled = env.decodable_job(0, env.take_tag(), 3);
+  env.run_until([&] { return env.top->m_cpl_tvalid != 0; }, 20000, "a queued completion");
+  env.qchannel.request_stop();
+  env.run(200);
+  if (env.qchannel.accepted() || env.qchannel.denied()) env.fail("Q-channel answered with a completion queued");
+  env.cpl.stall = false;
+  wait_answer(env, 200);
+  if (!env.qchannel.accepted()) env.fail("denied after the queued completion left");
+  if (env.sb.job(stalled).state != Job::kDone) env.fail("accepted before the completion left");
+  resume(env);
+
+  env.dram.config.b_latency_max = 400;
+  const int slow = env.decodable_job(0, env.take_tag(), 3);
+  env.run_until([&] { return env.dram.writes_outstanding() > 0 && env.cmd.idle() && !env.cmd.offering(); }, 20000,
+                "write bursts in flight");
+  env.qchannel.request_stop();
+  wait_answer(env, 40000);
+  if (!env.qchannel.accepted()) env.fail("denied while only write responses were outstanding");
+  if (env.sb.job(slow).state != Job::kDone) env.fail("accepted before the write responses returned");
+  hold_stopped(env, 20);
+  resume(env);
+  env.dram.config.b_latency_max = 0;
+
+  env.decode_job(0, env.take_tag(), false, light_channel(code, 4));
+  env.finish();
+  env.check_statistics();
+}
+
+// RESET AND THE FIRST ACCESS AFTER IT
+// Registers, codes and statistics after a reset. The scoreboard's counts restart at the reset, so
+// the statistics hold only what completed since.
+static void expect_reset_state(Env& env) {
+  expect_reg(env, kRegCtrl, kCtrlReset, "CTRL");
+  expect_reg(env, kRegHddIter, 16, "HDD_ITER");
+  expect_reg(env, kRegEmsIter, 8, "EMS_ITER");
+  expect_reg(env, kRegCycleLimit, 0, "CYCLE_LIMIT");
+  env.check_statistics();
+  for (int c = 0; c < kCodes; ++c) expect_reg(env, code_reg(c, kRegCodeCtrl), 0, "CODE_CTRL");
+  const uint32_t status = env.read_reg(kRegStatus);
+  if ((status & 63) || ((status >> 8) & 15) != kPages || ((status >> 16) & 1))
+    env.fail("STATUS after reset is not idle with 8 free pages");
+}
+
+// Reset held for a few cycles; the first accesses are placed relative to its release.
+static void reset_with_first_access(Env& env, bool header_through_reset) {
+  env.assert_reset();
+  env.run(env.uniform(1, 3));
+  const int header = header_through_reset ? env.raw_header(kOpDecodeHard, env.take_tag(), 0, 288) : -1;
+  env.run(1);
+  if (!header_through_reset) env.qchannel.request_stop();
+  env.run(1);
+  env.release_reset();
+  const uint64_t e0 = env.cycle();
+
+  // APB setup phase at E1, so the access completes at E3
+  env.apb_master.idle_max = 0;
+  env.apb_master.start(false, kRegStatus, 0);
+  env.run_until([&] { return !env.apb_master.busy(); }, 100, "the first APB access");
+  env.apb_master.idle_max = 3;
+  if (env.apb_master.result().done_cycle != e0 + 3) env.fail("APB access with its setup phase at E1 did not end at E3");
+
+  if (header_through_reset) {
+    env.run_until([&] { return env.sb.job(header).state != Job::kBuilt; }, 100, "the first header");
+    if (env.cmd.last_header_cycle != e0 + 2) env.fail("header offered through reset not accepted at E2");
+    env.wait_job(header);
+    if (env.sb.job(header).status_seen != bgn::kStCodeError) env.fail("header before any code load not CODE_ERROR");
+  } else {
+    // QREQn low from E0 on an idle instance is accepted once the synchronized reset ends
+    wait_answer(env, 200);
+    if (!env.qchannel.accepted()) env.fail("Q-channel request from E0 on an idle instance was denied");
+    resume(env);
+  }
+  expect_reset_state(env);
+}
+
+static void test_reset_ports(Env& env) {
+  auto rules = watch_qchannel(env);
+  const auto& code = bgn::default_code();
+  env.monitors.push_back([&env] {
+    if (env.in_reset() && env.top->tok_req) env.fail("tok_req high while rst_n is low");
+  });
+
+  // Reset while a frame is loading
+  setup_default(env, false);
+  env.cmd.gap = 0.3;
+  env.decodable_job(0, env.take_tag(), 4);
+  env.run_until([&] { return env.cmd.beat_in_frame() > 100; }, 4000, "a frame half loaded");
+  env.cmd.gap = 0.0;
+  reset_with_first_access(env, true);
+
+  // Reset while the fast path decodes
+  setup_default(env, true);
+  const int decoding = env.decodable_job(0, env.take_tag(), 4);
+  env.run_until([&] { return env.sb.job(decoding).loaded; }, 4000, "a frame loaded");
+  env.run(env.uniform(50, 400));
+  reset_with_first_access(env, false);
+
+  // Reset with write bursts open and their responses held back
+  setup_default(env, false);
+  env.dram.config.b_latency_max = 300;
+  env.dram.config.w_ready = 0.5;
+  for (int i = 0; i < 3; ++i) env.decodable_job(0, env.take_tag(), 3);
+  env.run_until([&] { return env.dram.writes_outstanding() >= 2; }, 20000, "write bursts outstanding");
+  reset_with_first_access(env, true);
+  env.dram.config.b_latency_max = 0;
+  env.dram.config.w_ready = 1.0;
+
+  // Reset with a completion waiting at the port
+  setup_default(env, false);
+  env.cpl.stall = true;
+  env.decodable_job(0, env.take_tag(), 2);
+  env.run_until([&] { return env.top->m_cpl_tvalid != 0; }, 20000, "a queued completion");
+  env.run(10);
+  env.cpl.stall = false;
+  reset_with_first_access(env, false);
+
+  // Reset while stopped by the Q-channel
+  setup_default(env, false);
+  env.run(20);
+  env.qchannel.request_stop();
+  wait_answer(env, 200);
+  if (!env.qchannel.accepted()) env.fail("idle instance denied the Q-channel request");
+  env.qchannel.request_run();
+  reset_with_first_access(env, true);
+
+  // Reset while a deny is held
+  setup_default(env, false);
+  env.cmd.hold = true;
+  env.decodable_job(0, env.take_tag(), 2);
+  env.cmd.hold = false;
+  env.qchannel.request_stop();
+  wait_answer(env, 2000);
+  if (!env.qchannel.denied()) env.fail("request with a header offered was not denied");
+  env.run(5);
+  env.qchannel.request_run();
+  reset_with_first_access(env, false);
+
+  // Clean traffic after the last reset
+  setup_default(env, false);
+  for (int i = 0; i < 4; ++i) env.decode_job(0, env.take_tag(), false, light_channel(code, 5));
+  env.finish();
+  env.check_statistics();
+  if (rules->requests < 3) env.fail("fewer Q-channel requests than planned");
+}
+
+// Encode traffic: reset with read bursts outstanding and a frame half sent on the encoder stream.
+static void test_reset_encode(Env& env) {
+  if (!env.encoder) env.fail("the encoder is not in this build");
+  setup_default(env, false);
+  env.dram.config.r_latency_max = 200;
+  env.enc.ready_chance = 0.3;
+  for (int i = 0; i < 3; ++i) env.encode_job(0, env.take_tag());
+  env.run_until([&] { return env.dram.reads_outstanding() >= 2 && env.top->m_enc_tvalid; }, 20000,
+                "read bursts outstanding and a frame on the encoder stream");
+  reset_with_first_access(env, true);
+
+  setup_default(env, false);
+  for (int i = 0; i < 3; ++i) env.encode_job(0, env.take_tag());
+  env.run_until([&] { return env.dram.reads_outstanding() >= 1; }, 20000, "read bursts outstanding");
+  env.run(env.uniform(0, 40));
+  reset_with_first_access(env, false);
+
+  // Encode jobs right after the reset are compared with the model
+  setup_default(env, false);
+  env.encode_job(0, env.take_tag());
+  env.decodable_job(0, env.take_tag(), 3);
+  env.encode_job(0, env.take_tag());
+  env.finish();
+  env.check_statistics();
+}
+
+// STATISTICS CLEARED IN THE CYCLE OF A COUNT
+// A completion waits at the port while a counter is cleared through APB. TREADY is raised for a
+// single edge placed at the clear's edge plus an offset, so the count lands before, with or after
+// the clear.
+static void test_statistics_clear(Env& env) {
+  setup_default(env, false);
+  const auto& code = bgn::default_code();
+  const int cleared[] = {kStatCpl + bgn::kStOkFast, kStatFastIter, kStatFlip01, kStatFlip10};
+
+  // APB write latency, measured on the idle bus
+  env.apb_master.idle_max = 0;
+  uint64_t start = env.cycle();
+  env.write_reg(stat_reg(kStatDupTag), 0);
+  const uint64_t latency = env.apb_master.result().done_cycle - start;
+  char text[160];
+  std::snprintf(text, sizeof text, "statistics write takes %d wait states",
+                static_cast<int>(env.apb_master.result().wait_states));
+  env.note(text);
+
+  static const char* const kNames[] = {"CPL[OK_FAST]", "FAST_ITER", "FLIP01", "FLIP10"};
+  std::string wrong;
+  int round = 0;
+  for (int which = 0; which < 4; ++which)
+    for (int offset : {-2, -1, 0, 1, 2}) {
+      const int index = cleared[which];
+      env.wait_idle();
+      env.cpl.stall = true;
+      const int id = env.decodable_job(0, env.take_tag(), 6 + round % 5);
+      env.run_until([&] { return env.top->m_cpl_tvalid != 0; }, 20000, "a queued completion");
+      env.run(3);
+
+      start = env.cycle() + 6;
+      const uint64_t clear_edge = start + latency;
+      const uint64_t count_edge = clear_edge + offset;
+      while (env.cycle() <= std::max(clear_edge, count_edge) || env.apb_master.busy()) {
+        if (env.cycle() == start) env.apb_master.start(true, stat_reg(index), 0x1234);
+        env.cpl.stall = env.cycle() + 1 != count_edge;
+        env.tick();
+      }
+      env.cpl.stall = false;
+      if (env.apb_master.result().error) env.fail("statistics clear refused");
+      if (env.apb_master.result().done_cycle != clear_edge) env.fail("the clear did not land at the planned edge");
+      if (env.sb.job(id).done_cycle != count_edge) env.fail("the completion did not leave at the planned edge");
+
+      // Only a count after the clear survives it
+      const Job& job = env.sb.job(id);
+      const int iterations = (job.completion >> 16) & 31;
+      const uint32_t flips01 = (job.completion >> 24) & 0xFFFF;
+      const uint32_t flips10 = (job.completion >> 40) & 0xFFFF;
+      uint64_t own = 1;
+      if (index == kStatFastIter) own = iterations;
+      if (index == kStatFlip01) own = flips01;
+      if (index == kStatFlip10) own = flips10;
+      const uint64_t want = offset > 0 ? own : 0;
+      const uint32_t seen = read_stat(env, index);
+      std::snprintf(text, sizeof text, "%s cleared with the count at %+d cycles: reads %u, expected %llu",
+                    kNames[which], offset, seen, static_cast<unsigned long long>(want));
+      env.note(text);
+      if (own == 0) env.note("the completion carries a zero count for the cleared counter");
+      if (seen != want) wrong += std::string(wrong.empty() ? "" : "; ") + text;
+
+      // Carry on from what the counter holds, so the other counters are still compared
+      if (index == kStatCpl + bgn::kStOkFast) env.sb.cpl_count[bgn::kStOkFast] = seen;
+      if (index == kStatFastIter) env.sb.fast_iter = seen;
+      if (index == kStatFlip01) env.sb.flip01 = seen;
+      if (index == kStatFlip10) env.sb.flip10 = seen;
+      env.check_statistics();
+      ++round;
+    }
+  env.apb_master.idle_max = 3;
+  if (!wrong.empty()) env.fail(wrong);
+
+  env.decode_job(0, env.take_tag(), false, light_channel(code, 4));
+  env.finish();
+  env.check_statistics();
+}
+
+// BUDGET WRITTEN DURING TRAFFIC
+// With early stop off every job runs its whole budget, so the iteration count shows which value
+// the job was dispatched with. The write lands while the first job decodes and the second is
+// still loading, so the second and third are dispatched after it.
+static void refresh_expect(Env& env, int id) {
+  Job& job = env.sb.job(id);
+  job.expect = bgn::decode_job(env.code(job.code), env.regs, job.op == kOpDecodeSoft, job.hard,
+                               job.op == kOpDecodeSoft ? &job.soft_a : nullptr,
+                               job.op == kOpDecodeSoft ? &job.soft_b : nullptr, env.soft_engine, job.die);
+}
+
+static int iterations_of(Env& env, int id) { return (env.sb.job(id).completion >> 16) & 31; }
+
+static void test_budget_live(Env& env) {
+  setup_default(env, true);
+  env.set_ctrl(true, false);
+  const auto& code = bgn::default_code();
+  const int budgets[] = {5, 12, 1, 16};
+  int previous = 16;
+  for (int budget : budgets) {
+    env.wait_idle();
+    const int first = env.decode_job(0, env.take_tag(), false, light_channel(code, 3));
+    const int second = env.decode_job(0, env.take_tag(), false, light_channel(code, 3));
+    const int third = env.decode_job(0, env.take_tag(), false, light_channel(code, 3));
+    env.run_until([&] { return env.sb.job(first).loaded && env.cmd.beat_in_frame() > 60; }, 4000,
+                  "the second frame loading");
+    if (env.sb.job(first).state == Job::kDone) env.fail("first job completed before the budget write");
+    env.live_budget = true;
+    env.write_refused(kRegHddIter, 0);
+    env.write_refused(kRegHddIter, 17);
+    env.set_hdd_iter(budget);
+    env.live_budget = false;
+    if (env.sb.job(second).loaded) env.fail("second frame loaded before the budget write landed");
+    refresh_expect(env, second);
+    refresh_expect(env, third);
+    env.wait_job(first);
+    env.wait_job(second);
+    env.wait_job(third);
+    if (iterations_of(env, first) != previous) env.fail("the running job saw the new budget");
+    if (iterations_of(env, second) != budget || iterations_of(env, third) != budget)
+      env.fail("jobs dispatched after the write did not use the new budget");
+    previous = budget;
+  }
+  env.finish();
+  env.check_statistics();
+}
+
+// SOFT ENGINE
+static const int8_t kGradedTable[10] = {24, 12, 6, 2, -24, -12, -6, -2, 10, -10};
+
+static void soft_setup(Env& env) {
+  need_soft_engine(env);
+  setup_default(env, false);
+  env.load_llr_table(2, kGradedTable);
+}
+
+// A hard word that the fast path fails and the hard-input EMS decode corrects.
+static int fallback_word(Env& env, int tag) {
+  const auto& code = bgn::default_code();
+  for (int attempt = 0; attempt < 200; ++attempt) {
+    const auto sector = env.random_sector(0);
+    auto hard = env.codeword_plane(0, sector);
+    env.apply_channel(0, hard, light_channel(code, env.uniform(14, 40)));
+    const auto result = bgn::decode_job(code, env.regs, false, hard, nullptr, nullptr, true, 0);
+    if (result.status == bgn::kStOkSoft)
+      return env.decode_job_from(0, tag, false, std::move(hard), {}, {}, 0, ~0ull, Shape());
+  }
+  env.fail("no word found that needs the fallback");
+}
+
+// Polls SOFT_CYCLES until it stops rising and returns the edge at which the enable fell. While the
+// enable is on the counter rises by one an edge, so the read before the last rise dates the fall.
+static uint64_t soft_enable_fall(Env& env, uint64_t limit) {
+  const uint64_t start = env.cycle();
+  uint32_t last = read_stat(env, kStatSoftCycles);
+  uint64_t last_edge = env.apb_master.result().done_cycle;
+  uint64_t fall = last_edge;
+  int still = 0;
+  while (still < 4) {
+    if (env.cycle() - start > limit) env.fail("soft enable still on long after the engine went idle");
+    const uint32_t now = read_stat(env, kStatSoftCycles);
+    const uint64_t edge = env.apb_master.result().done_cycle;
+    if (now != last) {
+      if (now - last > edge - last_edge) env.fail("SOFT_CYCLES rose faster than one a cycle");
+      fall = last_edge + (now - last);
+      still = 0;
+    } else {
+      ++still;
+    }
+    last = now;
+    last_edge = edge;
+  }
+  return fall;
+}
+
+static void test_soft_idle_enable(Env& env) {
+  soft_setup(env);
+  const auto& code = bgn::default_code();
+  env.apb_master.idle_max = 0;
+  uint64_t request_fall = 0;
+  bool request_last = false;
+  env.monitors.push_back([&] {
+    if (request_last && !env.top->tok_req) request_fall = env.cycle();
+    request_last = env.top->tok_req;
+  });
+
+  // Fast-path and encode traffic never turn the soft engine on
+  env.write_reg(stat_reg(kStatSoftCycles), 0);
+  for (int i = 0; i < 4; ++i) env.decodable_job(0, env.take_tag(), 3);
+  if (env.encoder) env.encode_job(0, env.take_tag());
+  env.wait_idle();
+  env.run(kIdleEnableCycles + 4);
+  if (read_stat(env, kStatSoftCycles) != 0) env.fail("soft enable on during fast-path and encode traffic");
+
+  // One fallback job and one soft job, each followed by silence
+  for (int kind = 0; kind < 2; ++kind) {
+    request_fall = 0;
+    const int id = kind == 0 ? fallback_word(env, env.take_tag())
+                             : env.decode_job(0, env.take_tag(), true, light_channel(code, 60), 2);
+    env.run_until([&] { return request_fall != 0; }, 200000, "the token request to fall");
+    const uint64_t fall = soft_enable_fall(env, 20000);
+    char text[160];
+    std::snprintf(text, sizeof text, "%s job: soft enable fell %lld cycles after tok_req fell",
+                  kind == 0 ? "fallback" : "soft", static_cast<long long>(fall) - static_cast<long long>(request_fall));
+    env.note(text);
+    if (fall > request_fall + 2 * kIdleEnableCycles)
+      env.fail("soft enable stayed on more than 32 cycles after the last write of the codeword");
+    env.wait_job(id);
+    const uint32_t settled = read_stat(env, kStatSoftCycles);
+    env.run(200);
+    if (read_stat(env, kStatSoftCycles) != settled) env.fail("soft enable came back on with nothing queued");
+  }
+  env.apb_master.idle_max = 3;
+  env.finish();
+  env.check_statistics();
+}
+
+// Q-channel requests while the soft engine waits for or holds the token.
+static void test_qchannel_token(Env& env) {
+  soft_setup(env);
+  auto rules = watch_qchannel(env);
+
+  // Request withheld: the accept waits for the codeword, and nothing is offered, so no deny
+  env.token.withhold = true;
+  const int waiting = fallback_word(env, env.take_tag());
+  env.run_until([&] { return env.top->tok_req != 0; }, 20000, "a token request");
+  env.qchannel.request_stop();
+  env.run(500);
+  if (env.qchannel.accepted() || env.qchannel.denied()) env.fail("Q-channel answered while the token was requested");
+  env.token.withhold = false;
+  env.token.grant_delay_max = 20;
+  wait_answer(env, 200000);
+  if (!env.qchannel.accepted()) env.fail("request after the soft codeword was denied");
+  if (env.sb.job(waiting).state != Job::kDone) env.fail("accepted before the soft codeword completed");
+  hold_stopped(env, 40);
+  resume(env);
+
+  // Token held: the request lands in mid-decode
+  env.token.release_delay_max = 40;
+  const int holding = env.decode_job(0, env.take_tag(), true, light_channel(bgn::default_code(), 80), 2);
+  env.run_until([&] { return env.token.granted(); }, 20000, "the token");
+  env.run(100);
+  env.qchannel.request_stop();
+  wait_answer(env, 200000);
+  if (!env.qchannel.accepted()) env.fail("request during a soft decode was denied");
+  if (env.sb.job(holding).state != Job::kDone) env.fail("accepted before the soft codeword completed");
+  resume(env);
+
+  // Soft header offered while a fallback codeword waits for the grant
+  env.token.withhold = true;
+  const int blocked = fallback_word(env, env.take_tag());
+  env.run_until([&] { return env.top->tok_req != 0; }, 20000, "a token request");
+  env.cmd.hold = true;
+  const int offered = env.decode_job(0, env.take_tag(), true, light_channel(bgn::default_code(), 20), 2);
+  env.cmd.hold = false;
+  env.qchannel.request_stop();
+  wait_answer(env, 2000);
+  if (!env.qchannel.denied()) env.fail("request with a header offered was not denied");
+  env.run(20);
+  resume(env);
+  env.token.withhold = false;
+  env.wait_job(blocked);
+  env.wait_job(offered);
+  env.finish();
+  env.check_statistics();
+  if (rules->requests != 3) env.fail("Q-channel requests not all seen");
+}
+
+// Resets with the token requested, held, and a soft frame loading; each is followed by a soft
+// job at once, which must match the model (first touch after reset).
+static void test_reset_soft(Env& env) {
+  need_soft_engine(env);
+  env.monitors.push_back([&env] {
+    if (env.in_reset() && env.top->tok_req) env.fail("tok_req high while rst_n is low");
+  });
+  const auto& code = bgn::default_code();
+  for (int round = 0; round < 3; ++round) {
+    soft_setup(env);
+    env.token.withhold = round == 0;
+    if (round == 2) {
+      env.decode_job(0, env.take_tag(), true, light_channel(code, 40), 2);
+      env.run_until([&] { return env.cmd.beat_in_frame() > 400; }, 4000, "a soft frame half loaded");
+    } else {
+      env.decode_job(0, env.take_tag(), true, light_channel(code, 60), 2);
+      if (round == 0)
+        env.run_until([&] { return env.top->tok_req != 0; }, 20000, "a token request");
+      else
+        env.run_until([&] { return env.token.granted(); }, 20000, "the token");
+      env.run(env.uniform(1, 300));
+    }
+    reset_with_first_access(env, round != 1);
+    env.token.withhold = false;
+    if (env.top->tok_req) env.fail("tok_req high after reset");
+
+    soft_setup(env);
+    env.decode_job(0, env.take_tag(), true, light_channel(code, 50), 2);
+    fallback_word(env, env.take_tag());
+    env.finish();
+    env.check_statistics();
+  }
+}
+
+// EMS_ITER written while one soft codeword decodes and the next is loading.
+static void test_ems_budget_live(Env& env) {
+  soft_setup(env);
+  env.set_ctrl(true, true);
+  const auto& code = bgn::default_code();
+  const int budgets[] = {3, 10};
+  int previous = 8;
+  for (int budget : budgets) {
+    env.wait_idle();
+    const int first = env.decode_job(0, env.take_tag(), true, light_channel(code, 40), 2);
+    const int second = env.decode_job(0, env.take_tag(), true, light_channel(code, 40), 2);
+    env.run_until([&] { return env.token.granted(); }, 20000, "the token");
+    if (env.sb.job(second).loaded) env.fail("second frame loaded before the budget write");
+    env.live_budget = true;
+    env.set_ems_iter(budget);
+    env.live_budget = false;
+    if (env.sb.job(second).loaded) env.fail("second frame loaded before the budget write landed");
+    refresh_expect(env, second);
+    env.wait_job(first);
+    env.wait_job(second);
+    if (iterations_of(env, first) != previous) env.fail("the running soft job saw the new budget");
+    if (iterations_of(env, second) != budget) env.fail("the next soft job did not use the new budget");
+    previous = budget;
+  }
+  env.finish();
+  env.check_statistics();
+}
+
+void register_power(std::vector<TestInfo>& tests) {
+  tests.push_back({"qchannel_races", "directed", {"seed_qreq_offsets"}, test_qchannel_races});
+  tests.push_back({"reset_ports", "directed", {"seed_reset_first_access"}, test_reset_ports});
+  tests.push_back({"statistics_clear", "directed", {"seed_clear_on_count"}, test_statistics_clear});
+  tests.push_back({"budget_live", "directed", {"seed_budget_in_traffic"}, test_budget_live});
+  tests.push_back({"reset_encode", "encode", {"seed_reset_reads"}, test_reset_encode});
+  tests.push_back({"soft_idle_enable", "power", {"seed_soft_then_silence"}, test_soft_idle_enable});
+  tests.push_back({"qchannel_token", "power", {"seed_qreq_token"}, test_qchannel_token});
+  tests.push_back({"reset_soft", "power", {"seed_reset_token"}, test_reset_soft});
+  tests.push_back({"ems_budget_live", "power", {"seed_ems_budget_in_traffic"}, test_ems_budget_live});
+}
 
 }  // namespace tb

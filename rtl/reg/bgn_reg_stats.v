@@ -30,6 +30,8 @@ module bgn_reg_stats (
   reg                        stat_dup_s1;
   reg                        stat_abort_s1;
   reg                        stat_soft_s1;
+  reg                        stat_clear_s1;
+  reg [                 4:0] stat_clear_idx_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -42,6 +44,8 @@ module bgn_reg_stats (
       stat_dup_s1    <= 1'b0;
       stat_abort_s1  <= 1'b0;
       stat_soft_s1   <= 1'b0;
+      stat_clear_s1  <= 1'b0;
+      stat_clear_idx_s1 <= 5'd0;
     end else begin
       stat_cpl_s1    <= cmd_cpl_fire;
       stat_status_s1 <= cmd_cpl_data[BGN_CPL_STATUS_LSB+:BGN_CPL_STATUS_W];
@@ -52,6 +56,8 @@ module bgn_reg_stats (
       stat_dup_s1    <= cmd_dup_tag;
       stat_abort_s1  <= cmd_abort_ignored;
       stat_soft_s1   <= pwr_soft_en;
+      stat_clear_s1  <= stat_clear;
+      stat_clear_idx_s1 <= stat_clear_idx;
     end
   end
 
@@ -88,11 +94,12 @@ module bgn_reg_stats (
   reg [CNT_W:0] stat_sum;
   integer k;
 
-  // A clear wins over a count landing in the same cycle
+  // The clear passes the event stage too, so it meets the events of its own cycle
+  // and wins over them
   always @(*) begin
     for (k = 0; k < BGN_STATS; k = k + 1) begin
       stat_sum = {1'b0, stat_count_q[k]} + {{(CNT_W + 1 - INC_W) {1'b0}}, stat_inc[k]};
-      if (stat_clear && (stat_clear_idx == k[4:0])) begin
+      if (stat_clear_s1 && (stat_clear_idx_s1 == k[4:0])) begin
         stat_next[k] = {CNT_W{1'b0}};
       end else begin
         stat_next[k] = stat_sum[CNT_W] ? CNT_MAX : stat_sum[CNT_W-1:0];
