@@ -5,19 +5,57 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
-JOBS       ?= $(shell nproc)
+JOBS       ?= 2
 MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 CXXFLAGS_MODEL := -O2 -std=c++17 -Wall -Wextra
 
 # Verilated C++ goes through ccache when it is installed, so mutant builds that
-# change one module recompile only that module's files
+# change one module recompile only that module's files. Every copy of the tree
+# keeps the first CCACHE_DIR but takes its own directory as the base, so that
+# the copies hash the same relative paths.
 export OBJCACHE       ?= $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
-export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR = 1
 
-VFLAGS := --cc --exe --build -j $(JOBS) --assert --timing -Wall -Wno-fatal \
-          -Irtl/include -CFLAGS "-O1 -std=c++17" -O2 --x-assign unique --x-initial unique
+# Verilator groups its C++ into a few large files when it builds in parallel. That is
+# turned off, so that ccache sees every class file on its own and a mutant recompiles
+# only the files it changes.
+VFLAGS_LIB := --cc --build -j $(JOBS) --assert --timing -Wall -Wno-fatal --output-groups 0 \
+              -Irtl/include -CFLAGS "-O1 -std=c++17" -O2 --x-assign unique --x-initial unique
+VFLAGS     := $(VFLAGS_LIB) --exe
+
+# CNU LANE LIBRARY
+# Every build with sixteen lanes links the lane as one library, Verilated once per run
+# with its checker bound inside. Verilator's own --hierarchical run cannot be used,
+# because it binds the lane checker to the library stub and fails, so cnu_lane_sources
+# swaps the stub in for the lane sources by hand.
+CNU_LANE_DIR  := $(BUILD)/cnu-lane
+CNU_LANE_LIB  := $(CNU_LANE_DIR)/libbgn_cnu_lane.a
+CNU_LANE_STUB := $(CNU_LANE_DIR)/bgn_cnu_lane.sv
+CNU_LANE_SRCS := rtl/cnu/bgn_cnu_lane.v rtl/cnu/bgn_cnu_lane_chk.sv
+CNU_LANE_DEPS := rtl/common/common.f rtl/cnu/cnu.f rtl/cnu/cnu_chk.f rtl/cnu/cnu_lint.f \
+                 $(wildcard rtl/cnu/*.v rtl/cnu/*.sv rtl/common/*.v rtl/common/*.sv rtl/include/*.vh)
+
+# Source files of nested file lists, each once and in order
+flist_files = $(shell awk 'function walk(file, line, word) { \
+  while ((getline line < file) > 0) { \
+    if (split(line, word) == 0) continue; \
+    if (word[1] == "-f") walk(word[2]); else if (!seen[word[1]]++) print word[1] } \
+  close(file) } \
+  BEGIN { for (i = 1; i < ARGC; i++) walk(ARGV[i]) }' $(1))
+
+# Verilator inputs for file lists that hold the lane, with the library in its place
+cnu_lane_sources = $(CNU_LANE_STUB) $(filter-out $(CNU_LANE_SRCS),$(call flist_files,$(1))) \
+                   $(abspath $(CNU_LANE_LIB))
+
+$(CNU_LANE_LIB): $(CNU_LANE_DEPS)
+	@mkdir -p $(CNU_LANE_DIR)
+	$(VERILATOR) $(VFLAGS_LIB) --top-module bgn_cnu_lane --lib-create bgn_cnu_lane --Mdir $(CNU_LANE_DIR) \
+	  -f rtl/cnu/cnu_lint.f -f rtl/cnu/cnu_chk.f > $(CNU_LANE_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(CNU_LANE_DIR)/build.log; exit 1; }
+
+$(CNU_LANE_STUB): $(CNU_LANE_LIB)
 
 # Each unit's fragment appends to these.
 TEST_TARGETS  :=
@@ -29,33 +67,52 @@ MUTANT_UNITS  :=
 include dv/model/model.mk
 include $(filter-out dv/model/model.mk,$(sort $(wildcard dv/*/*.mk syn/*.mk)))
 
-.PHONY: all lint test elab mutants clean $(TEST_TARGETS)
+# MODELS ALONE
+# model-<test> builds the model of a test target without running it, so the mutant
+# runner can tell a build failure from a kill
+MODEL_TARGETS := $(patsubst TEST_MODEL_%,model-%,$(filter TEST_MODEL_%,$(.VARIABLES)))
+$(foreach target,$(MODEL_TARGETS),$(eval $(target): $(TEST_MODEL_$(target:model-%=%))))
+
+.PHONY: all lint test elab mutants clean $(TEST_TARGETS) $(MODEL_TARGETS)
 all: lint test elab
 
 test: $(TEST_TARGETS)
 	@echo "test: $(words $(TEST_TARGETS)) test targets passed"
 
 # LINT: every shipped build, as top:filelist pairs
+# Each pair is its own target, numbered, so that the pairs run in parallel under make -j.
+# A list made in the build folder is built first.
 LINT_WAIVERS = rtl/lint.vlt $(wildcard rtl/*/*.vlt)
-lint:
-	@set -e; for b in $(LINT_BUILDS); do \
-	  top=$${b%%:*}; f=$${b#*:}; \
-	  echo "lint $$top ($$f)"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl/include -f $$f --top-module $$top $(LINT_WAIVERS); \
-	  $(SLANG) -q -Irtl/include -f $$f --top $$top; \
-	done
+LINT_TARGETS := $(addprefix lint-,$(shell seq 1 $(words $(LINT_BUILDS))))
+
+define lint_rule
+.PHONY: lint-$(1)
+lint-$(1): $(filter $(BUILD)/%,$(3))
+	@echo "lint $(2) ($(3))"
+	@$(VERILATOR) --lint-only -Wall -Irtl/include -f $(3) --top-module $(2) $(LINT_WAIVERS)
+	@$(SLANG) -q -Irtl/include -f $(3) --top $(2)
+endef
+$(foreach n,$(shell seq 1 $(words $(LINT_BUILDS))),$(eval $(call lint_rule,$(n),$(firstword $(subst :, ,$(word $(n),$(LINT_BUILDS)))),$(lastword $(subst :, ,$(word $(n),$(LINT_BUILDS)))))))
+
+lint: $(LINT_TARGETS)
 
 # ELAB: Yosys reads each top through slang and must find no latch, loop, undriven or multiply driven net.
 # The latch of the clock-gate cell is the one intended latch, so it is taken out of the check by its source.
-elab:
-	@set -e; mkdir -p $(BUILD)/elab; for b in $(ELAB_TOPS); do \
-	  top=$${b%%:*}; f=$${b#*:}; \
-	  echo "elab $$top"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -Irtl/include -f $$f --top $$top; \
-	    hierarchy -top $$top; proc; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr %u %u a:src=rtl/common/bgn_clk_gate.v* %d; \
-	    flatten; opt_clean; check -assert -noinit"; \
-	done
+ELAB_TARGETS := $(addprefix elab-,$(shell seq 1 $(words $(ELAB_TOPS))))
+
+define elab_rule
+.PHONY: elab-$(1)
+elab-$(1): $(filter $(BUILD)/%,$(3))
+	@mkdir -p $(BUILD)/elab
+	@echo "elab $(2)"
+	@$(YOSYS) -q -l $(BUILD)/elab/$(2).log -p "read_slang -Irtl/include -f $(3) --top $(2); \
+	  hierarchy -top $(2); proc; \
+	  select -assert-none t:\$$$$dlatch t:\$$$$adlatch t:\$$$$dlatchsr %u %u a:src=rtl/common/bgn_clk_gate.v* %d; \
+	  flatten; opt_clean; check -assert -noinit"
+endef
+$(foreach n,$(shell seq 1 $(words $(ELAB_TOPS))),$(eval $(call elab_rule,$(n),$(firstword $(subst :, ,$(word $(n),$(ELAB_TOPS)))),$(lastword $(subst :, ,$(word $(n),$(ELAB_TOPS)))))))
+
+elab: $(ELAB_TARGETS)
 
 # MUTANTS: deliberate one-line test bugs of the table, each on a copy of the tree
 mutants:

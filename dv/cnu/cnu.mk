@@ -1,18 +1,20 @@
 # CNU UNIT TESTBENCH
-CNU_TB_DIR := $(BUILD)/test-cnu
-CNU_TB_BIN := $(CNU_TB_DIR)/Vbgn_cnu
-CNU_TB_SRC := dv/cnu/tb_cnu.cpp dv/model/ems.cpp
-# Lanes run in lockstep from one sequencer, so two lanes keep the lane interaction
-# under test while the Verilator build stays within minutes instead of half an hour
-CNU_TB_LANES ?= 2
+CNU_TB_DIR   := $(BUILD)/test-cnu
+CNU_TB_BIN   := $(CNU_TB_DIR)/Vbgn_cnu
+CNU_TB_SRC   := dv/cnu/tb_cnu.cpp dv/model/ems.cpp
+CNU_TB_LANES ?= 16
 
-$(CNU_TB_BIN): $(CNU_TB_SRC) dv/model/ems.h rtl/cnu/cnu.f rtl/cnu/cnu_chk.f $(wildcard rtl/cnu/*.v rtl/cnu/*.sv rtl/common/*.v rtl/include/*.vh)
+# The lanes come from the shared lane library, so the full sixteen cost little more than two
+$(CNU_TB_BIN): $(CNU_TB_SRC) dv/model/ems.h $(CNU_LANE_LIB) $(CNU_LANE_DEPS)
 	@mkdir -p $(CNU_TB_DIR)
-	$(VERILATOR) $(VFLAGS) -f rtl/cnu/cnu_lint.f -f rtl/cnu/cnu_chk.f --top-module bgn_cnu -GLANES=$(CNU_TB_LANES) --Mdir $(CNU_TB_DIR) -o Vbgn_cnu \
-	  -CFLAGS "-I$(abspath dv/model) -DCNU_LANES=$(CNU_TB_LANES)" $(abspath $(CNU_TB_SRC))
+	$(VERILATOR) $(VFLAGS) --top-module bgn_cnu -GLANES=$(CNU_TB_LANES) --Mdir $(CNU_TB_DIR) -o Vbgn_cnu \
+	  $(call cnu_lane_sources,rtl/cnu/cnu_lint.f rtl/cnu/cnu_chk.f) \
+	  -CFLAGS "-I$(abspath dv/model) -DCNU_LANES=$(CNU_TB_LANES)" $(abspath $(CNU_TB_SRC)) \
+	  > $(CNU_TB_DIR)/build.log 2>&1 || { tail -n 40 $(CNU_TB_DIR)/build.log; exit 1; }
 
 .PHONY: test-cnu
 test-cnu: $(CNU_TB_BIN)
 	timeout 300 $(CNU_TB_BIN) +verilator+rand+reset+2 +verilator+seed+11
 
 TEST_TARGETS += test-cnu
+TEST_MODEL_test-cnu := $(CNU_TB_BIN)

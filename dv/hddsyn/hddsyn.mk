@@ -20,3 +20,7 @@ $(SYN_TB_BIN): dv/hddsyn/tb_syn.cpp $(SYN_TB_MODEL) $(wildcard rtl/syn/*.v rtl/s
 test-syn: $(SYN_TB_BIN)
 	timeout 300 $(SYN_TB_BIN) +verilator+rand+reset+2 +verilator+seed+7
 TEST_TARGETS += test-syn
+TEST_MODEL_test-syn := $(SYN_TB_BIN)
+
+# The fast-path testbench fragment is read just before this one
+TEST_MODEL_test-hdd := $(HDD_TB_BIN)

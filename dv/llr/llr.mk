@@ -14,3 +14,4 @@ test-llr: $(LLR_TB_BIN)
 	timeout 300 $(LLR_TB_BIN) +verilator+rand+reset+2 +verilator+seed+13
 
 TEST_TARGETS += test-llr
+TEST_MODEL_test-llr := $(LLR_TB_BIN)

@@ -1,3 +1,47 @@
 # Instance top and the command and power units: lint and elaboration builds.
 LINT_BUILDS += bgn_top:rtl/bgn_top.f bgn_cmd:rtl/cmd/cmd_lint.f bgn_pwr:rtl/pwr/pwr.f
 ELAB_TOPS   += bgn_top:rtl/bgn_top.f
+
+# LANE LIBRARY IN THE TOP
+# Once the top's lists reach the check-node lane, the top model is built from a list
+# in the build folder that holds the lane library in place of the lane sources.
+TOP_LANE_LIST := $(BUILD)/top-sim/top_lanes.f
+ifneq ($(filter $(CNU_LANE_SRCS),$(call flist_files,$(TOP_FLISTS))),)
+TOP_SOURCE_LISTS := $(TOP_FLISTS)
+TOP_FLISTS       := $(TOP_LANE_LIST)
+
+$(TOP_LANE_LIST): $(wildcard rtl/*.f rtl/*/*.f)
+	@mkdir -p $(@D)
+	printf '%s\n' $(call cnu_lane_sources,$(TOP_SOURCE_LISTS)) > $@
+
+$(TOP_SIM): $(CNU_LANE_LIB) $(TOP_LANE_LIST)
+endif
+
+# NAMED TOP-LEVEL TESTS
+# make test-top-named TOP_TESTS=registers,abort_stages runs those tests with every seed they list.
+# A name that no group lists fails the run.
+TOP_TESTS  ?=
+TOP_GROUPS := directed random perf $(if $(filter 1,$(TOP_ENC)),encode) $(if $(filter 1,$(TOP_SOFT)),soft perf_soft power)
+comma      := ,
+
+.PHONY: test-top-named
+test-top-named: $(TOP_SIM)
+	@[ -n "$(TOP_TESTS)" ] || { echo "test-top-named: TOP_TESTS names no test"; exit 1; }
+	@mkdir -p $(BUILD)/test-top-named
+	@entries=""; for group in $(TOP_GROUPS); do \
+	  entries="$$entries $$($(TOP_SIM) +list=$$group 2>/dev/null)"; \
+	done; \
+	fail=0; for want in $(subst $(comma), ,$(TOP_TESTS)); do \
+	  found=0; for entry in $$entries; do \
+	    test=$${entry%%:*}; seed=$${entry#*:}; [ "$$test" = "$$want" ] || continue; found=1; \
+	    log=$(BUILD)/test-top-named/$$test.$$seed.log; \
+	    timeout $(TOP_TIMEOUT) $(TOP_SIM) $(TOP_PLUSARGS) +test=$$test +seed=$$seed > $$log 2>&1; rc=$$?; \
+	    grep -E '^(PASS|FAIL|\[)' $$log | grep -v '^\[.*Verilator'; \
+	    if [ $$rc -ne 0 ]; then fail=1; grep -q '^FAIL' $$log || { echo "FAIL $$test $$seed: exit $$rc"; tail -n 15 $$log; }; fi; \
+	  done; \
+	  [ $$found -eq 1 ] || { echo "test-top-named: no group lists $$want"; fail=1; }; \
+	done; \
+	[ $$fail -eq 0 ] || { echo "test-top-named: failures, logs in $(BUILD)/test-top-named"; exit 1; }
+
+TEST_MODEL_test-top       := $(TOP_SIM)
+TEST_MODEL_test-top-named := $(TOP_SIM)

@@ -13,6 +13,7 @@ module bgn_cnu_lane (
     output wire [207:0] cnu_out_c2v,
     output wire [207:0] cnu_out_v2c
 );
+  /*verilator hier_block*/
 
   `include "bgn_defs.vh"
 
