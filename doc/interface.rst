@@ -87,7 +87,7 @@ The instance checks each header in this order:
 2. Any other header whose tag is active is dropped with its data beats. It gets no completion and is counted (IRQ bit DUP, counter DUP_TAG).
 3. Every other header is accepted and ends in exactly one completion. An opcode other than 1 to 4 completes OPCODE_ERROR. A code that is not VALID when the header is accepted completes CODE_ERROR. A decode frame whose TLAST comes early, or is missing on the expected last beat, completes LENGTH_ERROR, and so does an encode frame with data beats. In each of these cases the beats up to TLAST are consumed and dropped.
 
-Decoded data is held in a pool of 8 read pages, one for a hard job and three for a soft job. When too few pages are free, ``s_cmd_tready`` stays low on the header beat. This is the only backpressure towards the flash side. A tag is freed in the cycle its completion is accepted on the completion port, and a header with that tag is accepted from the next cycle. A header with that tag accepted in the same cycle is a duplicate.
+Decoded data is held in a pool of 8 read pages, one for a hard job and three for a soft job. When too few pages are free, ``s_cmd_tready`` stays low on the header beat. A soft header waits for three free pages and a hard header for one, even when the header will complete with an error. This is the only backpressure towards the flash side. A tag is freed in the cycle its completion is accepted on the completion port, and a header with that tag is accepted from the next cycle. A header with that tag accepted in the same cycle is a duplicate.
 
 Completion stream
 -----------------
@@ -123,7 +123,30 @@ code  status          meaning
 11    OPCODE_ERROR    unknown opcode
 ====  ==============  ==========================================================
 
-Completions leave in order within each path and in any order across paths. The completion queue has one entry per tag, so no path ever waits for it. The ``irq`` level and the completion queue are independent of ``m_cpl_tready``: a stalled completion port only delays completions and keeps their tags active.
+Completions leave in order within each path and in any order across paths. The completion queue has one entry per tag, so no path ever waits for it.
+
+Soft path
+---------
+
+A soft decode job is decoded by the soft engine from its three planes once plane B has been received. A hard job whose fast-path decode fails (no convergence, or convergence with a CRC mismatch) falls back to a hard-input soft decode when CTRL.fallback was set at the time the job was dispatched to the fast path. Such a job gets no fast-path completion. It keeps its read page and completes on the soft path. With CTRL.fallback clear it completes on the fast path with REREAD, or UNCORRECTABLE with the crc bit.
+
+A soft-path completion carries one of these outcomes:
+
+==============  =========================================================================
+status          case
+==============  =========================================================================
+OK_SOFT         converged, CRC matched, D bytes written, flips against the hard plane
+UNCORRECTABLE   a soft job that did not converge (crc 0), or any decode that converged with a CRC mismatch (crc 1)
+REREAD          a fallback job that did not converge
+ERASED          a soft job whose hard plane is erased
+ABORTED         stopped by an abort in the soft queue, the soft engine or the soft output pass
+TIMEOUT         as ABORTED, stopped by the cycle limit
+DMA_ERROR       an AXI response of its writes was SLVERR or DECERR
+==============  =========================================================================
+
+A job whose hard plane is already a codeword completes OK_SOFT with 0 iterations when early stop is enabled, and it neither takes the token nor turns on the soft engine's clock beyond the idle delay. With early stop disabled it runs the full EMS_ITER budget. Flip counts compare the decoded word with the hard plane over all 6N bits, as for the fast path.
+
+A fallback job keeps its one read page until it ends, and a soft job its three. The pages are released when the job's completion is queued. The ``irq`` level and the completion queue are independent of ``m_cpl_tready``: a stalled completion port only delays completions and keeps their tags active.
 
 DRAM writes
 -----------
@@ -160,9 +183,9 @@ offset   name            access  reset        fields
 
 ``irq`` is high while any IRQ_STATUS bit is set together with its enable. Writing 1 to IRQ_STATUS bits 1 to 3 clears them. An event in the same cycle as the clear leaves its bit set. Illegal values are 0 and 17 to 31 in HDD_ITER and EMS_ITER.
 
-Budgets, control bits, the erased threshold and the LLR tables are sampled when a job is dispatched to its decoder, and the cycle limit when its header is accepted. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts exactly as an abort header.
+Budgets, control bits, the erased threshold and the LLR tables are sampled when a job is dispatched to its decoder, and the cycle limit when its header is accepted. CTRL.fallback is sampled when a hard job is dispatched to the fast path, and EMS_ITER, CTRL.early-stop-disable and the die table when a job is dispatched to the soft engine. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts exactly as an abort header.
 
-Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. A count in the same cycle as the clear is lost.
+Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. A count in the same cycle as the clear is lost. Soft-path completions count in CPL, SOFT_ITER, FLIP01 and FLIP10 when they are accepted on the completion port, as fast-path ones do. SOFT_CYCLES counts every cycle in which the soft engine's clock enable is on, including its idle delay, and stays at zero while no soft or fallback job runs.
 
 =====  ============  ====================================================
 index  name          counts
@@ -220,9 +243,11 @@ Power
 
 Each engine (encoder, fast path, soft engine, output path) has its own clock enable, which drops within 16 cycles once the engine is idle and its queue is empty. The register file, the command unit and the power unit stay ungated.
 
-Q-channel. When ``qreq_n`` falls, the command port stops accepting headers at the next header boundary (a frame in progress is received to its TLAST). From the next cycle on, the instance accepts (``qaccept_n`` low) once no tag is active, no AXI transaction is outstanding, the completion queue is empty and no token is held. It denies instead (``qdeny`` high) if a header was accepted in the closing cycle or ``s_cmd_tvalid`` is high while it waits. While stopped, ``s_cmd_tready`` stays low and every engine clock enable is off. The handshake is the four-phase AMBA Q-channel: after an accept, ``qreq_n`` rising makes ``qaccept_n`` rise and normal operation resume; after a deny, ``qreq_n`` rising makes ``qdeny`` fall. ``qactive`` is high whenever work is pending or a command is offered, and low when the instance is idle with no command offered. ``qactive`` and ``irq`` follow their conditions within two cycles.
+Q-channel. When ``qreq_n`` falls, the command port stops accepting headers at the next header boundary (a frame in progress is received to its TLAST). From the next cycle on, the instance accepts (``qaccept_n`` low) once no tag is active, no AXI transaction is outstanding, the completion queue is empty and no token is held or requested (``tok_req`` and ``tok_gnt`` both low). It denies instead (``qdeny`` high) if a header was accepted in the closing cycle or ``s_cmd_tvalid`` is high while it waits. While stopped, ``s_cmd_tready`` stays low and every engine clock enable is off. The handshake is the four-phase AMBA Q-channel: after an accept, ``qreq_n`` rising makes ``qaccept_n`` rise and normal operation resume; after a deny, ``qreq_n`` rising makes ``qdeny`` fall. ``qactive`` is high whenever work is pending or a command is offered, and low when the instance is idle with no command offered. ``qactive`` and ``irq`` follow their conditions within two cycles.
 
-Soft token. The soft engine raises ``tok_req`` when a codeword is ready and touches no soft-engine SRAM until ``tok_gnt`` is high. It drops ``tok_req`` after that codeword's last write and asks again only after ``tok_gnt`` has fallen. The arbiter may hold ``tok_gnt`` low for any time.
+Soft token. The soft engine raises ``tok_req`` when a codeword is ready and touches no soft-engine SRAM until ``tok_gnt`` is high. It drops ``tok_req`` after that codeword's last write and asks again only after ``tok_gnt`` has fallen. The arbiter may hold ``tok_gnt`` low for any time. Jobs that end without decoding (erased, aborted in the queue, or already a codeword with early stop enabled) never raise ``tok_req``.
+
+The soft engine's clock enable is on while the soft engine holds or waits for a job, while a soft or fallback job is offered to it, and while ``tok_req`` or ``tok_gnt`` is high. It drops within 16 cycles after all of these end. The output path's enable also stays on while the soft engine holds a job and while a soft output slot is held by a decode or waits for its output pass.
 
 Ordering where requests meet
 ----------------------------
@@ -232,6 +257,12 @@ case                                                       outcome
 =========================================================  ==============================================================================
 abort of a job still loading                               remaining beats consumed, completes ABORTED (path parser)
 abort of a queued job                                      completes ABORTED when dequeued (path fast or encoder)
+abort of a queued soft or fallback job                     completes ABORTED when the soft engine dequeues it (path soft), no token
+abort of a job in the soft engine                          stops at once, the token is released, completes ABORTED (path soft)
+abort in the soft output pass before the first write       completes ABORTED (path soft), the slot and the read pages are released
+abort in the soft output pass after the first write        completes ABORTED (path soft) after the last write response
+abort of a hard job with fallback before its outcome       completes ABORTED on the fast path, no soft decode follows
+abort of a fallback job after the hand-over                completes ABORTED on the soft path; the job ends exactly once
 abort of a job in the fast decoder                         stops at the next column pass, completes ABORTED (path fast)
 abort in the output pass before the first write            completes ABORTED, the output slot is released
 abort after the first write was issued                     completes ABORTED after the last write response; buffer bytes old or new
@@ -242,7 +273,7 @@ completion and abort of the same tag in one cycle          the completion wins; 
 abort of an encode job whose last beat is already offered  the frame stays good and completes OK_ENCODE; the abort is ignored and counted
 header for a tag whose completion is accepted that cycle   the header is a duplicate and is dropped
 VALID clear and a header for that code in one cycle        the clear is refused with PSLVERR; the header may complete CODE_ERROR
-budget write and dispatch of a job in one cycle            the job uses either value (order free)
+budget write and dispatch of a job in one cycle            the job uses either value (order free), CTRL.fallback included
 QREQn falling while a header is offered                    the header is accepted only if the port is not yet closed; see Power
 two completions ready in one cycle                         both are queued; the order across paths is free
 reset with bursts outstanding                              all in-flight transfers are dropped on both sides; see Reset

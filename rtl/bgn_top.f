@@ -6,4 +6,7 @@
 -f rtl/syn/syn.f
 -f rtl/dma/dma.f
 -f rtl/enc/enc.f
+-f rtl/llr/llr.f
+-f rtl/cnu/cnu.f
+-f rtl/sch/sch.f
 rtl/top/bgn_top.v

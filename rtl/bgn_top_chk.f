@@ -6,3 +6,6 @@
 -f rtl/syn/syn_chk.f
 -f rtl/dma/dma_chk.f
 -f rtl/enc/enc_chk.f
+-f rtl/llr/llr_chk.f
+-f rtl/cnu/cnu_chk.f
+-f rtl/sch/sch_chk.f

@@ -115,6 +115,15 @@
 #define BGN_NB_MAX                 36
 #define BGN_Z_MIN                  32
 #define BGN_Z_MAX                  192
+#define BGN_READ_PAGES             8
+#define BGN_PAGES_HARD_JOB         1   /* read pages a hard header waits for */
+#define BGN_PAGES_SOFT_JOB         3   /* hard, soft A and soft B planes */
+
+/* Command header opcodes */
+#define BGN_OP_DECODE_HARD         1u
+#define BGN_OP_DECODE_SOFT         2u
+#define BGN_OP_ENCODE              3u
+#define BGN_OP_ABORT               4u
 
 /* COMPLETION WORD */
 #define BGN_CPL_TAG(w)             ((unsigned)((w) >> 0) & 0x1Fu)

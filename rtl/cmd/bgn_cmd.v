@@ -1,4 +1,4 @@
-// Command unit: parser, page pool, tag tracker and completion queue.
+// Command unit: parser, page pool, job queues, tag tracker and completion queue.
 module bgn_cmd (
     input  wire          clk,
     input  wire          rst_n,
@@ -15,6 +15,7 @@ module bgn_cmd (
     input  wire [  31:0] reg_cycle_limit,
     input  wire          reg_abort_valid,
     input  wire [   4:0] reg_abort_tag,
+    input  wire          reg_fallback_en,
     output wire          cmd_col_valid,
     output wire          cmd_col_first,
     output wire          cmd_col_last,
@@ -29,6 +30,14 @@ module bgn_cmd (
     input  wire          hdd_pg_rd_en,
     input  wire [   8:0] hdd_pg_rd_addr,
     output wire [1151:0] cmd_pg_rd_data,
+    input  wire          sch_pg_rd_en,
+    input  wire [   8:0] sch_pg_rd_pages,
+    input  wire [   5:0] sch_pg_rd_col,
+    output wire [3455:0] cmd_sch_pg_rd_data,
+    input  wire          dma_pg_rd_en,
+    input  wire [   2:0] dma_pg_rd_page,
+    input  wire [   5:0] dma_pg_rd_col,
+    output wire [1151:0] cmd_dma_pg_rd_data,
     output wire          cmd_hdd_valid,
     input  wire          hdd_cmd_ready,
     output wire [  51:0] cmd_hdd_job,
@@ -36,6 +45,14 @@ module bgn_cmd (
     output wire          cmd_hdd_erased,
     input  wire          hdd_pg_free_valid,
     input  wire [   2:0] hdd_pg_free_idx,
+    output wire          cmd_sch_valid,
+    input  wire          sch_cmd_ready,
+    output wire [  59:0] cmd_sch_job,
+    output wire [  31:0] cmd_fallback_mask,
+    input  wire          dma_fast_end_valid,
+    input  wire [   4:0] dma_fast_end_tag,
+    input  wire          dma_fast_end_fallback,
+    input  wire [   7:0] dma_pg_free_mask,
     output wire          cmd_enc_valid,
     input  wire          enc_cmd_ready,
     output wire [  51:0] cmd_enc_job,
@@ -68,10 +85,14 @@ module bgn_cmd (
   wire [  BGN_CODE_IDX_W-1:0] prs_alloc_code;
   wire                        prs_start;
   wire [BGN_JOB_PAGE_LSB-1:0] prs_start_job;
+  wire                        prs_take;
+  wire                        prs_hard_done;
+  wire [      BGN_PAGE_W-1:0] prs_hard_page;
+  wire                        prs_loaded;
+  wire [    3*BGN_PAGE_W-1:0] prs_loaded_pages;
   wire                        prs_enc_valid;
   wire [BGN_JOB_PAGE_LSB-1:0] prs_enc_job;
-  wire                        prs_page_free_valid;
-  wire [      BGN_PAGE_W-1:0] prs_page_free_idx;
+  wire [       BGN_PAGES-1:0] prs_page_free_mask;
   wire                        prs_abort_valid;
   wire [       BGN_TAG_W-1:0] prs_abort_tag;
   wire                        prs_cpl_commit;
@@ -81,6 +102,7 @@ module bgn_cmd (
 
   // GEARBOX BEAT
   wire                        gbx_beat_valid;
+  wire                        gbx_beat_syn;
   wire [       BGN_CMD_W-1:0] gbx_beat_data;
   wire [                10:0] gbx_beat_fill;
   wire [                 7:0] gbx_beat_rem;
@@ -92,8 +114,19 @@ module bgn_cmd (
   wire [  BGN_CODE_IDX_W-1:0] gbx_beat_code;
   wire [         BGN_Z_W-1:0] gbx_beat_z;
 
+  // PAGE WRITES AND READS
+  wire                        gbx_wr_en;
+  wire [      BGN_PAGE_W-1:0] gbx_wr_page;
+  wire [       BGN_COL_W-1:0] gbx_wr_col;
+  wire [    BGN_COL_BITS-1:0] gbx_wr_data;
+  // The checker reads the page hits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       BGN_PAGES-1:0] pg_hdd_hit;
+  wire [       BGN_PAGES-1:0] pg_sch_hit;
+  wire [       BGN_PAGES-1:0] pg_dma_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // POOL, TRACKER AND QUEUE
-  wire                        pool_avail;
   wire [      BGN_PAGE_W-1:0] pool_alloc_page;
   wire [        BGN_TAGS-1:0] trk_active;
   wire                        cpq_dma_commit;
@@ -102,56 +135,62 @@ module bgn_cmd (
   wire [       BGN_TAG_W-1:0] cpq_free_tag;
 
   bgn_cmd_parser u_parser (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_cmd_tvalid       (s_cmd_tvalid),
-      .s_cmd_tready       (s_cmd_tready),
-      .s_cmd_tdata        (s_cmd_tdata),
-      .s_cmd_tlast        (s_cmd_tlast),
-      .pwr_cmd_close      (pwr_cmd_close),
-      .reg_code_valid     (reg_code_valid),
-      .reg_code_z         (reg_code_z),
-      .reg_code_nb        (reg_code_nb),
-      .trk_active         (trk_active),
-      .trk_kill_mask      (cmd_kill_mask),
-      .trk_kill_timeout   (cmd_kill_timeout),
-      .pool_avail         (pool_avail),
-      .pool_alloc_page    (pool_alloc_page),
-      .prs_alloc_valid    (prs_alloc_valid),
-      .prs_alloc_tag      (prs_alloc_tag),
-      .prs_alloc_code     (prs_alloc_code),
-      .prs_start          (prs_start),
-      .prs_start_job      (prs_start_job),
-      .prs_enc_valid      (prs_enc_valid),
-      .prs_enc_job        (prs_enc_job),
-      .prs_page_free_valid(prs_page_free_valid),
-      .prs_page_free_idx  (prs_page_free_idx),
-      .prs_abort_valid    (prs_abort_valid),
-      .prs_abort_tag      (prs_abort_tag),
-      .prs_dup_tag        (cmd_dup_tag),
-      .prs_cpl_commit     (prs_cpl_commit),
-      .prs_cpl_commit_tag (prs_cpl_commit_tag),
-      .prs_cpl_valid      (prs_cpl_valid),
-      .prs_cpl_data       (prs_cpl_data),
-      .prs_hdr_fire       (cmd_hdr_fire),
-      .prs_hdr_idle       (cmd_hdr_idle),
-      .gbx_beat_valid     (gbx_beat_valid),
-      .gbx_beat_data      (gbx_beat_data),
-      .gbx_beat_fill      (gbx_beat_fill),
-      .gbx_beat_rem       (gbx_beat_rem),
-      .gbx_beat_end       (gbx_beat_end),
-      .gbx_beat_col       (gbx_beat_col),
-      .gbx_beat_first     (gbx_beat_first),
-      .gbx_beat_last      (gbx_beat_last),
-      .gbx_beat_page      (gbx_beat_page),
-      .gbx_beat_code      (gbx_beat_code),
-      .gbx_beat_z         (gbx_beat_z)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_cmd_tvalid      (s_cmd_tvalid),
+      .s_cmd_tready      (s_cmd_tready),
+      .s_cmd_tdata       (s_cmd_tdata),
+      .s_cmd_tlast       (s_cmd_tlast),
+      .pwr_cmd_close     (pwr_cmd_close),
+      .reg_code_valid    (reg_code_valid),
+      .reg_code_z        (reg_code_z),
+      .reg_code_nb       (reg_code_nb),
+      .trk_active        (trk_active),
+      .trk_kill_mask     (cmd_kill_mask),
+      .trk_kill_timeout  (cmd_kill_timeout),
+      .pool_free_count   (cmd_free_pages),
+      .pool_alloc_page   (pool_alloc_page),
+      .prs_alloc_valid   (prs_alloc_valid),
+      .prs_alloc_tag     (prs_alloc_tag),
+      .prs_alloc_code    (prs_alloc_code),
+      .prs_start         (prs_start),
+      .prs_start_job     (prs_start_job),
+      .prs_take          (prs_take),
+      .prs_hard_done     (prs_hard_done),
+      .prs_hard_page     (prs_hard_page),
+      .prs_loaded        (prs_loaded),
+      .prs_loaded_pages  (prs_loaded_pages),
+      .prs_enc_valid     (prs_enc_valid),
+      .prs_enc_job       (prs_enc_job),
+      .prs_page_free_mask(prs_page_free_mask),
+      .prs_abort_valid   (prs_abort_valid),
+      .prs_abort_tag     (prs_abort_tag),
+      .prs_dup_tag       (cmd_dup_tag),
+      .prs_cpl_commit    (prs_cpl_commit),
+      .prs_cpl_commit_tag(prs_cpl_commit_tag),
+      .prs_cpl_valid     (prs_cpl_valid),
+      .prs_cpl_data      (prs_cpl_data),
+      .prs_hdr_fire      (cmd_hdr_fire),
+      .prs_hdr_idle      (cmd_hdr_idle),
+      .gbx_beat_valid    (gbx_beat_valid),
+      .gbx_beat_syn      (gbx_beat_syn),
+      .gbx_beat_data     (gbx_beat_data),
+      .gbx_beat_fill     (gbx_beat_fill),
+      .gbx_beat_rem      (gbx_beat_rem),
+      .gbx_beat_end      (gbx_beat_end),
+      .gbx_beat_col      (gbx_beat_col),
+      .gbx_beat_first    (gbx_beat_first),
+      .gbx_beat_last     (gbx_beat_last),
+      .gbx_beat_page     (gbx_beat_page),
+      .gbx_beat_code     (gbx_beat_code),
+      .gbx_beat_z        (gbx_beat_z)
   );
 
   bgn_cmd_gearbox u_gearbox (
       .clk           (clk),
       .rst_n         (rst_n),
       .gbx_beat_valid(gbx_beat_valid),
+      .gbx_beat_syn  (gbx_beat_syn),
       .gbx_beat_data (gbx_beat_data),
       .gbx_beat_fill (gbx_beat_fill),
       .gbx_beat_rem  (gbx_beat_rem),
@@ -169,32 +208,68 @@ module bgn_cmd (
       .cmd_col_page  (cmd_col_page),
       .cmd_col_code  (cmd_col_code),
       .cmd_col_data  (cmd_col_data),
-      .hdd_pg_rd_en  (hdd_pg_rd_en),
-      .hdd_pg_rd_addr(hdd_pg_rd_addr),
-      .cmd_pg_rd_data(cmd_pg_rd_data)
+      .gbx_wr_en     (gbx_wr_en),
+      .gbx_wr_page   (gbx_wr_page),
+      .gbx_wr_col    (gbx_wr_col),
+      .gbx_wr_data   (gbx_wr_data)
+  );
+
+  bgn_cmd_pages u_pages (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gbx_wr_en         (gbx_wr_en),
+      .gbx_wr_page       (gbx_wr_page),
+      .gbx_wr_col        (gbx_wr_col),
+      .gbx_wr_data       (gbx_wr_data),
+      .hdd_pg_rd_en      (hdd_pg_rd_en),
+      .hdd_pg_rd_addr    (hdd_pg_rd_addr),
+      .cmd_pg_rd_data    (cmd_pg_rd_data),
+      .sch_pg_rd_en      (sch_pg_rd_en),
+      .sch_pg_rd_pages   (sch_pg_rd_pages),
+      .sch_pg_rd_col     (sch_pg_rd_col),
+      .cmd_sch_pg_rd_data(cmd_sch_pg_rd_data),
+      .dma_pg_rd_en      (dma_pg_rd_en),
+      .dma_pg_rd_page    (dma_pg_rd_page),
+      .dma_pg_rd_col     (dma_pg_rd_col),
+      .cmd_dma_pg_rd_data(cmd_dma_pg_rd_data),
+      .pg_hdd_hit        (pg_hdd_hit),
+      .pg_sch_hit        (pg_sch_hit),
+      .pg_dma_hit        (pg_dma_hit)
   );
 
   bgn_cmd_pool u_pool (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .prs_start          (prs_start),
-      .prs_start_job      (prs_start_job),
-      .pool_avail         (pool_avail),
-      .pool_alloc_page    (pool_alloc_page),
-      .pool_free_count    (cmd_free_pages),
-      .prs_page_free_valid(prs_page_free_valid),
-      .prs_page_free_idx  (prs_page_free_idx),
-      .hdd_pg_free_valid  (hdd_pg_free_valid),
-      .hdd_pg_free_idx    (hdd_pg_free_idx),
-      .syn_page_valid     (syn_page_valid),
-      .syn_page_idx       (syn_page_idx),
-      .syn_page_zero      (syn_page_zero),
-      .syn_page_erased    (syn_page_erased),
-      .cmd_hdd_valid      (cmd_hdd_valid),
-      .hdd_cmd_ready      (hdd_cmd_ready),
-      .cmd_hdd_job        (cmd_hdd_job),
-      .cmd_hdd_zero       (cmd_hdd_zero),
-      .cmd_hdd_erased     (cmd_hdd_erased)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .prs_start            (prs_start),
+      .prs_start_job        (prs_start_job),
+      .prs_take             (prs_take),
+      .pool_alloc_page      (pool_alloc_page),
+      .pool_free_count      (cmd_free_pages),
+      .prs_page_free_mask   (prs_page_free_mask),
+      .prs_hard_done        (prs_hard_done),
+      .prs_hard_page        (prs_hard_page),
+      .prs_loaded           (prs_loaded),
+      .prs_loaded_pages     (prs_loaded_pages),
+      .hdd_pg_free_valid    (hdd_pg_free_valid),
+      .hdd_pg_free_idx      (hdd_pg_free_idx),
+      .syn_page_valid       (syn_page_valid),
+      .syn_page_idx         (syn_page_idx),
+      .syn_page_zero        (syn_page_zero),
+      .syn_page_erased      (syn_page_erased),
+      .reg_fallback_en      (reg_fallback_en),
+      .cmd_hdd_valid        (cmd_hdd_valid),
+      .hdd_cmd_ready        (hdd_cmd_ready),
+      .cmd_hdd_job          (cmd_hdd_job),
+      .cmd_hdd_zero         (cmd_hdd_zero),
+      .cmd_hdd_erased       (cmd_hdd_erased),
+      .cmd_sch_valid        (cmd_sch_valid),
+      .sch_cmd_ready        (sch_cmd_ready),
+      .cmd_sch_job          (cmd_sch_job),
+      .cmd_fallback_mask    (cmd_fallback_mask),
+      .dma_fast_end_valid   (dma_fast_end_valid),
+      .dma_fast_end_tag     (dma_fast_end_tag),
+      .dma_fast_end_fallback(dma_fast_end_fallback),
+      .dma_pg_free_mask     (dma_pg_free_mask)
   );
 
   bgn_cmd_tracker u_tracker (

@@ -1,4 +1,4 @@
-// Stream, tracker and page-pool assertions for bgn_cmd.
+// Stream, tracker, page-pool and job-queue assertions for bgn_cmd.
 module bgn_cmd_chk (
     input wire         clk,
     input wire         rst_n,
@@ -43,16 +43,29 @@ module bgn_cmd_chk (
     input wire         cpq_enc_commit,
     input wire         cpq_free_valid,
     input wire [  4:0] cpq_free_tag,
-    input wire         prs_start,
+    input wire         prs_take,
     input wire [  2:0] pool_alloc_page,
-    input wire         prs_page_free_valid,
-    input wire [  2:0] prs_page_free_idx
+    input wire [  7:0] pool_free_q,
+    input wire [  7:0] pool_release,
+    input wire [  7:0] pool_held_q,
+    input wire [  7:0] pool_drop_q,
+    input wire         cmd_sch_valid,
+    input wire         sch_cmd_ready,
+    input wire [ 59:0] cmd_sch_job,
+    input wire [ 31:0] cmd_fallback_mask,
+    input wire         dma_fast_end_valid,
+    input wire [  4:0] dma_fast_end_tag,
+    input wire [  7:0] pg_hdd_hit,
+    input wire [  7:0] pg_sch_hit,
+    input wire [  7:0] pg_dma_hit
 );
 
   localparam integer TAGS = 32;
   localparam integer PAGES = 8;
   localparam [1:0] KIND_ENCODE = 2'd3;
   localparam [1:0] PATH_ENCODE = 2'd3;
+  localparam [1:0] KIND_SOFT = 2'd1;
+  localparam [1:0] KIND_FALLBACK = 2'd2;
 
   // STREAM PORTS
   a_cmd_in_hold :
@@ -188,98 +201,139 @@ module bgn_cmd_chk (
       chk_queued_q
   ) < TAGS);
 
-  // PAGE POOL SHADOW
-  // loaded: columns written, waiting for the stream syndrome or the fast path
-  reg [PAGES-1:0] chk_page_used_q;
-  wire [PAGES-1:0] chk_page_take = {{(PAGES - 1) {1'b0}}, prs_start} << pool_alloc_page;
-  wire [PAGES-1:0] chk_page_prs_free = {{(PAGES - 1) {1'b0}}, prs_page_free_valid} << prs_page_free_idx;
-  wire [PAGES-1:0] chk_page_hdd_free = {{(PAGES - 1) {1'b0}}, hdd_pg_free_valid} << hdd_pg_free_idx;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_page_used_q <= {PAGES{1'b0}};
-    end else begin
-      chk_page_used_q <= (chk_page_used_q | chk_page_take) & ~chk_page_prs_free & ~chk_page_hdd_free;
-    end
-  end
+  // PAGE POOL
+  wire [PAGES-1:0] chk_page_used = ~pool_free_q;
 
   a_page_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prs_start |-> !chk_page_used_q[pool_alloc_page]);
+  assert property (@(posedge clk) disable iff (!rst_n) prs_take |-> pool_free_q[pool_alloc_page]);
 
   a_page_release_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!prs_page_free_valid || chk_page_used_q[prs_page_free_idx])
-      && (!hdd_pg_free_valid || chk_page_used_q[hdd_pg_free_idx]));
+  assert property (@(posedge clk) disable iff (!rst_n) (pool_release & pool_free_q) == '0);
 
-  a_page_release_once :
+  a_hdd_free_used :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prs_page_free_valid && hdd_pg_free_valid |-> prs_page_free_idx != hdd_pg_free_idx);
+      hdd_pg_free_valid |-> chk_page_used[hdd_pg_free_idx]);
 
   a_syn_answer_used :
   assert property (@(posedge clk) disable iff (!rst_n)
-      syn_page_valid |-> chk_page_used_q[syn_page_idx]);
+      syn_page_valid |-> chk_page_used[syn_page_idx]);
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_free_pages == PAGES - $countones(
-      chk_page_used_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_free_pages == $countones(pool_free_q));
 
+  // A soft job takes three pages, every other decode job one. A page of a failed
+  // frame that waits for its syndrome answer belongs to no tag.
   a_pages_within_tags :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      chk_page_used_q
-  ) <= $countones(
+      chk_page_used & ~pool_drop_q
+  ) <= 3 * $countones(
       trk_active
   ));
+
+  // A page is read by one client at a time, the one whose job owns it
+  a_page_one_client :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((pg_hdd_hit & pg_sch_hit) | (pg_hdd_hit & pg_dma_hit) | (pg_sch_hit & pg_dma_hit)) == '0);
+
+  a_page_read_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((pg_sch_hit | pg_dma_hit) & pool_free_q) == '0);
+
+  // SOFT JOB QUEUE
+  a_sch_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_sch_valid && !sch_cmd_ready |=> cmd_sch_valid && $stable(
+      cmd_sch_job
+  ));
+
+  a_sch_job_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_sch_valid |-> trk_active[cmd_sch_job[4:0]] && chk_owed_q[cmd_sch_job[4:0]]);
+
+  a_sch_job_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_sch_valid |-> cmd_sch_job[6:5] == KIND_SOFT || cmd_sch_job[6:5] == KIND_FALLBACK);
+
+  a_sch_job_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_sch_valid |-> chk_page_used[cmd_sch_job[51:49]] && chk_page_used[cmd_sch_job[54:52]]
+      && chk_page_used[cmd_sch_job[57:55]]);
+
+  a_fallback_not_erased :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_sch_valid && cmd_sch_job[6:5] == KIND_FALLBACK |-> !cmd_sch_job[59]
+      && cmd_sch_job[54:52] == cmd_sch_job[51:49] && cmd_sch_job[57:55] == cmd_sch_job[51:49]);
+
+  // FALLBACK
+  a_fallback_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmd_fallback_mask & ~trk_active) == '0);
+
+  a_fast_end_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_fast_end_valid |-> trk_active[dma_fast_end_tag]);
+
+  a_held_used :
+  assert property (@(posedge clk) disable iff (!rst_n) (pool_held_q & pool_free_q) == '0);
 
 endmodule
 
 bind bgn_cmd bgn_cmd_chk u_bgn_cmd_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .s_cmd_tvalid       (s_cmd_tvalid),
-    .s_cmd_tready       (s_cmd_tready),
-    .s_cmd_tdata        (s_cmd_tdata),
-    .s_cmd_tlast        (s_cmd_tlast),
-    .m_cpl_tvalid       (m_cpl_tvalid),
-    .m_cpl_tready       (m_cpl_tready),
-    .m_cpl_tdata        (m_cpl_tdata),
-    .dma_cpl_valid      (dma_cpl_valid),
-    .cmd_dma_cpl_ready  (cmd_dma_cpl_ready),
-    .dma_cpl_data       (dma_cpl_data),
-    .enc_cpl_valid      (enc_cpl_valid),
-    .cmd_enc_cpl_ready  (cmd_enc_cpl_ready),
-    .enc_cpl_data       (enc_cpl_data),
-    .cmd_enc_valid      (cmd_enc_valid),
-    .enc_cmd_ready      (enc_cmd_ready),
-    .cmd_enc_job        (cmd_enc_job),
-    .prs_enc_valid      (prs_enc_valid),
-    .enc_queue_in_ready (enc_queue_in_ready),
-    .enc_queue_count    (enc_queue_count),
-    .cmd_hdd_valid      (cmd_hdd_valid),
-    .hdd_cmd_ready      (hdd_cmd_ready),
-    .cmd_hdd_job        (cmd_hdd_job),
-    .cmd_hdd_zero       (cmd_hdd_zero),
-    .cmd_hdd_erased     (cmd_hdd_erased),
-    .syn_page_valid     (syn_page_valid),
-    .syn_page_idx       (syn_page_idx),
-    .hdd_pg_free_valid  (hdd_pg_free_valid),
-    .hdd_pg_free_idx    (hdd_pg_free_idx),
-    .cmd_kill_mask      (cmd_kill_mask),
-    .cmd_free_pages     (cmd_free_pages),
-    .cmd_active_tags    (cmd_active_tags),
-    .trk_active         (trk_active),
-    .prs_alloc_valid    (prs_alloc_valid),
-    .prs_alloc_tag      (prs_alloc_tag),
-    .prs_cpl_commit     (prs_cpl_commit),
-    .prs_cpl_valid      (prs_cpl_valid),
-    .prs_cpl_commit_tag (prs_cpl_commit_tag),
-    .cpq_dma_commit     (cpq_dma_commit),
-    .cpq_enc_commit     (cpq_enc_commit),
-    .cpq_free_valid     (cpq_free_valid),
-    .cpq_free_tag       (cpq_free_tag),
-    .prs_start          (prs_start),
-    .pool_alloc_page    (pool_alloc_page),
-    .prs_page_free_valid(prs_page_free_valid),
-    .prs_page_free_idx  (prs_page_free_idx)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_cmd_tvalid      (s_cmd_tvalid),
+    .s_cmd_tready      (s_cmd_tready),
+    .s_cmd_tdata       (s_cmd_tdata),
+    .s_cmd_tlast       (s_cmd_tlast),
+    .m_cpl_tvalid      (m_cpl_tvalid),
+    .m_cpl_tready      (m_cpl_tready),
+    .m_cpl_tdata       (m_cpl_tdata),
+    .dma_cpl_valid     (dma_cpl_valid),
+    .cmd_dma_cpl_ready (cmd_dma_cpl_ready),
+    .dma_cpl_data      (dma_cpl_data),
+    .enc_cpl_valid     (enc_cpl_valid),
+    .cmd_enc_cpl_ready (cmd_enc_cpl_ready),
+    .enc_cpl_data      (enc_cpl_data),
+    .cmd_enc_valid     (cmd_enc_valid),
+    .enc_cmd_ready     (enc_cmd_ready),
+    .cmd_enc_job       (cmd_enc_job),
+    .prs_enc_valid     (prs_enc_valid),
+    .enc_queue_in_ready(enc_queue_in_ready),
+    .enc_queue_count   (enc_queue_count),
+    .cmd_hdd_valid     (cmd_hdd_valid),
+    .hdd_cmd_ready     (hdd_cmd_ready),
+    .cmd_hdd_job       (cmd_hdd_job),
+    .cmd_hdd_zero      (cmd_hdd_zero),
+    .cmd_hdd_erased    (cmd_hdd_erased),
+    .syn_page_valid    (syn_page_valid),
+    .syn_page_idx      (syn_page_idx),
+    .hdd_pg_free_valid (hdd_pg_free_valid),
+    .hdd_pg_free_idx   (hdd_pg_free_idx),
+    .cmd_kill_mask     (cmd_kill_mask),
+    .cmd_free_pages    (cmd_free_pages),
+    .cmd_active_tags   (cmd_active_tags),
+    .trk_active        (trk_active),
+    .prs_alloc_valid   (prs_alloc_valid),
+    .prs_alloc_tag     (prs_alloc_tag),
+    .prs_cpl_commit    (prs_cpl_commit),
+    .prs_cpl_valid     (prs_cpl_valid),
+    .prs_cpl_commit_tag(prs_cpl_commit_tag),
+    .cpq_dma_commit    (cpq_dma_commit),
+    .cpq_enc_commit    (cpq_enc_commit),
+    .cpq_free_valid    (cpq_free_valid),
+    .cpq_free_tag      (cpq_free_tag),
+    .prs_take          (prs_take),
+    .pool_alloc_page   (pool_alloc_page),
+    .pool_free_q       (u_pool.pool_free_q),
+    .pool_release      (u_pool.pool_release),
+    .pool_held_q       (u_pool.pool_held_q),
+    .pool_drop_q       (u_pool.pool_drop_q),
+    .cmd_sch_valid     (cmd_sch_valid),
+    .sch_cmd_ready     (sch_cmd_ready),
+    .cmd_sch_job       (cmd_sch_job),
+    .cmd_fallback_mask (cmd_fallback_mask),
+    .dma_fast_end_valid(dma_fast_end_valid),
+    .dma_fast_end_tag  (dma_fast_end_tag),
+    .pg_hdd_hit        (pg_hdd_hit),
+    .pg_sch_hit        (pg_sch_hit),
+    .pg_dma_hit        (pg_dma_hit)
 );

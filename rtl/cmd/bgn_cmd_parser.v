@@ -13,17 +13,21 @@ module bgn_cmd_parser (
     input  wire [ 31:0] trk_active,
     input  wire [ 31:0] trk_kill_mask,
     input  wire [ 31:0] trk_kill_timeout,
-    input  wire         pool_avail,
+    input  wire [  3:0] pool_free_count,
     input  wire [  2:0] pool_alloc_page,
     output wire         prs_alloc_valid,
     output wire [  4:0] prs_alloc_tag,
     output wire [  2:0] prs_alloc_code,
     output wire         prs_start,
     output wire [ 48:0] prs_start_job,
+    output wire         prs_take,
+    output wire         prs_hard_done,
+    output wire [  2:0] prs_hard_page,
+    output wire         prs_loaded,
+    output wire [  8:0] prs_loaded_pages,
     output wire         prs_enc_valid,
     output wire [ 48:0] prs_enc_job,
-    output wire         prs_page_free_valid,
-    output wire [  2:0] prs_page_free_idx,
+    output wire [  7:0] prs_page_free_mask,
     output wire         prs_abort_valid,
     output wire [  4:0] prs_abort_tag,
     output wire         prs_dup_tag,
@@ -34,6 +38,7 @@ module bgn_cmd_parser (
     output wire         prs_hdr_fire,
     output wire         prs_hdr_idle,
     output wire         gbx_beat_valid,
+    output wire         gbx_beat_syn,
     output wire [127:0] gbx_beat_data,
     output wire [ 10:0] gbx_beat_fill,
     output wire [  7:0] gbx_beat_rem,
@@ -57,7 +62,12 @@ module bgn_cmd_parser (
   // STATE
   reg  [               1:0] prs_state_q;
   reg  [     BGN_TAG_W-1:0] prs_tag_q;
-  reg  [    BGN_PAGE_W-1:0] prs_page_q;
+  reg  [    BGN_PAGE_W-1:0] prs_page_q;  // page of the plane being loaded
+  reg  [    BGN_PAGE_W-1:0] prs_hard_q;
+  reg  [    BGN_PAGE_W-1:0] prs_page_a_q;
+  reg  [     BGN_PAGES-1:0] prs_taken_q;  // pages taken by the frame
+  reg                       prs_soft_q;
+  reg  [               1:0] prs_plane_q;
   reg  [BGN_CODE_IDX_W-1:0] prs_code_q;
   reg  [       BGN_Z_W-1:0] prs_z_q;
   reg  [              10:0] prs_width_q;  // column word bits, 6Z
@@ -83,13 +93,12 @@ module bgn_cmd_parser (
   wire [      BGN_NB_W-1:0] hdr_nb = reg_code_nb[hdr_code*BGN_NB_W+:BGN_NB_W];
 
   wire                      hdr_is_hard = (hdr_op == BGN_OP_DECODE_HARD);
+  wire                      hdr_is_soft = (hdr_op == BGN_OP_DECODE_SOFT);
   wire                      hdr_is_encode = (hdr_op == BGN_OP_ENCODE);
   wire                      hdr_is_abort = (hdr_op == BGN_OP_ABORT);
 
-  // Soft decode is refused with OPCODE_ERROR until the soft engine is part of the instance
-  wire                      hdr_op_built = hdr_is_hard || hdr_is_encode;
-
-  wire                      hdr_needs_page = hdr_is_hard;
+  wire                      hdr_op_built = hdr_is_hard || hdr_is_soft || hdr_is_encode;
+  wire                      hdr_is_decode = hdr_is_hard || hdr_is_soft;
   wire                      hdr_dup = !hdr_is_abort && trk_active[hdr_tag];
   reg  [               3:0] hdr_status;  // OK_FAST stands for no error
 
@@ -110,14 +119,16 @@ module bgn_cmd_parser (
   // Ready is gated by the synchronized reset, so no header is taken before
   // the second edge after reset release.
   wire prs_at_header = (prs_state_q == ST_HEADER);
-  wire prs_hdr_open = !pwr_cmd_close && (!hdr_needs_page || pool_avail);
+  wire prs_pages_ok = hdr_is_soft ? (pool_free_count >= 4'd3)
+      : (!hdr_is_hard || (pool_free_count != 4'd0));
+  wire prs_hdr_open = !pwr_cmd_close && prs_pages_ok;
   assign s_cmd_tready = rst_n && (!prs_at_header || prs_hdr_open);
 
   wire        beat_fire = s_cmd_tvalid && s_cmd_tready;
   wire        hdr_fire = beat_fire && prs_at_header;
   wire        hdr_accept = hdr_fire && !hdr_is_abort && !hdr_dup;
   wire        hdr_good = hdr_accept && (hdr_status == BGN_ST_OK_FAST);
-  wire        hdr_start = hdr_good && hdr_is_hard;
+  wire        hdr_start = hdr_good && hdr_is_decode;
   wire        hdr_enc = hdr_good && hdr_is_encode;
   wire        hdr_error = hdr_accept && (hdr_status != BGN_ST_OK_FAST);
 
@@ -128,9 +139,12 @@ module bgn_cmd_parser (
   wire        col_end = (col_rem <= BEAT_BITS);
   wire        col_last = (prs_col_q == prs_last_col_q);
   wire        plane_end = col_end && col_last;
+  wire        plane_final = !prs_soft_q || (prs_plane_q == 2'd2);
   wire        job_killed = trk_kill_mask[prs_tag_q];
-  wire        job_good_end = plane_end && s_cmd_tlast && !job_killed;
-  wire        job_fail = data_fire && (plane_end || s_cmd_tlast) && !job_good_end;
+  wire        job_good_end = plane_end && s_cmd_tlast && plane_final && !job_killed;
+  wire        plane_next = plane_end && !s_cmd_tlast && !plane_final && !job_killed;
+  wire        plane_adv = data_fire && plane_next;
+  wire        job_fail = data_fire && (plane_end || s_cmd_tlast) && !job_good_end && !plane_next;
   wire [ 3:0] kill_status = trk_kill_timeout[prs_tag_q] ? BGN_ST_TIMEOUT : BGN_ST_ABORTED;
 
   // COMPLETION DECISION
@@ -158,6 +172,11 @@ module bgn_cmd_parser (
       prs_state_q       <= ST_HEADER;
       prs_tag_q         <= {BGN_TAG_W{1'b0}};
       prs_page_q        <= {BGN_PAGE_W{1'b0}};
+      prs_hard_q        <= {BGN_PAGE_W{1'b0}};
+      prs_page_a_q      <= {BGN_PAGE_W{1'b0}};
+      prs_taken_q       <= {BGN_PAGES{1'b0}};
+      prs_soft_q        <= 1'b0;
+      prs_plane_q       <= 2'd0;
       prs_code_q        <= {BGN_CODE_IDX_W{1'b0}};
       prs_z_q           <= {BGN_Z_W{1'b0}};
       prs_width_q       <= 11'd0;
@@ -176,6 +195,10 @@ module bgn_cmd_parser (
             if (hdr_start) begin
               prs_state_q    <= ST_DATA;
               prs_page_q     <= pool_alloc_page;
+              prs_hard_q     <= pool_alloc_page;
+              prs_taken_q    <= {{(BGN_PAGES - 1) {1'b0}}, 1'b1} << pool_alloc_page;
+              prs_soft_q     <= hdr_is_soft;
+              prs_plane_q    <= 2'd0;
               prs_code_q     <= hdr_code;
               prs_z_q        <= hdr_z;
               prs_width_q    <= {1'b0, hdr_z, 2'b00} + {2'b00, hdr_z, 1'b0};
@@ -189,7 +212,16 @@ module bgn_cmd_parser (
         end
         ST_DATA: begin
           if (data_fire) begin
-            if (col_end) begin
+            if (plane_next) begin
+              prs_fill_q  <= 11'd0;
+              prs_col_q   <= {BGN_COL_W{1'b0}};
+              prs_plane_q <= prs_plane_q + 2'd1;
+              prs_page_q  <= pool_alloc_page;
+              prs_taken_q <= prs_taken_q | ({{(BGN_PAGES - 1) {1'b0}}, 1'b1} << pool_alloc_page);
+              if (prs_plane_q == 2'd0) begin
+                prs_page_a_q <= pool_alloc_page;
+              end
+            end else if (col_end) begin
               prs_fill_q <= BEAT_BITS - col_rem;
               prs_col_q  <= prs_col_q + 1'b1;
             end else begin
@@ -252,11 +284,20 @@ module bgn_cmd_parser (
   assign prs_abort_valid = hdr_fire && hdr_is_abort;
   assign prs_abort_tag = hdr_tag;
   assign prs_start = hdr_start;
-  assign prs_start_job = {hdr_addr, hdr_die, hdr_code, BGN_KIND_HARD, hdr_tag};
+  assign prs_start_job = {
+    hdr_addr, hdr_die, hdr_code, hdr_is_soft ? BGN_KIND_SOFT : BGN_KIND_HARD, hdr_tag
+  };
+  assign prs_take = hdr_start || plane_adv;
+
+  // The hard plane of a soft frame is complete once plane A starts, and its
+  // stream syndrome answer is then on its way.
+  assign prs_hard_done = plane_adv && (prs_plane_q == 2'd0);
+  assign prs_hard_page = prs_hard_q;
+  assign prs_loaded = data_fire && job_good_end && prs_soft_q;
+  assign prs_loaded_pages = {prs_page_q, prs_page_a_q, prs_hard_q};
   assign prs_enc_valid = hdr_enc;
   assign prs_enc_job = {hdr_addr, hdr_die, hdr_code, BGN_KIND_ENCODE, hdr_tag};
-  assign prs_page_free_valid = job_fail;
-  assign prs_page_free_idx = prs_page_q;
+  assign prs_page_free_mask = job_fail ? prs_taken_q : {BGN_PAGES{1'b0}};
   assign prs_hdr_fire = hdr_fire;
   assign prs_hdr_idle = prs_at_header;
 
@@ -264,6 +305,7 @@ module bgn_cmd_parser (
   // The beat that ends a failed job is not written, so no column of that
   // page reaches the stream syndrome as a last column.
   assign gbx_beat_valid = data_fire && !job_fail;
+  assign gbx_beat_syn = (prs_plane_q == 2'd0);
   assign gbx_beat_data = s_cmd_tdata;
   assign gbx_beat_fill = prs_fill_q;
   assign gbx_beat_rem = col_rem[7:0];

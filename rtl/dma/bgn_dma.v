@@ -1,4 +1,4 @@
-// Output path: fast output slots, CRC pass, DRAM writes, completions and the encoder's reads.
+// Output path: fast and soft output slots, CRC pass, DRAM writes, completions and the encoder's reads.
 module bgn_dma (
     input  wire          clk,
     input  wire          rst_n,
@@ -8,11 +8,32 @@ module bgn_dma (
     input  wire [   5:0] hdd_slot_wr_col,
     input  wire [1151:0] hdd_slot_wr_data,
     output wire [   1:0] dma_slot_free,
-    input  wire [   1:0] hdd_slot_claim,     // one-hot pulse
+    input  wire [   1:0] hdd_slot_claim,         // one-hot pulse
     // results from the decoder
     input  wire          hdd_res_valid,
     output wire          dma_res_ready,
     input  wire [  85:0] hdd_res_data,
+    // soft slot writes and results from the scheduler
+    input  wire [  15:0] sch_slot_wr_en,
+    input  wire          sch_slot_wr_slot,
+    input  wire [ 143:0] sch_slot_wr_addr,
+    input  wire [  95:0] sch_slot_wr_data,
+    output wire [   1:0] dma_soft_slot_free,
+    input  wire [   1:0] sch_soft_slot_claim,    // one-hot pulse
+    input  wire          sch_res_valid,
+    output wire          dma_sres_ready,
+    input  wire [  64:0] sch_res_data,
+    // hard-plane reads from the read pages
+    output wire          dma_pg_rd_en,
+    output wire [   2:0] dma_pg_rd_page,
+    output wire [   5:0] dma_pg_rd_col,
+    input  wire [1151:0] cmd_dma_pg_rd_data,
+    // fast-path outcome and page release
+    input  wire [  31:0] cmd_fallback_mask,
+    output wire          dma_fast_end_valid,
+    output wire [   4:0] dma_fast_end_tag,
+    output wire          dma_fast_end_fallback,
+    output wire [   7:0] dma_pg_free_mask,
     // code geometry
     input  wire [  63:0] reg_code_z,
     input  wire [  47:0] reg_code_nb,
@@ -104,7 +125,12 @@ module bgn_dma (
   localparam integer WQ_STAT_LSB = WQ_ITER_LSB + BGN_ITER_W;
   localparam integer WQ_CRC_BIT = WQ_STAT_LSB + BGN_CPL_STATUS_W;
   localparam integer WQ_WRITE_BIT = WQ_CRC_BIT + 1;
-  localparam integer WQ_W = WQ_WRITE_BIT + 1;
+  localparam integer WQ_SOFT_BIT = WQ_WRITE_BIT + 1;
+  localparam integer WQ_SRC_BIT = WQ_SOFT_BIT + 1;
+  localparam integer WQ_HOLD_BIT = WQ_SRC_BIT + 1;
+  localparam integer WQ_PAGE_LSB = WQ_HOLD_BIT + 1;
+  localparam integer WQ_PAGES_LSB = WQ_PAGE_LSB + BGN_PAGE_W;
+  localparam integer WQ_W = WQ_PAGES_LSB + BGN_PAGES;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_GEOM = 3'd1;
@@ -112,6 +138,7 @@ module bgn_dma (
   localparam [2:0] ST_CRC = 3'd3;
   localparam [2:0] ST_WAIT = 3'd4;
   localparam [2:0] ST_PUSH = 3'd5;
+  localparam [2:0] ST_FLIP = 3'd6;  // parity columns, counted for flips only
 
   reg dma_alive_q;  // low until the first edge after reset
 
@@ -123,7 +150,7 @@ module bgn_dma (
     end
   end
 
-  // RESULT QUEUE
+  // FAST RESULT QUEUE
   wire                 res_valid;
   wire                 res_pop;
   wire [BGN_RES_W-1:0] res_data;
@@ -148,60 +175,159 @@ module bgn_dma (
 
   assign dma_res_ready = res_in_ready && dma_alive_q;
 
-  wire [BGN_TAG_W-1:0] res_tag = res_data[BGN_RES_TAG_LSB+:BGN_TAG_W];
-  wire [BGN_CODE_IDX_W-1:0] res_code = res_data[BGN_RES_CODE_LSB+:BGN_CODE_IDX_W];
-  wire [BGN_BUF_ADDR_W-1:0] res_addr = res_data[BGN_RES_ADDR_LSB+:BGN_BUF_ADDR_W];
-  wire res_slot = res_data[BGN_RES_SLOT_BIT];
-  wire res_has_data = res_data[BGN_RES_DATA_BIT];
+  wire [       BGN_TAG_W-1:0] res_tag = res_data[BGN_RES_TAG_LSB+:BGN_TAG_W];
+  wire [  BGN_CODE_IDX_W-1:0] res_code = res_data[BGN_RES_CODE_LSB+:BGN_CODE_IDX_W];
+  wire [  BGN_BUF_ADDR_W-1:0] res_addr = res_data[BGN_RES_ADDR_LSB+:BGN_BUF_ADDR_W];
+  wire                        res_slot = res_data[BGN_RES_SLOT_BIT];
+  wire                        res_has_data = res_data[BGN_RES_DATA_BIT];
   wire [BGN_CPL_STATUS_W-1:0] res_status = res_data[BGN_RES_STAT_LSB+:BGN_CPL_STATUS_W];
-  wire [BGN_ITER_W-1:0] res_iter = res_data[BGN_RES_ITER_LSB+:BGN_ITER_W];
-  wire [BGN_FLIP_W-1:0] res_flips01 = res_data[BGN_RES_F01_LSB+:BGN_FLIP_W];
-  wire [BGN_FLIP_W-1:0] res_flips10 = res_data[BGN_RES_F10_LSB+:BGN_FLIP_W];
-  wire res_killed = cmd_kill_mask[res_tag];
+  wire [      BGN_ITER_W-1:0] res_iter = res_data[BGN_RES_ITER_LSB+:BGN_ITER_W];
+  wire [      BGN_FLIP_W-1:0] res_flips01 = res_data[BGN_RES_F01_LSB+:BGN_FLIP_W];
+  wire [      BGN_FLIP_W-1:0] res_flips10 = res_data[BGN_RES_F10_LSB+:BGN_FLIP_W];
+  wire                        res_killed = cmd_kill_mask[res_tag];
+
+  // SOFT RESULT QUEUE
+  wire                        sres_valid;
+  wire                        sres_pop;
+  wire [      BGN_SRES_W-1:0] sres_data;
+  wire                        sres_in_ready;
+  wire [                 1:0] sres_count;
+
+  bgn_fifo #(
+      .WIDTH (BGN_SRES_W),
+      .DEPTH (2),
+      .ADDR_W(1)
+  ) u_sres_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (sch_res_valid && dma_alive_q),
+      .fifo_in_ready (sres_in_ready),
+      .fifo_in_data  (sch_res_data),
+      .fifo_out_valid(sres_valid),
+      .fifo_out_ready(sres_pop),
+      .fifo_out_data (sres_data),
+      .fifo_count    (sres_count)
+  );
+
+  assign dma_sres_ready = sres_in_ready && dma_alive_q;
+
+  wire [BGN_TAG_W-1:0] sres_tag = sres_data[BGN_SRES_TAG_LSB+:BGN_TAG_W];
+  wire [BGN_CODE_IDX_W-1:0] sres_code = sres_data[BGN_SRES_CODE_LSB+:BGN_CODE_IDX_W];
+  wire [BGN_BUF_ADDR_W-1:0] sres_addr = sres_data[BGN_SRES_ADDR_LSB+:BGN_BUF_ADDR_W];
+  wire sres_slot = sres_data[BGN_SRES_SLOT_BIT];
+  wire sres_from_page = sres_data[BGN_SRES_SRC_BIT];
+  wire [BGN_JOB_KIND_W-1:0] sres_kind = sres_data[BGN_SRES_KIND_LSB+:BGN_JOB_KIND_W];
+  wire [BGN_CPL_STATUS_W-1:0] sres_status = sres_data[BGN_SRES_STAT_LSB+:BGN_CPL_STATUS_W];
+  wire [BGN_ITER_W-1:0] sres_iter_raw = sres_data[BGN_SRES_ITER_LSB+:BGN_ITER_W];
+  wire [BGN_PAGE_W-1:0] sres_page = sres_data[BGN_SRES_PAGE_LSB+:BGN_PAGE_W];
+  wire [BGN_PAGE_W-1:0] sres_page_a = sres_data[BGN_SRES_PAGE_A_LSB+:BGN_PAGE_W];
+  wire [BGN_PAGE_W-1:0] sres_page_b = sres_data[BGN_SRES_PAGE_B_LSB+:BGN_PAGE_W];
+  wire sres_killed = cmd_kill_mask[sres_tag];
+  wire sres_has_data = (sres_status == BGN_ST_OK_SOFT);
+  wire sres_reads = sres_has_data && !sres_killed;
+
+  // Iterations are kept only for the statuses that report them
+  wire sres_iter_kept = sres_has_data || (sres_status == BGN_ST_REREAD)
+      || (sres_status == BGN_ST_UNCORRECTABLE) || (sres_status == BGN_ST_DMA_ERROR);
+  wire [BGN_ITER_W-1:0] sres_iter = sres_iter_kept ? sres_iter_raw : {BGN_ITER_W{1'b0}};
+
+  wire [BGN_PAGES-1:0] sres_pages = ({{(BGN_PAGES - 1) {1'b0}}, 1'b1} << sres_page)
+      | ({{(BGN_PAGES - 1) {1'b0}}, (sres_kind == BGN_KIND_SOFT)} << sres_page_a)
+      | ({{(BGN_PAGES - 1) {1'b0}}, (sres_kind == BGN_KIND_SOFT)} << sres_page_b);
+
+  // A result holds its slot when the decode ran. Results that end at dispatch
+  // (erased, killed in the queue, or already a codeword) claimed none.
+  wire [BGN_SOFT_SLOTS-1:0] sft_busy;
+  wire [BGN_SOFT_SLOTS-1:0] sft_owned;
+  wire sres_hold = !sres_from_page && (sres_status != BGN_ST_ERASED) && sft_busy[sres_slot]
+      && !sft_owned[sres_slot];
 
   // CRC STAGE
   reg [2:0] crc_state_q;
   reg [BGN_Z_W-1:0] crc_z_q;
   reg [BGN_NB_W-1:0] crc_cols_q;
+  reg [BGN_NB_W-1:0] crc_nb_q;
+  reg [BGN_NB_W-1:0] crc_flip_col_q;
   reg [K_W-1:0] crc_k_q;
   reg [7:0] crc_beats_q;
   reg [5:0] crc_last_bytes_q;
   reg crc_ok_q;
   reg crc_done_q;
+  reg crc_soft_q;  // the stage holds the soft result
+  reg crc_soft_turn_q;  // the soft result wins the next tie
   wire wq_in_ready;
+  wire [1:0] wq_count;
   wire crc_gb_busy;
   wire crc_gb_active;
   wire crc_gb_release;
+  wire wr_busy;
+  wire wr_cpl_fast;
+  wire sft_idle;
+  wire sft_col_valid;
 
-  // Results without data, and killed jobs, pass straight to the DRAM stage to keep their order
-  wire crc_bypass = (crc_state_q == ST_IDLE) && res_valid && (!res_has_data || res_killed);
-  wire crc_push = (crc_bypass || (crc_state_q == ST_PUSH)) && wq_in_ready;
-  assign res_pop = crc_push;
+  // SOURCE SELECT
+  // Whole jobs take turns. A soft job that reads its slot starts only once the
+  // DRAM stage holds no job, because both passes share one column reader.
+  wire pick_soft = sres_valid && (!res_valid || crc_soft_turn_q);
+  wire pick_fast = res_valid && !pick_soft;
+  wire soft_may_start = !sres_reads || ((wq_count == 2'd0) && !wr_busy);
+  wire at_idle = (crc_state_q == ST_IDLE);
+  wire cur_soft = at_idle ? pick_soft : crc_soft_q;
 
-  wire [BGN_Z_W-1:0] res_z = reg_code_z[res_code*BGN_Z_W+:BGN_Z_W];
-  wire [BGN_NB_W-1:0] res_nb = reg_code_nb[res_code*BGN_NB_W+:BGN_NB_W];
+  wire [BGN_TAG_W-1:0] cur_tag = cur_soft ? sres_tag : res_tag;
+  wire [BGN_CODE_IDX_W-1:0] cur_code = cur_soft ? sres_code : res_code;
+  wire cur_has_data = cur_soft ? sres_has_data : res_has_data;
+
+  wire crc_bypass = at_idle && ((pick_fast && (!res_has_data || res_killed))
+      || (pick_soft && !sres_reads));
+  wire crc_begin = at_idle && ((pick_fast && res_has_data && !res_killed)
+      || (pick_soft && sres_reads && soft_may_start));
+
+  // A failed fast job whose tag had fallback enabled goes to the soft engine
+  // instead of completing. The hand-over shares the outcome port with fast
+  // completions, so it waits for a cycle without one.
+  wire crc_at_push = crc_bypass || (crc_state_q == ST_PUSH);
+  wire crc_handover = crc_at_push && !cur_soft && !res_killed && cmd_fallback_mask[res_tag]
+      && (crc_bypass ? (res_status == BGN_ST_REREAD) : !crc_ok_q);
+  wire crc_push = crc_at_push && (crc_handover ? !wr_cpl_fast : wq_in_ready);
+  assign res_pop  = crc_push && !cur_soft;
+  assign sres_pop = crc_push && cur_soft;
+
+  wire [BGN_Z_W-1:0] res_z = reg_code_z[cur_code*BGN_Z_W+:BGN_Z_W];
+  wire [BGN_NB_W-1:0] res_nb = reg_code_nb[cur_code*BGN_NB_W+:BGN_NB_W];
 
   // D = floor(6 K / 8) = floor(3 K / 4)
   wire [K_W+1:0] crc_three_k = {2'b00, crc_k_q} + {1'b0, crc_k_q, 1'b0};
   wire [D_W-1:0] crc_d = crc_three_k[D_W+1:2];
   wire [D_W-1:0] crc_d_round = crc_d + 13'd31;
 
+  wire crc_flip_req = (crc_state_q == ST_FLIP) && sft_col_valid && (crc_flip_col_q != crc_nb_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_state_q      <= ST_IDLE;
       crc_z_q          <= {BGN_Z_W{1'b0}};
       crc_cols_q       <= {BGN_NB_W{1'b0}};
+      crc_nb_q         <= {BGN_NB_W{1'b0}};
+      crc_flip_col_q   <= {BGN_NB_W{1'b0}};
       crc_k_q          <= {K_W{1'b0}};
       crc_beats_q      <= 8'd0;
       crc_last_bytes_q <= 6'd0;
       crc_ok_q         <= 1'b0;
       crc_done_q       <= 1'b0;
+      crc_soft_q       <= 1'b0;
+      crc_soft_turn_q  <= 1'b0;
     end else begin
+      if (crc_push) begin
+        crc_soft_turn_q <= !cur_soft;
+      end
       case (crc_state_q)
         ST_IDLE: begin
-          if (res_valid && res_has_data && !res_killed) begin
+          if (crc_begin) begin
             crc_z_q     <= res_z;
             crc_cols_q  <= res_nb - 6'd2;
+            crc_nb_q    <= res_nb;
+            crc_soft_q  <= pick_soft;
             crc_state_q <= ST_GEOM;
           end
         end
@@ -224,11 +350,20 @@ module bgn_dma (
             crc_ok_q   <= syn_crc_ok;
           end
           if (crc_done_q && !crc_gb_busy) begin
+            crc_flip_col_q <= crc_cols_q;
+            crc_state_q    <= (crc_soft_q && !sres_from_page) ? ST_FLIP : ST_PUSH;
+          end
+        end
+        ST_FLIP: begin
+          if (crc_flip_req) begin
+            crc_flip_col_q <= crc_flip_col_q + 6'd1;
+          end
+          if ((crc_flip_col_q == crc_nb_q) && sft_idle) begin
             crc_state_q <= ST_PUSH;
           end
         end
         default: begin
-          if (wq_in_ready) begin
+          if (crc_push) begin
             crc_state_q <= ST_IDLE;
           end
         end
@@ -239,6 +374,7 @@ module bgn_dma (
   wire                 crc_rd_en;
   wire [BGN_COL_W-1:0] crc_rd_col;
   wire [    COL_W-1:0] crc_rd_data;
+  wire                 crc_rd_valid;
   wire                 crc_out_valid;
   wire                 crc_burst_last;
 
@@ -257,6 +393,7 @@ module bgn_dma (
       .gb_rd_en         (crc_rd_en),
       .gb_rd_col        (crc_rd_col),
       .gb_rd_data       (crc_rd_data),
+      .gb_rd_valid      (crc_rd_valid),
       .gb_out_valid     (crc_out_valid),
       .gb_out_ready     (1'b1),
       .gb_out_data      (syn_crc_in_data),
@@ -269,23 +406,34 @@ module bgn_dma (
   assign syn_crc_in_valid = crc_out_valid;
 
   // A mismatch or a kill ends the job here and frees its slot
-  wire crc_drop = crc_push && ((crc_state_q == ST_PUSH) ? !crc_ok_q : res_has_data);
+  wire crc_end_here = (crc_state_q == ST_PUSH) ? !crc_ok_q : cur_has_data;
+  wire crc_drop = crc_push && !cur_soft && crc_end_here;
+  wire crc_soft_drop = crc_push && cur_soft && sres_hold && ((crc_state_q != ST_PUSH) || !crc_ok_q);
+  wire crc_soft_own = crc_push && cur_soft && sres_hold && (crc_state_q == ST_PUSH) && crc_ok_q;
 
   // WRITE QUEUE
   wire crc_write = (crc_state_q == ST_PUSH) && crc_ok_q;
   wire crc_mismatch = (crc_state_q == ST_PUSH) && !crc_ok_q;
-  wire [BGN_CPL_STATUS_W-1:0] wq_status_in = crc_mismatch ? BGN_ST_UNCORRECTABLE : res_status;
+  wire [BGN_CPL_STATUS_W-1:0] wq_status_in = crc_mismatch ? BGN_ST_UNCORRECTABLE
+      : cur_soft ? sres_status : res_status;
+  wire [BGN_FLIP_W-1:0] sft_flips01;
+  wire [BGN_FLIP_W-1:0] sft_flips10;
 
   wire [WQ_W-1:0] wq_in = {
+    cur_soft ? sres_pages : {BGN_PAGES{1'b0}},
+    sres_page,
+    !cur_soft || sres_hold,
+    cur_soft && sres_from_page,
+    cur_soft,
     crc_write,
     crc_mismatch,
     wq_status_in,
-    res_iter,
-    res_flips01,
-    res_flips10,
-    res_tag,
-    res_slot,
-    res_addr,
+    cur_soft ? sres_iter : res_iter,
+    cur_soft ? sft_flips01 : res_flips01,
+    cur_soft ? sft_flips10 : res_flips10,
+    cur_tag,
+    cur_soft ? sres_slot : res_slot,
+    cur_soft ? sres_addr : res_addr,
     crc_z_q,
     crc_cols_q,
     crc_beats_q,
@@ -294,7 +442,6 @@ module bgn_dma (
   wire [WQ_W-1:0] wq_out;
   wire wq_valid;
   wire wq_ready;
-  wire [1:0] wq_count;
 
   bgn_fifo #(
       .WIDTH (WQ_W),
@@ -303,7 +450,7 @@ module bgn_dma (
   ) u_wq_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (crc_push),
+      .fifo_in_valid (crc_push && !crc_handover),
       .fifo_in_ready (wq_in_ready),
       .fifo_in_data  (wq_in),
       .fifo_out_valid(wq_valid),
@@ -313,12 +460,16 @@ module bgn_dma (
   );
 
   // DRAM STAGE
-  wire                 wr_rd_en;
-  wire [BGN_COL_W-1:0] wr_rd_col;
-  wire                 wr_rd_slot;
-  wire [    COL_W-1:0] wr_rd_data;
-  wire [    SLOTS-1:0] wr_release;
-  wire                 wr_idle;
+  wire                      wr_rd_en;
+  wire [     BGN_COL_W-1:0] wr_rd_col;
+  wire                      wr_rd_slot;
+  wire [         COL_W-1:0] wr_rd_data;
+  wire                      wr_rd_valid;
+  wire                      wr_start;
+  wire                      wr_soft_active;
+  wire [         SLOTS-1:0] wr_release;
+  wire [BGN_SOFT_SLOTS-1:0] wr_soft_release;
+  wire                      wr_idle;
 
   bgn_dma_wr u_wr (
       .clk              (clk),
@@ -338,13 +489,21 @@ module bgn_dma (
       .wq_cols          (wq_out[WQ_COLS_LSB+:BGN_NB_W]),
       .wq_beats         (wq_out[WQ_BEATS_LSB+:BEATS_W]),
       .wq_last_bytes    (wq_out[WQ_LAST_LSB+:BYTES_W]),
+      .wq_soft          (wq_out[WQ_SOFT_BIT]),
+      .wq_hold          (wq_out[WQ_HOLD_BIT]),
+      .wq_pages         (wq_out[WQ_PAGES_LSB+:BGN_PAGES]),
       .cmd_kill_mask    (cmd_kill_mask),
       .cmd_kill_timeout (cmd_kill_timeout),
       .wr_rd_en         (wr_rd_en),
       .wr_rd_col        (wr_rd_col),
       .wr_rd_slot       (wr_rd_slot),
       .wr_rd_data       (wr_rd_data),
+      .wr_rd_valid      (wr_rd_valid),
+      .wr_start         (wr_start),
+      .wr_soft_active   (wr_soft_active),
+      .wr_busy          (wr_busy),
       .wr_release       (wr_release),
+      .wr_soft_release  (wr_soft_release),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),
@@ -368,8 +527,15 @@ module bgn_dma (
       .dma_cpl_valid    (dma_cpl_valid),
       .cmd_dma_cpl_ready(cmd_dma_cpl_ready),
       .dma_cpl_data     (dma_cpl_data),
+      .wr_cpl_fast      (wr_cpl_fast),
+      .dma_pg_free_mask (dma_pg_free_mask),
       .wr_idle          (wr_idle)
   );
+
+  // FAST-PATH OUTCOME
+  assign dma_fast_end_valid    = (crc_push && crc_handover) || wr_cpl_fast;
+  assign dma_fast_end_tag      = wr_cpl_fast ? dma_cpl_data[BGN_CPL_TAG_LSB+:BGN_TAG_W] : res_tag;
+  assign dma_fast_end_fallback = !wr_cpl_fast;
 
   // FAST SLOTS
   // A slot is written only between its claim and its result, and read only after its result,
@@ -377,12 +543,14 @@ module bgn_dma (
   reg  [SLOTS-1:0] slot_busy_q;
   reg              crc_slot_q;
   wire [SLOTS-1:0] slot_release;
-  wire [COL_W-1:0] slot_rdata   [0:SLOTS-1];
+  wire [COL_W-1:0] slot_rdata                               [0:SLOTS-1];
+  wire             crc_fast_rd = crc_rd_en && !crc_soft_q;
+  wire             wr_fast_rd = wr_rd_en && !wr_soft_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_slot_q <= 1'b0;
-    end else if ((crc_state_q == ST_IDLE) && res_valid) begin
+    end else if (at_idle && pick_fast) begin
       crc_slot_q <= res_slot;
     end
   end
@@ -391,8 +559,8 @@ module bgn_dma (
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       wire slot_wr = hdd_slot_wr_en && (hdd_slot_wr_slot == s);
-      wire slot_crc_rd = crc_rd_en && (crc_slot_q == s);
-      wire slot_wr_rd = wr_rd_en && (wr_rd_slot == s);
+      wire slot_crc_rd = crc_fast_rd && (crc_slot_q == s);
+      wire slot_wr_rd = wr_fast_rd && (wr_rd_slot == s);
 
       assign slot_release[s] = (crc_drop && (res_slot == s)) || wr_release[s];
 
@@ -421,9 +589,74 @@ module bgn_dma (
     end
   endgenerate
 
-  assign crc_rd_data = slot_rdata[crc_slot_q];
-  assign wr_rd_data = slot_rdata[wr_rd_slot];
   assign dma_slot_free = ~slot_busy_q & {SLOTS{dma_alive_q}};
+
+  // SOFT SLOTS
+  // The DRAM stage takes the column reader for its soft jobs, and the CRC stage
+  // has it otherwise. The two never run a soft job at the same time.
+  reg                  wr_sft_slot_q;
+  reg                  wr_sft_from_page_q;
+  reg [BGN_PAGE_W-1:0] wr_sft_page_q;
+  reg [   BGN_Z_W-1:0] wr_sft_z_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_sft_slot_q      <= 1'b0;
+      wr_sft_from_page_q <= 1'b0;
+      wr_sft_page_q      <= {BGN_PAGE_W{1'b0}};
+      wr_sft_z_q         <= {BGN_Z_W{1'b0}};
+    end else if (wr_start) begin
+      wr_sft_slot_q      <= wq_out[WQ_SLOT_BIT];
+      wr_sft_from_page_q <= wq_out[WQ_SRC_BIT];
+      wr_sft_page_q      <= wq_out[WQ_PAGE_LSB+:BGN_PAGE_W];
+      wr_sft_z_q         <= wq_out[WQ_Z_LSB+:BGN_Z_W];
+    end
+  end
+
+  wire [COL_W-1:0] sft_col_data;
+  wire [BGN_SOFT_SLOTS-1:0] sres_slot_bit = sres_slot ? 2'b10 : 2'b01;
+  wire sft_crc_user = !wr_soft_active;
+  wire sft_col_req = sft_crc_user ? ((crc_rd_en && crc_soft_q) || crc_flip_req) : wr_rd_en;
+  wire [BGN_COL_W-1:0] sft_col_idx = !sft_crc_user ? wr_rd_col
+      : (crc_state_q == ST_FLIP) ? crc_flip_col_q : crc_rd_col;
+
+  bgn_dma_soft u_soft (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sft_alive(dma_alive_q),
+      .sch_slot_wr_en(sch_slot_wr_en),
+      .sch_slot_wr_slot(sch_slot_wr_slot),
+      .sch_slot_wr_addr(sch_slot_wr_addr),
+      .sch_slot_wr_data(sch_slot_wr_data),
+      .sch_soft_slot_claim(sch_soft_slot_claim),
+      .dma_soft_slot_free(dma_soft_slot_free),
+      .sft_own(crc_soft_own ? sres_slot_bit : {BGN_SOFT_SLOTS{1'b0}}),
+      .sft_release((crc_soft_drop ? sres_slot_bit : {BGN_SOFT_SLOTS{1'b0}}) | wr_soft_release),
+      .sft_busy(sft_busy),
+      .sft_owned(sft_owned),
+      .sft_cfg_slot(sft_crc_user ? sres_slot : wr_sft_slot_q),
+      .sft_cfg_from_page(sft_crc_user ? sres_from_page : wr_sft_from_page_q),
+      .sft_cfg_page(sft_crc_user ? sres_page : wr_sft_page_q),
+      .sft_cfg_z(sft_crc_user ? crc_z_q : wr_sft_z_q),
+      .sft_cfg_flips(sft_crc_user),
+      .sft_flip_clear((crc_state_q == ST_GEOM) && crc_soft_q),
+      .sft_col_req(sft_col_req),
+      .sft_col_idx(sft_col_idx),
+      .sft_col_valid(sft_col_valid),
+      .sft_col_data(sft_col_data),
+      .sft_idle(sft_idle),
+      .sft_flips01(sft_flips01),
+      .sft_flips10(sft_flips10),
+      .dma_pg_rd_en(dma_pg_rd_en),
+      .dma_pg_rd_page(dma_pg_rd_page),
+      .dma_pg_rd_col(dma_pg_rd_col),
+      .cmd_dma_pg_rd_data(cmd_dma_pg_rd_data)
+  );
+
+  assign crc_rd_data  = crc_soft_q ? sft_col_data : slot_rdata[crc_slot_q];
+  assign crc_rd_valid = !crc_soft_q || sft_col_valid;
+  assign wr_rd_data   = wr_soft_active ? sft_col_data : slot_rdata[wr_rd_slot];
+  assign wr_rd_valid  = !wr_soft_active || sft_col_valid;
 
   // ENCODER READS
   // The read engine's data FIFO is ready in reset, so R is held off until the
@@ -469,8 +702,9 @@ module bgn_dma (
   // IDLE
   // A claimed slot keeps the output path awake, since its writes need the slot clock.
   // Reads count too, because no AXI transaction may be outstanding when the Q-channel accepts.
-  assign dma_idle = (res_count == 2'd0) && (crc_state_q == ST_IDLE) && !crc_gb_busy &&
-      (wq_count == 2'd0) && wr_idle && (slot_busy_q == {SLOTS{1'b0}}) && rd_idle;
+  assign dma_idle = (res_count == 2'd0) && (sres_count == 2'd0) && (crc_state_q == ST_IDLE) &&
+      !crc_gb_busy && (wq_count == 2'd0) && wr_idle && (slot_busy_q == {SLOTS{1'b0}}) &&
+      (sft_busy == {BGN_SOFT_SLOTS{1'b0}}) && sft_idle && rd_idle;
 
   wire dma_unused = ^{rd_data_last, crc_gb_active, crc_gb_release, crc_burst_last,
       crc_three_k[K_W+1], crc_three_k[1:0], crc_d_round[4:0]};

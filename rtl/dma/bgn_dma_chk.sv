@@ -1,4 +1,4 @@
-// Bound checker of the output path: AXI4 write master rules and slot ownership.
+// Bound checker of the output path: AXI4 write master rules, slot ownership and the soft results.
 module bgn_dma_chk (
     input logic         clk,
     input logic         rst_n,
@@ -14,6 +14,23 @@ module bgn_dma_chk (
     input logic         crc_slot_q,
     input logic         wr_rd_en,
     input logic         wr_rd_slot,
+    input logic [ 15:0] sch_slot_wr_en,
+    input logic         sch_slot_wr_slot,
+    input logic [  1:0] dma_soft_slot_free,
+    input logic [  1:0] sch_soft_slot_claim,
+    input logic [  1:0] sft_busy,
+    input logic [  1:0] sft_release,
+    input logic         sch_res_valid,
+    input logic         dma_sres_ready,
+    input logic [ 64:0] sch_res_data,
+    input logic         crc_soft_q,
+    input logic         wr_soft_active,
+    input logic         crc_handover,
+    input logic         crc_push,
+    input logic         wr_cpl_fast,
+    input logic         dma_fast_end_valid,
+    input logic         dma_fast_end_fallback,
+    input logic [  7:0] dma_pg_free_mask,
     input logic         syn_crc_in_valid,
     input logic         syn_crc_in_first,
     input logic         syn_crc_in_last,
@@ -205,8 +222,59 @@ module bgn_dma_chk (
   else $error("completion withdrawn or changed");
 
   a_cpl_path :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_cpl_valid |-> dma_cpl_data[13:12] == 2'd1)
-  else $error("completion path not fast");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_cpl_valid |-> dma_cpl_data[13:12] == 2'd1 || dma_cpl_data[13:12] == 2'd2)
+  else $error("completion path neither fast nor soft");
+
+  // SOFT SLOTS AND RESULTS
+  a_soft_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (sch_soft_slot_claim & ~dma_soft_slot_free) == '0)
+  else $error("claim of a soft slot that is not free");
+
+  a_soft_claim_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(sch_soft_slot_claim) <= 1)
+  else $error("two soft slots claimed at once");
+
+  a_soft_write_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_slot_wr_en != '0 |-> sft_busy[sch_slot_wr_slot])
+  else $error("soft slot write without a claim");
+
+  a_soft_release_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (sft_release & ~sft_busy) == '0)
+  else $error("release of a soft slot that is not claimed");
+
+  a_sres_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_res_valid && !dma_sres_ready |=> sch_res_valid && $stable(
+      sch_res_data
+  ))
+  else $error("soft result withdrawn or changed");
+
+  // A result that reads its slot names a claimed one
+  a_sres_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_res_valid && sch_res_data[50:47] == 4'd1 && !sch_res_data[44] |-> sft_busy[sch_res_data[43]])
+  else $error("soft result with data for a free slot");
+
+  // One pass at a time uses the soft column reader
+  a_reader_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_soft_active && crc_soft_q && crc_rd_en))
+  else $error("both passes on the soft column reader");
+
+  // FAST-PATH OUTCOME
+  a_end_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(crc_push && crc_handover && wr_cpl_fast))
+  else $error("hand-over and fast completion in one cycle");
+
+  a_end_fallback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_fast_end_valid && dma_fast_end_fallback |-> crc_push && crc_handover)
+  else $error("fallback end without a hand-over");
+
+  a_pages_with_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_pg_free_mask != '0 |-> dma_cpl_valid && cmd_dma_cpl_ready && dma_cpl_data[13:12] == 2'd2)
+  else $error("pages released without a soft completion");
 
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -230,41 +298,58 @@ module bgn_dma_chk (
 endmodule
 
 bind bgn_dma bgn_dma_chk u_bgn_dma_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .hdd_slot_wr_en   (hdd_slot_wr_en),
-    .hdd_slot_wr_slot (hdd_slot_wr_slot),
-    .dma_slot_free    (dma_slot_free),
-    .hdd_slot_claim   (hdd_slot_claim),
-    .slot_busy_q      (slot_busy_q),
-    .hdd_res_valid    (hdd_res_valid),
-    .dma_res_ready    (dma_res_ready),
-    .hdd_res_data     (hdd_res_data),
-    .crc_rd_en        (crc_rd_en),
-    .crc_slot_q       (crc_slot_q),
-    .wr_rd_en         (wr_rd_en),
-    .wr_rd_slot       (wr_rd_slot),
-    .syn_crc_in_valid (syn_crc_in_valid),
-    .syn_crc_in_first (syn_crc_in_first),
-    .syn_crc_in_last  (syn_crc_in_last),
-    .dma_cpl_valid    (dma_cpl_valid),
-    .cmd_dma_cpl_ready(cmd_dma_cpl_ready),
-    .dma_cpl_data     (dma_cpl_data),
-    .dma_idle         (dma_idle),
-    .m_axi_awid       (m_axi_awid),
-    .m_axi_awaddr     (m_axi_awaddr),
-    .m_axi_awlen      (m_axi_awlen),
-    .m_axi_awsize     (m_axi_awsize),
-    .m_axi_awburst    (m_axi_awburst),
-    .m_axi_awvalid    (m_axi_awvalid),
-    .m_axi_awready    (m_axi_awready),
-    .m_axi_wdata      (m_axi_wdata),
-    .m_axi_wstrb      (m_axi_wstrb),
-    .m_axi_wlast      (m_axi_wlast),
-    .m_axi_wvalid     (m_axi_wvalid),
-    .m_axi_wready     (m_axi_wready),
-    .m_axi_bid        (m_axi_bid),
-    .m_axi_bvalid     (m_axi_bvalid),
-    .m_axi_bready     (m_axi_bready),
-    .m_axi_arvalid    (m_axi_arvalid)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .hdd_slot_wr_en       (hdd_slot_wr_en),
+    .hdd_slot_wr_slot     (hdd_slot_wr_slot),
+    .dma_slot_free        (dma_slot_free),
+    .hdd_slot_claim       (hdd_slot_claim),
+    .slot_busy_q          (slot_busy_q),
+    .hdd_res_valid        (hdd_res_valid),
+    .dma_res_ready        (dma_res_ready),
+    .hdd_res_data         (hdd_res_data),
+    .crc_rd_en            (crc_fast_rd),
+    .crc_slot_q           (crc_slot_q),
+    .wr_rd_en             (wr_fast_rd),
+    .wr_rd_slot           (wr_rd_slot),
+    .sch_slot_wr_en       (sch_slot_wr_en),
+    .sch_slot_wr_slot     (sch_slot_wr_slot),
+    .dma_soft_slot_free   (dma_soft_slot_free),
+    .sch_soft_slot_claim  (sch_soft_slot_claim),
+    .sft_busy             (sft_busy),
+    .sft_release          (u_soft.sft_release),
+    .sch_res_valid        (sch_res_valid),
+    .dma_sres_ready       (dma_sres_ready),
+    .sch_res_data         (sch_res_data),
+    .crc_soft_q           (crc_soft_q),
+    .wr_soft_active       (wr_soft_active),
+    .crc_handover         (crc_handover),
+    .crc_push             (crc_push),
+    .wr_cpl_fast          (wr_cpl_fast),
+    .dma_fast_end_valid   (dma_fast_end_valid),
+    .dma_fast_end_fallback(dma_fast_end_fallback),
+    .dma_pg_free_mask     (dma_pg_free_mask),
+    .syn_crc_in_valid     (syn_crc_in_valid),
+    .syn_crc_in_first     (syn_crc_in_first),
+    .syn_crc_in_last      (syn_crc_in_last),
+    .dma_cpl_valid        (dma_cpl_valid),
+    .cmd_dma_cpl_ready    (cmd_dma_cpl_ready),
+    .dma_cpl_data         (dma_cpl_data),
+    .dma_idle             (dma_idle),
+    .m_axi_awid           (m_axi_awid),
+    .m_axi_awaddr         (m_axi_awaddr),
+    .m_axi_awlen          (m_axi_awlen),
+    .m_axi_awsize         (m_axi_awsize),
+    .m_axi_awburst        (m_axi_awburst),
+    .m_axi_awvalid        (m_axi_awvalid),
+    .m_axi_awready        (m_axi_awready),
+    .m_axi_wdata          (m_axi_wdata),
+    .m_axi_wstrb          (m_axi_wstrb),
+    .m_axi_wlast          (m_axi_wlast),
+    .m_axi_wvalid         (m_axi_wvalid),
+    .m_axi_wready         (m_axi_wready),
+    .m_axi_bid            (m_axi_bid),
+    .m_axi_bvalid         (m_axi_bvalid),
+    .m_axi_bready         (m_axi_bready),
+    .m_axi_arvalid        (m_axi_arvalid)
 );

@@ -1,26 +1,27 @@
 // Reads the data columns of an output slot and packs them into 256-bit beats.
 module bgn_dma_gearbox (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          gb_start,          // pulse, job fields valid with it
-    input  wire [   7:0] gb_z,
-    input  wire [   5:0] gb_cols,           // data columns, Nb - 2
-    input  wire [   7:0] gb_beats,          // ceil(D / 32)
-    input  wire [   5:0] gb_last_bytes,     // bytes of the last beat, 1 to 32
-    input  wire [   3:0] gb_addr_lo,        // beat address of the first beat, modulo 16
-    output wire          gb_active,         // columns or beats still to produce
-    output wire          gb_busy,           // active, or beats waiting at the output
-    output wire          gb_release,        // last column consumed, the slot may be reused
-    output wire          gb_rd_en,
-    output wire [   5:0] gb_rd_col,
-    input  wire [1151:0] gb_rd_data,        // column word, the cycle after gb_rd_en and held
-    output wire          gb_out_valid,
-    input  wire          gb_out_ready,
-    output wire [ 255:0] gb_out_data,
-    output wire [   5:0] gb_out_bytes,
-    output wire          gb_out_first,
-    output wire          gb_out_last,
-    output wire          gb_out_burst_last  // last beat before a 512-byte boundary or of the job
+    input wire clk,
+    input wire rst_n,
+    input wire gb_start,  // pulse, job fields valid with it
+    input wire [7:0] gb_z,
+    input wire [5:0] gb_cols,  // data columns, Nb - 2
+    input wire [7:0] gb_beats,  // ceil(D / 32)
+    input wire [5:0] gb_last_bytes,  // bytes of the last beat, 1 to 32
+    input wire [3:0] gb_addr_lo,  // beat address of the first beat, modulo 16
+    output wire gb_active,  // columns or beats still to produce
+    output wire gb_busy,  // active, or beats waiting at the output
+    output wire gb_release,  // last column consumed, the slot may be reused
+    output wire gb_rd_en,
+    output wire [5:0] gb_rd_col,
+    input wire [1151:0] gb_rd_data,  // column word, held until the next gb_rd_en
+    input wire gb_rd_valid,  // gb_rd_data is ready, one or more cycles after gb_rd_en
+    output wire gb_out_valid,
+    input wire gb_out_ready,
+    output wire [255:0] gb_out_data,
+    output wire [5:0] gb_out_bytes,
+    output wire gb_out_first,
+    output wire gb_out_last,
+    output wire gb_out_burst_last  // last beat before a 512-byte boundary or of the job
 );
 
   `include "bgn_defs.vh"
@@ -82,7 +83,8 @@ module bgn_dma_gearbox (
       ((gb_fill_q >= FILL_BEAT) || gb_cols_done);
 
   // Popping a beat never changes the low 8 bits of the fill, so they are the landing offset
-  wire gb_merge = gb_pending_q && ((gb_fill_q < FILL_BEAT) || (gb_emit && (gb_fill_q < FILL_TWO_BEATS)));
+  wire gb_merge = gb_pending_q && gb_rd_valid &&
+      ((gb_fill_q < FILL_BEAT) || (gb_emit && (gb_fill_q < FILL_TWO_BEATS)));
   wire [SHIFT_W-1:0] gb_offset = gb_fill_q[SHIFT_W-1:0];
   wire [BUF_W-1:0] gb_col_ext = {{BEAT_W{1'b0}}, gb_rd_data & gb_col_mask};
   wire [BUF_W-1:0] gb_col_placed = gb_col_ext << gb_offset;

@@ -18,6 +18,9 @@ module bgn_dma_wr (
     input  wire [   5:0] wq_cols,
     input  wire [   7:0] wq_beats,
     input  wire [   5:0] wq_last_bytes,
+    input  wire          wq_soft,            // soft path, the data is in a soft slot or a page
+    input  wire          wq_hold,            // the job holds its slot
+    input  wire [   7:0] wq_pages,           // read pages released with the completion
     input  wire [  31:0] cmd_kill_mask,
     input  wire [  31:0] cmd_kill_timeout,
     // slot read port
@@ -25,7 +28,12 @@ module bgn_dma_wr (
     output wire [   5:0] wr_rd_col,
     output wire          wr_rd_slot,
     input  wire [1151:0] wr_rd_data,
-    output wire [   1:0] wr_release,         // per slot
+    input  wire          wr_rd_valid,
+    output wire          wr_start,
+    output wire          wr_soft_active,     // the slot reads go to the soft column reader
+    output wire          wr_busy,            // slot reads or beats in progress
+    output wire [   1:0] wr_release,         // per fast slot
+    output wire [   1:0] wr_soft_release,    // per soft slot
     // AXI4 write channels
     output wire [   3:0] m_axi_awid,
     output wire [  39:0] m_axi_awaddr,
@@ -51,6 +59,8 @@ module bgn_dma_wr (
     output wire          dma_cpl_valid,
     input  wire          cmd_dma_cpl_ready,
     output wire [  63:0] dma_cpl_data,
+    output wire          wr_cpl_fast,        // the completion taken this cycle is a fast-path one
+    output wire [   7:0] dma_pg_free_mask,
     output wire          wr_idle
 );
 
@@ -61,7 +71,7 @@ module bgn_dma_wr (
   localparam integer CNT_W = 5;  // 0..16
   localparam integer TRK_DEPTH = 16;
   localparam integer TRK_ADDR_W = 4;
-  localparam integer TRK_W = BGN_TAG_W + BGN_CPL_STATUS_W + BGN_ITER_W + 2 * BGN_FLIP_W + 2;
+  localparam integer TRK_W = BGN_TAG_W + BGN_CPL_STATUS_W + BGN_ITER_W + 2 * BGN_FLIP_W + 3 + BGN_PAGES;
   localparam [CNT_W-1:0] BURST_MAX = BGN_AXI_MAX_BEATS[CNT_W-1:0];
 
   localparam [2:0] AW_SIZE_32 = 3'd5;
@@ -85,20 +95,37 @@ module bgn_dma_wr (
 
   wire wq_fire = wq_valid && wq_ready;
   wire wq_start = wq_fire && wq_do_write;
-  reg  wr_slot_q;
+  reg wr_slot_q;
 
   // A job killed before its first AW gives its slot back without writing. It can pass while
   // the gearbox finishes the other slot, so both releases may fall in one cycle.
-  wire wq_drop = wq_fire && wq_write && wq_killed;
+  wire wq_drop = wq_fire && wq_write && wq_killed && wq_hold;
+  reg wr_soft_q;
+  reg wr_hold_q;
+  wire wr_gb_release = gb_release && wr_hold_q;
 
-  assign wr_release = ({1'b0, wq_drop} << wq_slot) | ({1'b0, gb_release} << wr_slot_q);
+  // Releases are selected rather than shifted, so an idle queue head never reaches the slot state
+  wire [1:0] wq_slot_bit = wq_slot ? 2'b10 : 2'b01;
+  wire [1:0] wr_slot_bit = wr_slot_q ? 2'b10 : 2'b01;
+
+  assign wr_release = ((wq_drop && !wq_soft) ? wq_slot_bit : 2'b00)
+      | ((wr_gb_release && !wr_soft_q) ? wr_slot_bit : 2'b00);
+  assign wr_soft_release = ((wq_drop && wq_soft) ? wq_slot_bit : 2'b00)
+      | ((wr_gb_release && wr_soft_q) ? wr_slot_bit : 2'b00);
   assign wr_rd_slot = wr_slot_q;
+  assign wr_start = wq_start;
+  assign wr_soft_active = wr_soft_q && gb_active;
+  assign wr_busy = gb_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_slot_q <= 1'b0;
+      wr_soft_q <= 1'b0;
+      wr_hold_q <= 1'b0;
     end else if (wq_start) begin
       wr_slot_q <= wq_slot;
+      wr_soft_q <= wq_soft;
+      wr_hold_q <= wq_hold;
     end
   end
 
@@ -126,6 +153,7 @@ module bgn_dma_wr (
       .gb_rd_en         (wr_rd_en),
       .gb_rd_col        (wr_rd_col),
       .gb_rd_data       (wr_rd_data),
+      .gb_rd_valid      (wr_rd_valid),
       .gb_out_valid     (gb_out_valid),
       .gb_out_ready     (gb_out_ready),
       .gb_out_data      (gb_out_data),
@@ -268,7 +296,7 @@ module bgn_dma_wr (
 
   // COMPLETION ORDER
   wire [TRK_W-1:0] trk_in = {
-    wq_do_write, wq_crc, wq_flips10, wq_flips01, wq_iter, wq_status, wq_tag
+    wq_pages, wq_soft, wq_do_write, wq_crc, wq_flips10, wq_flips01, wq_iter, wq_status, wq_tag
   };
   wire [TRK_W-1:0] trk_out;
   wire trk_valid;
@@ -296,8 +324,11 @@ module bgn_dma_wr (
   wire [BGN_ITER_W-1:0] trk_iter = trk_out[BGN_TAG_W+BGN_CPL_STATUS_W+:BGN_ITER_W];
   wire [BGN_FLIP_W-1:0] trk_flips01 = trk_out[BGN_TAG_W+BGN_CPL_STATUS_W+BGN_ITER_W+:BGN_FLIP_W];
   wire [BGN_FLIP_W-1:0] trk_flips10 = trk_out[BGN_TAG_W+BGN_CPL_STATUS_W+BGN_ITER_W+BGN_FLIP_W+:BGN_FLIP_W];
-  wire trk_crc = trk_out[TRK_W-2];
-  wire trk_bursts = trk_out[TRK_W-1];
+  localparam integer TRK_CRC_BIT = BGN_TAG_W + BGN_CPL_STATUS_W + BGN_ITER_W + 2 * BGN_FLIP_W;
+  wire trk_crc = trk_out[TRK_CRC_BIT];
+  wire trk_bursts = trk_out[TRK_CRC_BIT+1];
+  wire trk_soft = trk_out[TRK_CRC_BIT+2];
+  wire [BGN_PAGES-1:0] trk_pages = trk_out[TRK_CRC_BIT+3+:BGN_PAGES];
 
   // Jobs whose last response is in and whose completion is not yet formed
   wire done_out_valid;
@@ -336,19 +367,19 @@ module bgn_dma_wr (
     if (trk_killed) begin
       cpl_status = trk_timeout ? BGN_ST_TIMEOUT : BGN_ST_ABORTED;
     end else if (trk_bursts) begin
-      cpl_status = done_out_error ? BGN_ST_DMA_ERROR : BGN_ST_OK_FAST;
+      cpl_status = done_out_error ? BGN_ST_DMA_ERROR : trk_soft ? BGN_ST_OK_SOFT : BGN_ST_OK_FAST;
     end else begin
       cpl_status = trk_status;
     end
   end
 
-  wire cpl_ok = (cpl_status == BGN_ST_OK_FAST);
+  wire cpl_ok = (cpl_status == BGN_ST_OK_FAST) || (cpl_status == BGN_ST_OK_SOFT);
   reg [BGN_CPL_W-1:0] cpl_word;
   always @(*) begin
     cpl_word = {BGN_CPL_W{1'b0}};
     cpl_word[BGN_CPL_TAG_LSB+:BGN_TAG_W] = trk_tag;
     cpl_word[BGN_CPL_STATUS_LSB+:BGN_CPL_STATUS_W] = cpl_status;
-    cpl_word[BGN_CPL_PATH_LSB+:BGN_CPL_PATH_W] = BGN_PATH_FAST;
+    cpl_word[BGN_CPL_PATH_LSB+:BGN_CPL_PATH_W] = trk_soft ? BGN_PATH_SOFT : BGN_PATH_FAST;
     cpl_word[BGN_CPL_CRC_BIT] = trk_crc && !trk_killed;
     cpl_word[BGN_CPL_ITER_LSB+:BGN_ITER_W] = trk_killed ? {BGN_ITER_W{1'b0}} : trk_iter;
     cpl_word[BGN_CPL_F01_LSB+:BGN_FLIP_W] = cpl_ok ? trk_flips01 : {BGN_FLIP_W{1'b0}};
@@ -357,6 +388,8 @@ module bgn_dma_wr (
 
   assign dma_cpl_valid = cpl_valid;
   assign dma_cpl_data = cpl_word;
+  assign wr_cpl_fast = cpl_take && !trk_soft;
+  assign dma_pg_free_mask = trk_pages & {BGN_PAGES{cpl_take}};
 
   assign wr_idle = !aw_active_q && !awvalid_q && !w_open && (burst_count == 5'd0) && !gb_busy &&
       (trk_count == 5'd0);

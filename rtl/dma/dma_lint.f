@@ -1,2 +1,3 @@
 -f rtl/common/common.f
+rtl/hdd/bgn_hdd_popcount.v
 -f rtl/dma/dma.f

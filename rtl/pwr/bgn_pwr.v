@@ -1,26 +1,29 @@
 // Power unit: Q-channel device side and the per-engine clock enables.
 module bgn_pwr (
-    input  wire clk,
-    input  wire rst_n,
-    input  wire qreq_n,
+    input wire clk,
+    input wire rst_n,
+    input wire qreq_n,
     output wire qaccept_n,
     output wire qdeny,
     output wire qactive,
-    input  wire s_cmd_tvalid,
-    input  wire cmd_hdr_fire,
-    input  wire cmd_hdr_idle,
-    input  wire cmd_busy,
-    input  wire cmd_cpl_pending,
-    input  wire cmd_hdd_valid,
-    input  wire dma_idle,
-    input  wire hdd_idle,
-    input  wire hdd_res_valid,
-    input  wire cmd_enc_valid,
-    input  wire enc_idle,
-    input  wire enc_rd_req_valid,
-    input  wire sch_busy,
-    input  wire tok_req,
-    input  wire tok_gnt,
+    input wire s_cmd_tvalid,
+    input wire cmd_hdr_fire,
+    input wire cmd_hdr_idle,
+    input wire cmd_busy,
+    input wire cmd_cpl_pending,
+    input wire cmd_hdd_valid,
+    input wire dma_idle,
+    input wire hdd_idle,
+    input wire hdd_res_valid,
+    input wire cmd_enc_valid,
+    input wire enc_idle,
+    input wire enc_rd_req_valid,
+    input wire sch_idle,
+    input wire cmd_sch_valid,
+    input wire sch_res_valid,
+    input wire [1:0] sch_soft_slot_claim,
+    input wire tok_req,
+    input wire tok_gnt,
     output wire pwr_cmd_close,
     output wire pwr_stopped,
     output wire pwr_hdd_en,
@@ -117,10 +120,15 @@ module bgn_pwr (
   reg  [        3:0] pwr_idle_q[0:ENGINES-1];
   wire [ENGINES-1:0] pwr_en;
 
-  assign pwr_busy[ENG_HDD]  = !hdd_idle || cmd_hdd_valid;
-  assign pwr_busy[ENG_OUT]  = !dma_idle || !hdd_idle || hdd_res_valid || enc_rd_req_valid;
-  assign pwr_busy[ENG_SOFT] = sch_busy;
-  assign pwr_busy[ENG_ENC]  = !enc_idle || cmd_enc_valid;
+  assign pwr_busy[ENG_HDD] = !hdd_idle || cmd_hdd_valid;
+  // The scheduler writes its decisions through the output path's slot ports. Its
+  // slot claim waits on free flags that the output path raises only after its
+  // first clock edge out of reset, so a scheduler holding a job keeps the output
+  // path clocked.
+  assign pwr_busy[ENG_OUT]  = !dma_idle || !hdd_idle || hdd_res_valid || enc_rd_req_valid ||
+      !sch_idle || sch_res_valid || (sch_soft_slot_claim != 2'b00);
+  assign pwr_busy[ENG_SOFT] = !sch_idle || cmd_sch_valid || pwr_token_held;
+  assign pwr_busy[ENG_ENC] = !enc_idle || cmd_enc_valid;
 
   genvar engine;
   generate

@@ -10,6 +10,8 @@ module bgn_pwr_chk (
     input wire cmd_busy,
     input wire cmd_cpl_pending,
     input wire dma_idle,
+    input wire tok_req,
+    input wire tok_gnt,
     input wire pwr_cmd_close,
     input wire pwr_hdd_en,
     input wire pwr_out_en,
@@ -59,6 +61,20 @@ module bgn_pwr_chk (
   ) |-> $past(
       !cmd_busy && !cmd_cpl_pending && dma_idle
   ));
+
+  // SOFT TOKEN
+  a_accept_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      qaccept_n
+  ) |-> $past(
+      !tok_req && !tok_gnt
+  ));
+
+  a_stopped_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n) !qaccept_n |-> !tok_req);
+
+  a_token_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) (tok_req || tok_gnt) && qaccept_n |-> pwr_soft_en);
 
   a_stopped_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -124,6 +140,8 @@ bind bgn_pwr bgn_pwr_chk u_bgn_pwr_chk (
     .cmd_busy       (cmd_busy),
     .cmd_cpl_pending(cmd_cpl_pending),
     .dma_idle       (dma_idle),
+    .tok_req        (tok_req),
+    .tok_gnt        (tok_gnt),
     .pwr_cmd_close  (pwr_cmd_close),
     .pwr_hdd_en     (pwr_hdd_en),
     .pwr_out_en     (pwr_out_en),
