@@ -24,7 +24,7 @@ Plan review
      - First-touch flags kept per column. Group 0's read of column j set the flag, so groups 1 to 11 read posterior memory that the codeword never wrote.
      - high
      - First touch is every read of column j in the first iteration's first layer that contains j.
-     - Not built yet (soft engine). Planned: two soft codewords back to back on one code, and a soft job right after reset, against the model.
+     - Top-level soft test first_touch (make test-top-soft): a soft job first after reset, five soft codewords back to back on one code, and a soft job first after a reset in mid-decode, against the model.
    * - 3
      - An abort header for an active tag was dropped as a duplicate, and an abort for an idle tag was accepted as a job and took the tag.
      - high
@@ -34,7 +34,7 @@ Plan review
      - The soft token was held while the soft queue was not empty, so two instances with steady fallbacks never released it.
      - high
      - The token is taken per codeword and requested again only after the grant has fallen.
-     - Not built yet (soft engine). Planned: arbiter model that withholds the grant and checks the release between codewords.
+     - The arbiter model fails a request that rises again before the grant has fallen or falls before the grant. Top-level soft tests token_withheld and soft_timeout (make test-top-soft) withhold the grant with hard traffic running and time a job out while it waits.
    * - 5
      - The power arithmetic divided by 864 cycles per codeword while a never-idle source delivers one every 289 cycles, which leaves less than one EMS iteration per fallback.
      - medium
@@ -44,7 +44,7 @@ Plan review
      - An abort of the next codeword while the previous one's write-backs were in flight cleared the whole soft engine, so the previous codeword was judged on stale syndromes.
      - high
      - Codewords never share the CNU lanes, and an abort clears only its own codeword's state.
-     - Not built yet (soft engine).
+     - Top-level soft test abort_overlap (make test-top-soft): the next codeword aborted up to 300 cycles before the previous one's last write, and the previous one aborted in its output pass while the next decodes, against the model.
    * - 7
      - Reset with read bursts and write data outstanding. Old read beats arrived as a new job's data and new W beats paired with old AW addresses.
      - high
@@ -59,12 +59,12 @@ Plan review
      - User data is the 4,096-byte sector, so 250 MB/s needs 6,553 cycles per codeword, and an exposed layer turnaround gives 6,860.
      - high
      - Budgets use 4,096 bytes. A per-(column, group) scoreboard, alternating column direction and a default code whose first two groups of each layer do not depend on the last groups of the previous layer hide the turnaround.
-     - Model test of the default code's turnaround rule (make test-model). Soft throughput test not built yet.
+     - Model test of the default code's turnaround rule (make test-model). Soft throughput test (make perf-soft), failing above 6,553 cycles per codeword.
    * - 10
      - Column-parity banking on a degree-31 layer gives 32 accesses in 31 cycles to one half, so the write backlog grows without bound.
      - medium
      - Groups are padded to an even slot count, the read-to-write distance is odd, stalls come in pairs, and a two-entry write buffer covers the rest. The default code now has degree 32 in both layers.
-     - Not built yet (soft engine). Planned: bound assertion on every one-port macro and the write buffer.
+     - Bound assertion of the scheduler's checker on every one-port macro and the write buffer, run under the soft throughput test (make perf-soft) and the soft tests on odd codes (make test-top-soft).
    * - 11
      - c2v messages were stored with all 16 entries per edge (2.74 Mbit), not in the required compressed form.
      - medium
@@ -97,9 +97,9 @@ Second review
      - The next layer's decision writes reach the output slot before the early-stop test of the previous layer returns, so a good codeword can fail its CRC, or a wrong one can pass with a nonzero syndrome.
      - high
      - The stop test sees the decisions exactly at the layer boundary, and decisions of a later layer never reach the output.
-     - Rule in the algorithm specification (Layered schedule). Not built yet (soft engine); the case is in the test plan.
+     - Rule in the algorithm specification (Layered schedule). Top-level soft test early_stop_layer0 (make test-top-soft) on a stored case where layer 1 would change a decision after layer 0 ends on the codeword.
    * - 15
      - The loader accepted only multiples of 16 for Z, 11 of the 161 sizes the requirements allow, and the soft engine's banking could not serve a wrapping window of any other size.
      - medium
      - Every Z from 32 to 192 is legal. The fast path, the command unit and the output path handle any Z. The soft engine will mask the unused lanes of the last group, split a wrapping window that hits a bank twice into two slots, and track three source groups in its scoreboard.
-     - Top-level tests with Z not a multiple of 16 (make test-top). Soft engine part not built yet.
+     - Top-level tests with Z not a multiple of 16 (make test-top), and soft decodes on Z = 100 and Z = 37 with 4 to 36 columns (make test-top-soft, soft_odd_codes).

@@ -33,7 +33,8 @@ Expected results come from the reference model (``bgn::decode_job`` and ``bgn::e
 - Every DRAM write must fall inside the buffer of an active job whose model outcome writes data, and every byte must equal the model's data. An OK completion needs all D bytes written and every write response returned. Other statuses must leave DRAM untouched, except ABORTED and TIMEOUT after writes started and DMA_ERROR.
 - A burst answered with SLVERR or DECERR makes the job's expected status DMA_ERROR.
 - Completions on one path must leave in the order their headers were accepted.
-- Statistics counters are read back at the end of most tests and compared with the completions seen (ABORT_IGN within the range that the timing of aborts allows).
+- Statistics counters are read back at the end of every test and compared with the completions seen (ABORT_IGN within the range that the timing of aborts allows). The main program repeats the check after the test body unless the test ends in reset or with the Q-channel stopped, or sets ``final_statistics`` off because it loses counts on purpose.
+- SOFT_CYCLES is bounded by the token handshake. It must be at least the number of cycles in which ``tok_req`` and ``tok_gnt`` are both high, less two per grant, and at most the cycles in which either is high plus 64 per grant and per soft-path completion (the idle delay and the jobs that end without the token). A write to the counter restarts both bounds. Without the soft engine it must read zero.
 - Every cycle after reset, QACTIVE must be high once a job has been active or a header offered for two cycles, and with only the CPL interrupt enabled ``irq`` must equal ``m_cpl_tvalid`` once that has held two cycles.
 - While reset is low and at E0 and E1 no port may accept or offer a transfer, and ``s_apb_pready`` must also be low at E2.
 
@@ -68,7 +69,11 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - built
    * - ``make test-top-soft``
      - soft
-     - soft decodes, hard-input fallback, withheld token, abort mid-layer followed by a job on another Z
+     - the soft tests below: every soft and fallback outcome on the default code and on odd codes, first touch, aborts, timeout, withheld token, the layer 0 stop case, demapper ties, and random traffic with soft jobs
+     - built, needs the soft engine
+   * - ``make perf-soft``
+     - perf_soft
+     - soft jobs on the default code, early stop disabled (8 iterations every codeword), command source never idle, DRAM at random latency, token granted at once. It prints cycles per codeword and MB/s of 4,096-byte sectors at 400 MHz and fails above 6,553 cycles per codeword.
      - built, needs the soft engine
    * - ``make test-top-encode``
      - encode
@@ -79,14 +84,9 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - SOFT_CYCLES over the run at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, and the same figure at the full command rate
      - built, needs the soft engine
 
-Cases planned for the soft engine that the soft group does not hold yet:
+The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
 
-- an early stop found at a layer boundary, with a decision of the next layer changing, which must not reach the CRC, the flip counts or DRAM,
-- soft decodes on codes with Z not a multiple of 16, so that the last group is partial and windows wrap into a bank twice,
-- two soft codewords back to back on one code, and a soft job right after reset (first-touch rule),
-- a bound assertion that no one-port macro sees two accesses in a cycle and that the write buffer never overflows.
-
-``test-top``, ``test-top-random`` and ``perf-fast`` are in ``make test``. The soft, encoder and power groups join it once those units are in ``rtl/bgn_top.f``, and until then their targets fail with a message saying so. Encode and soft headers are tested only in those groups, since the parser of a top without the unit reports them as unknown opcodes.
+``test-top``, ``test-top-random`` and ``perf-fast`` are in ``make test``. The soft, encoder and power groups and ``perf-soft`` join it once those units are in ``rtl/bgn_top.f``, and until then their targets fail with a message saying so. Encode and soft headers are tested only in those groups, since the parser of a top without the unit reports them as unknown opcodes.
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -116,6 +116,30 @@ irq                    seed_irq_bits                 irq level follows the CPL b
 statistics             seed_counters                 every counter after a mix of outcomes, and cleared by a write
 dma_error              seed_bad_responses            SLVERR and DECERR each give DMA_ERROR, the next job is unaffected
 =====================  ============================  ===========================================================================================
+
+Soft tests
+~~~~~~~~~~
+
+Every soft test checks each completion against the model field by field, like the other groups. Words aimed at an outcome are drawn until the model gives that outcome, and a test fails when a listed outcome never completes, so a mis-set channel cannot pass unnoticed. Soft jobs use a graded die table (levels 24, 12, 6 and 2 for each sign, hard-input entries 10 and -10) unless stated.
+
+=====================  ==============================  ===========================================================================================
+test                   seed                            checks
+=====================  ==============================  ===========================================================================================
+soft_decode            seed_soft_reads                 soft jobs on the default code with every outcome: OK_SOFT in zero and in several iterations, no convergence, convergence to a wrong codeword (UNCORRECTABLE with the CRC flag), a wrong codeword read clean (zero iterations), erased, plus words at random error rates, all back to back; a soft header on an invalid code and a soft frame of one plane
+fallback               seed_fast_fails                 hard jobs with every fallback outcome (OK_FAST, OK_SOFT after the fast path fails, REREAD on the soft path, a wrong codeword ending at once on the soft path, erased), fallback disabled, and both budgets run out with early stop disabled
+soft_odd_codes         seed_odd_soft                   soft and fallback outcomes on Z = 100 with 4 and 36 columns and Z = 37 with 5 and 36 columns
+first_touch            seed_first_touch                a soft job as the first job after reset, five soft codewords back to back on one code, a reset in the middle of a soft decode followed by a soft job first on a Z = 100 code, and codes alternating
+soft_abort             seed_abort_mid_layer            six aborts (header and APB) at random points of a 16-iteration decode, each followed by a soft job on Z = 40 or Z = 100 and one on the default code
+abort_overlap          seed_abort_overlap              at two iterations a codeword, the next aborted 300 to 0 cycles before the previous one's token request falls, and a third; then the previous aborted 0 to 60 cycles after its token request falls with AW held off, while the next decodes
+soft_timeout           seed_soft_limit                 TIMEOUT at a quarter, half and three quarters of a 16-iteration decode, then clean jobs on the default code and Z = 100; TIMEOUT while the token request waits for a withheld grant, then a soft job
+token_withheld         seed_no_budget                  a fallback and a soft job wait 60,000 cycles for a withheld grant while hard jobs complete; neither completes early and the request stays high, then both complete
+early_stop_layer0      seed_layer_boundary             the stored case (``dv/tests/cases/early_stop_layer0.txt``) where layer 0 of iteration 3 ends on the codeword and layer 1 would change a decision, alone, behind another soft job and as a hard job
+demap_ties             seed_tied_levels                a table of two magnitudes (12 and 6) that ties at least half of the demapped vectors at the 16th and 17th entries, so the lower symbol value decides; soft jobs with it, and fallbacks on the default table, where every vector ties
+random_soft            seed_soft_mix, seed_soft_churn  the random traffic below with soft jobs (30% of decodes, random graded table, 4% erased, DMA errors on 10% of OK jobs), EMS_ITER changes while drained, 120 frames
+random_soft_reset      seed_soft_reset_rain            the same with a reset every 15 frames, 90 frames
+=====================  ==============================  ===========================================================================================
+
+The early-stop case was found with the model: default code, sector from ``std::mt19937_64`` with the stored seed (one byte per draw), the stored bit positions of the hard plane flipped, soft planes zero and the reset die table. The test recomputes it with the model and fails when the model no longer stops at layer 0 with a later change. The throughput seed of ``perf-soft`` is ``seed_soft_stream`` (16 codewords, the first 4 not counted).
 
 Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` and ``seed_abort_rain`` (300 frames each) and ``seed_reset_storm`` and ``seed_reset_drizzle`` (200 frames each with a reset every 15). The throughput seed is ``seed_full_stream`` (40 codewords, the first 8 not counted).
 
@@ -216,7 +240,28 @@ On the top with the command unit, register file, power unit, fast path, syndrome
 - ``make test-top-random``: 6 of 6 seeds pass, about 45 s of run time. Twelve further seeds of each random test were run by hand and passed.
 - ``make test-top-encode``: 1 of 1 test passes.
 - ``make perf-fast``: 665.7 cycles per codeword, which is 2.46 GB/s of 4,096-byte sectors at 400 MHz (target 819 cycles, 2.0 GB/s).
-- ``make test-top-soft`` and ``make perf-power`` have not run against the RTL, because the soft engine is not in the top.
+- ``make perf-power`` has not run against the RTL. Of the soft group, soft_decode, first_touch, early_stop_layer0 and perf_soft were run once on a first build of the top with the soft engine and all four fail: no soft decode completes, and soft_decode stops on the scheduler checker's a_read_aligned assertion. The rest of ``make test-top-soft`` has not run. The model side of the soft tests was run alone: every targeted outcome is found within 60 draws on the default code and on the four odd codes, the stored layer 0 case stops after 3 iterations, and the tie table ties 4,262 of the 6,144 demapped vectors of the default code.
+- The statistics check at the end of every test, including the SOFT_CYCLES bounds, passes in ``test-top`` and ``test-top-random`` on this top.
 - One random run on an earlier version of the command unit stopped on its one-commit-per-cycle assertion after a LENGTH_ERROR frame (TLAST after 138 of 288 beats) met a fast-path completion. It did not recur on the current RTL with the same seed, whose stimulus has since changed.
 
 Building the simulator takes about 6 minutes with two compile jobs.
+
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows run in parallel (``MUTANT_JOBS``, half the cores by default), and the copies share one ccache, so a mutant recompiles only the generated files that its line changes. The reference model library is copied from the main build rather than rebuilt.
+
+The last column of a row names a make target, optionally followed by make variable settings. A top-level row can name single tests, for example ``test-top-named TOP_TESTS=registers,abort_stages``, which runs those tests with every seed that their groups list. A name that no group lists fails the run.
+
+Each copy first builds the model of the target alone (``make model-<target>``) and then runs the test. The verdicts are:
+
+=====================  ==========================================================================================
+verdict                meaning
+=====================  ==========================================================================================
+killed                 the model built and the test then failed on a check (model mismatch, assertion, watchdog)
+SURVIVED               the test passed, failed without a reported check, or hit its wall-clock limit
+does not build         the mutant broke the build, which is never counted as a kill
+line gone              the old text is no longer at its line and does not occur exactly once in the file
+=====================  ==========================================================================================
+
+A line moved by later edits is followed when its old text occurs exactly once in the file. The run fails on any survivor that is not waived in ``dv/mutants/waivers.tsv``, on more than two waivers, and on any row that did not run.

@@ -383,6 +383,9 @@ void TokenArbiter::sample(const Vbgn_top& top) {
   if (req && !req_q_ && gnt_) env_.fail("tok_req raised again before tok_gnt fell");
   if (!req && req_q_ && !gnt_) env_.fail("tok_req withdrawn before tok_gnt");
   if (gnt_) ++held_cycles;
+  if (req && !req_q_) ++env_.sb.token_requests;
+  if (req || gnt_) ++env_.sb.token_busy_cycles;
+  if (req || gnt_ || env_.sb.soft_work_pending()) ++env_.sb.soft_pending_cycles;
   req_q_ = req;
 }
 
@@ -393,6 +396,7 @@ void TokenArbiter::drive(Vbgn_top& top) {
     if (countdown_-- == 0) {
       gnt_ = want;
       grants += gnt_;
+      env_.sb.token_grants += gnt_;
       if (gnt_) env_.cover("token_granted");
       countdown_ = -1;
     }

@@ -744,9 +744,7 @@ static void test_statistics(Env& env) {
   for (int i = 0; i < kStats; ++i)
     if ((i < 12 || i >= 16) && i != kStatSoftCycles && env.read_reg(stat_reg(i)) != 0)
       env.fail("statistics counter not cleared by a write");
-  env.sb.cpl_count.fill(0);
-  env.sb.fast_iter = env.sb.soft_iter = env.sb.flip01 = env.sb.flip10 = env.sb.dup_tag = 0;
-  env.sb.abort_ign_min = env.sb.abort_ign_max = 0;
+  env.sb.clear_statistics();
   env.decode_job(0, 14, false, light_channel(code, 7));
   env.finish();
   env.check_statistics();

@@ -223,6 +223,7 @@ void Env::reset(int cycles) {
 ApbMaster::Result Env::apb(bool write, uint16_t address, uint32_t data, uint32_t strobe) {
   apb_master.start(write, address, data, strobe);
   run_until([&] { return !apb_master.busy(); }, 100000, "an APB transfer");
+  if (write && address == stat_reg(kStatSoftCycles) && !apb_master.result().error) sb.clear_soft_cycles();
   return apb_master.result();
 }
 
@@ -459,6 +460,26 @@ int Env::decode_job_from(int code, int tag, bool soft, std::vector<uint8_t> hard
   return queue(std::move(job), shape);
 }
 
+// A well-formed decode frame whose model result the caller has already computed.
+int Env::decode_job_known(int code, int tag, bool soft, std::vector<uint8_t> hard, std::vector<uint8_t> soft_a,
+                          std::vector<uint8_t> soft_b, int die, bgn::Result expect) {
+  Job job;
+  job.op = soft ? kOpDecodeSoft : kOpDecodeHard;
+  job.tag = tag;
+  job.code = code;
+  job.die = die;
+  job.data_bytes = codes_[code].data_bytes();
+  job.address = take_buffer(job.data_bytes);
+  job.buffer = job.address & ~31ull;
+  job.data_beats = (codes_[code].n() * 6 + 127) / 128 * (soft ? 3 : 1);
+  job.hard = std::move(hard);
+  job.soft_a = std::move(soft_a);
+  job.soft_b = std::move(soft_b);
+  job.expect = std::move(expect);
+  job.has_expect = true;
+  return queue(std::move(job), Shape());
+}
+
 int Env::encode_job(int code, int tag, uint64_t address) {
   Job job;
   job.op = kOpEncode;
@@ -583,6 +604,22 @@ void Env::check_statistics() {
   expect(kStatFlip10, sb.flip10, "FLIP10");
   expect(kStatDupTag, sb.dup_tag, "DUP_TAG");
   if (!soft_engine) expect(kStatSoftCycles, 0, "SOFT_CYCLES");
+
+  // The enable is on whenever the token is requested or held, and otherwise only while a loaded
+  // job bound for the soft engine is active, plus the idle delay. Two cycles per request cover the
+  // register stage at its start.
+  if (soft_engine) {
+    const uint32_t soft_cycles = read_reg(stat_reg(kStatSoftCycles));
+    const uint64_t slack = 2 * (sb.token_requests + 1);
+    const uint64_t low = sb.token_busy_cycles > slack ? sb.token_busy_cycles - slack : 0;
+    const uint64_t high =
+        sb.soft_pending_cycles + (sb.token_grants + sb.soft_completions + 1) * (kIdleEnableCycles + 48);
+    if (soft_cycles < low || soft_cycles > high) {
+      std::snprintf(text, sizeof text, "statistics SOFT_CYCLES reads %u, expected %llu to %llu", soft_cycles,
+                    static_cast<unsigned long long>(low), static_cast<unsigned long long>(high));
+      fail(text);
+    }
+  }
   const uint32_t ignored = read_reg(stat_reg(kStatAbortIgn));
   if (ignored < sb.abort_ign_min || ignored > sb.abort_ign_max) {
     std::snprintf(text, sizeof text, "statistics ABORT_IGN reads %u, expected %llu to %llu", ignored,

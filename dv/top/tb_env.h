@@ -86,6 +86,8 @@ class Env {
                  const Shape& shape = Shape());
   int decode_job_from(int code, int tag, bool soft, std::vector<uint8_t> hard, std::vector<uint8_t> soft_a,
                       std::vector<uint8_t> soft_b, int die, uint64_t address, const Shape& shape);
+  int decode_job_known(int code, int tag, bool soft, std::vector<uint8_t> hard, std::vector<uint8_t> soft_a,
+                       std::vector<uint8_t> soft_b, int die, bgn::Result expect);
   int decodable_job(int code, int tag, int errors, int die = 0);
   int encode_job(int code, int tag, uint64_t address = ~0ull);
   int abort_header(int target_tag);
@@ -107,6 +109,7 @@ class Env {
   bool encoder = true;          // the RTL carries the encoder
   bool live_budget = false;     // budget writes need not wait for a drain
   bool trace = false;           // print every header, write burst and completion
+  bool final_statistics = true; // compare the counters once more after the test body
   uint64_t watchdog = 100000;   // cycles without a completion while jobs are active
   uint64_t cycle_cap = 20000000;
 

@@ -49,6 +49,12 @@ int main(int argc, char** argv) {
     env->encoder = plusarg(argc, argv, "encoder") != "0";
     env->trace = !plusarg(argc, argv, "trace").empty();
     test->run(*env);
+
+    // Counters against the scoreboard after every test, unless it ends stopped or in reset
+    if (env->final_statistics && !env->in_reset() && env->qchannel.qreq_n()) {
+      env->finish();
+      env->check_statistics();
+    }
   } catch (const tb::TestFailure& failure) {
     passed = false;
     reason = failure.what();

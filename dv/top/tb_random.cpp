@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 
 #include "tb_tests.h"
@@ -21,12 +22,35 @@ static void busy_ports(Env& env) {
   env.token.release_delay_max = 10;
 }
 
-static void load_traffic_codes(Env& env) {
+static const int kMixDie = 5;
+
+static void load_traffic_codes(Env& env, bool soft_mix) {
   env.load_code(0, bgn::default_code());
   env.load_code(1, random_code(env, 12, 100, true));
   env.load_code(2, random_code(env, 36, 33, false));
   env.load_code(3, random_code(env, 5, 192, false));
   env.set_ctrl(false, env.soft_engine);
+
+  // Levels graded at random, each with the sign of its hard bit
+  if (soft_mix) {
+    int8_t table[10];
+    for (int k = 0; k < 10; ++k) {
+      const int magnitude = env.uniform(1, 31);
+      table[k] = static_cast<int8_t>((k < 4 || k == 8) ? magnitude : -magnitude);
+    }
+    env.load_llr_table(kMixDie, table);
+  }
+}
+
+static void soft_frame(Env& env, int code, int tag, const Shape& shape) {
+  Channel channel;
+  channel.ber = std::exp(std::uniform_real_distribution<double>(std::log(1e-4), std::log(0.06))(env.rng));
+  channel.soft_weak = std::uniform_real_distribution<double>(0.02, 0.4)(env.rng);
+  channel.erased = env.chance(0.04);
+  const int id = env.decode_job(code, tag, true, channel, kMixDie, ~0ull, shape);
+  const Job& job = env.sb.job(id);
+  if (job.expect.status == bgn::kStOkSoft && env.chance(0.1))
+    env.dram.inject_write_error(job.buffer + 32 * env.uniform(0, job.data_bytes / 32 - 1), env.uniform(2, 3));
 }
 
 static int random_active_tag(Env& env) {
@@ -37,7 +61,7 @@ static int random_active_tag(Env& env) {
 }
 
 // One random frame on the command stream.
-static void random_frame(Env& env) {
+static void random_frame(Env& env, bool soft_mix) {
   const int code = env.uniform(0, 9) < 5 ? 0 : env.uniform(1, 3);
   const bgn::Code& c = env.code(code);
   const int roll = env.uniform(0, 99);
@@ -71,7 +95,9 @@ static void random_frame(Env& env) {
     }
     return;
   }
-  if (roll < 10) {
+  if (soft_mix && roll >= 12 && env.chance(0.3)) {
+    soft_frame(env, code, tag, shape);
+  } else if (roll < 10) {
     env.raw_header(env.chance(0.5) ? 0 : env.uniform(5, 15), tag, code, env.uniform(0, 4));
   } else if (roll < 12) {
     Shape bad = shape;
@@ -82,7 +108,7 @@ static void random_frame(Env& env) {
       bad.tlast_missing = true;
       bad.extra_beats = env.uniform(1, 6);
     }
-    env.decode_job(code, tag, false, Channel(), 0, ~0ull, bad);
+    env.decode_job(code, tag, soft_mix && env.chance(0.5), Channel(), 0, ~0ull, bad);
   } else if (roll < 25) {
     env.decode_job(code, tag, false, Channel(), 0, ~0ull, shape);
   } else if (roll < 75) {
@@ -121,16 +147,17 @@ static void random_stop(Env& env) {
   }
 }
 
-static void random_traffic(Env& env, int frames, bool with_resets) {
+static void random_traffic(Env& env, int frames, bool with_resets, bool soft_mix) {
+  if (soft_mix && !env.soft_engine) env.fail("the soft engine is not in this build");
   busy_ports(env);
-  load_traffic_codes(env);
+  load_traffic_codes(env, soft_mix);
   uint64_t stall_end = 0;
   env.monitors.push_back([&] {
     if (env.cpl.stall && env.cycle() >= stall_end) env.cpl.stall = false;
   });
   for (int sent = 0; sent < frames; ++sent) {
     env.run_until([&] { return env.cmd.frames_pending() < 3; }, env.watchdog, "room in the sequencer");
-    random_frame(env);
+    random_frame(env, soft_mix);
 
     if (env.chance(0.03)) {
       env.cpl.stall = true;
@@ -143,6 +170,7 @@ static void random_traffic(Env& env, int frames, bool with_resets) {
       env.wait_idle();
       env.set_ctrl(env.chance(0.3), env.soft_engine);
       env.set_hdd_iter(env.uniform(2, 16));
+      if (soft_mix) env.set_ems_iter(env.uniform(2, 10));
     }
     if (with_resets && sent % 15 == 14) {
       env.run(env.uniform(0, 800));
@@ -150,7 +178,7 @@ static void random_traffic(Env& env, int frames, bool with_resets) {
       env.run(env.uniform(1, 5));
       env.release_reset();
       env.run(2);
-      load_traffic_codes(env);
+      load_traffic_codes(env, soft_mix);
     }
   }
   env.finish();
@@ -193,12 +221,22 @@ void register_random(std::vector<TestInfo>& tests) {
   tests.push_back({"random_traffic",
                    "random",
                    {"seed_busy_ports", "seed_mixed_codes", "seed_tag_churn", "seed_abort_rain"},
-                   [](Env& env) { random_traffic(env, 300, false); }});
+                   [](Env& env) { random_traffic(env, 300, false, false); }});
   tests.push_back({"random_reset",
                    "random",
                    {"seed_reset_storm", "seed_reset_drizzle"},
-                   [](Env& env) { random_traffic(env, 200, true); }});
+                   [](Env& env) { random_traffic(env, 200, true, false); }});
   tests.push_back({"perf_fast", "perf", {"seed_full_stream"}, perf_fast});
+
+  // Soft, fallback, hard and encode jobs mixed, only with the soft engine present
+  tests.push_back({"random_soft",
+                   "soft",
+                   {"seed_soft_mix", "seed_soft_churn"},
+                   [](Env& env) { random_traffic(env, 120, false, true); }});
+  tests.push_back({"random_soft_reset",
+                   "soft",
+                   {"seed_soft_reset_rain"},
+                   [](Env& env) { random_traffic(env, 90, true, true); }});
 }
 
 static std::vector<TestInfo> build() {

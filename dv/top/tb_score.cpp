@@ -32,6 +32,16 @@ int Scoreboard::active_count() const {
   return count;
 }
 
+bool Scoreboard::soft_work_pending() const {
+  for (int id : active_) {
+    if (id < 0) continue;
+    const Job& job = jobs_[id];
+    if (job.loaded && job.parser_status < 0 && job.has_expect && (job.op == 2 || job.expect.path == bgn::kPathSoft))
+      return true;
+  }
+  return false;
+}
+
 int Scoreboard::code_users(int code) const {
   int count = 0;
   for (int id : active_)
@@ -200,7 +210,10 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
   // Tally for the statistics counters
   ++cpl_count[status];
   if (path == bgn::kPathFast) fast_iter += iterations;
-  if (path == bgn::kPathSoft) soft_iter += iterations;
+  if (path == bgn::kPathSoft) {
+    soft_iter += iterations;
+    ++soft_completions;
+  }
   flip01 += flips01;
   flip10 += flips10;
   ++completions;
@@ -335,10 +348,15 @@ void Scoreboard::on_reset() {
     if (job.state == Job::kBuilt) job.state = Job::kDropped;
   reserved_.fill(false);
   path_latest_.fill(0);
+  clear_statistics();
+  for (bool& valid : code_valid) valid = false;
+}
+
+void Scoreboard::clear_statistics() {
   cpl_count.fill(0);
   fast_iter = soft_iter = flip01 = flip10 = dup_tag = 0;
   abort_ign_min = abort_ign_max = 0;
-  for (bool& valid : code_valid) valid = false;
+  clear_soft_cycles();
 }
 
 }  // namespace tb

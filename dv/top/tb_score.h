@@ -91,6 +91,18 @@ class Scoreboard {
   uint64_t abort_ign_min = 0, abort_ign_max = 0;
   uint64_t completions = 0;
   uint64_t last_completion_cycle = 0;
+  void clear_statistics();
+
+  // Soft token activity, bounds for SOFT_CYCLES
+  uint64_t token_busy_cycles = 0;   // tok_req or tok_gnt high
+  uint64_t token_requests = 0;      // rising edges of tok_req
+  uint64_t token_grants = 0;
+  uint64_t soft_pending_cycles = 0; // token busy, or a loaded job bound for the soft engine active
+  uint64_t soft_completions = 0;    // completions on the soft path
+  bool soft_work_pending() const;
+  void clear_soft_cycles() {
+    token_busy_cycles = token_requests = token_grants = soft_pending_cycles = soft_completions = 0;
+  }
   bool code_valid[8] = {};
   int code_users(int code) const;
 

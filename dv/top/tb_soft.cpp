@@ -1,89 +1,564 @@
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
+#include <functional>
+#include <fstream>
+#include <string>
 
+#include "ems.h"
 #include "tb_tests.h"
 
 namespace tb {
 
 // Graded table: strong, medium, weak and almost erased levels per hard value.
 static const int8_t kGraded[10] = {24, 12, 6, 2, -24, -12, -6, -2, 10, -10};
+static const int kGradedDie = 2;
+
+// Two magnitudes only, so most demapped vectors tie at the 16th and 17th entries.
+static const int8_t kTied[10] = {12, 12, 6, 6, -12, -12, -6, -6, 12, -12};
+static const int kTiedDie = 3;
 
 static void soft_setup(Env& env) {
   setup_default(env, false);
   if (!env.soft_engine) env.fail("the soft engine is not in this build");
-  env.load_llr_table(2, kGraded);
+  env.load_llr_table(kGradedDie, kGraded);
 }
 
+// TOKEN WATCH
+struct TokenWatch {
+  uint64_t grant_rise = 0;
+  uint64_t request_rise = 0;
+  uint64_t request_fall = 0;
+  int grants = 0;
+  bool grant_last = false;
+  bool request_last = false;
+};
+
+static void watch_token(Env& env, TokenWatch& watch) {
+  env.monitors.push_back([&env, &watch] {
+    const bool grant = env.top->tok_gnt;
+    const bool request = env.top->tok_req;
+    if (grant && !watch.grant_last) {
+      watch.grant_rise = env.cycle();
+      ++watch.grants;
+    }
+    if (request && !watch.request_last) watch.request_rise = env.cycle();
+    if (!request && watch.request_last) watch.request_fall = env.cycle();
+    watch.grant_last = grant;
+    watch.request_last = request;
+  });
+}
+
+// STIMULUS
+struct Draw {
+  bool soft = false;
+  std::vector<uint8_t> hard, soft_a, soft_b;
+};
+
+struct Recipe {
+  bool soft = false;
+  bool wrong = false;       // a codeword whose data fails its CRC
+  double ber_low = 0.0;
+  double ber_high = 0.0;
+  double weak = 0.1;
+  bool erased = false;
+};
+
+static double log_uniform(Env& env, double low, double high) {
+  if (low <= 0.0 || high <= low) return low;
+  return std::exp(std::uniform_real_distribution<double>(std::log(low), std::log(high))(env.rng));
+}
+
+static std::vector<uint8_t> sent_plane(Env& env, int code, bool wrong) {
+  const bgn::Code& c = env.code(code);
+  if (!wrong) return env.codeword_plane(code, env.random_sector(code));
+  std::vector<uint8_t> data = env.random_sector(code);
+  const uint32_t crc = bgn::crc32c(data);
+  for (int b = 0; b < 4; ++b) data.push_back(static_cast<uint8_t>(crc >> (8 * b)));
+  data[env.uniform(0, static_cast<int>(data.size()) - 5)] ^= static_cast<uint8_t>(1 << env.uniform(0, 7));
+  return bgn::symbols_to_plane(bgn::encode_symbols(c, bgn::data_to_symbols(c, data)));
+}
+
+static Draw draw(Env& env, int code, const Recipe& recipe) {
+  Draw frame;
+  frame.soft = recipe.soft;
+  const auto sent = sent_plane(env, code, recipe.wrong);
+  frame.hard = sent;
+  Channel channel;
+  channel.ber = log_uniform(env, recipe.ber_low, recipe.ber_high);
+  channel.erased = recipe.erased;
+  channel.erased_zeros = recipe.erased ? env.uniform(0, env.regs.erased_threshold) : 0;
+  env.apply_channel(code, frame.hard, channel);
+  if (frame.soft) env.make_soft_planes(code, sent, frame.hard, recipe.weak, frame.soft_a, frame.soft_b);
+  return frame;
+}
+
+static bgn::Result model_of(Env& env, int code, const Draw& frame, int die) {
+  return bgn::decode_job(env.code(code), env.regs, frame.soft, frame.hard, frame.soft ? &frame.soft_a : nullptr,
+                         frame.soft ? &frame.soft_b : nullptr, env.soft_engine, die);
+}
+
+static int queue_draw(Env& env, int code, Draw frame, int die, bgn::Result expect) {
+  return env.decode_job_known(code, env.take_tag(), frame.soft, std::move(frame.hard), std::move(frame.soft_a),
+                              std::move(frame.soft_b), die, std::move(expect));
+}
+
+// OUTCOMES
+enum Outcome {
+  kSoftClean,           // OK_SOFT in zero iterations
+  kSoftOk,
+  kSoftFail,            // UNCORRECTABLE, no convergence
+  kSoftWrong,           // converged to a wrong codeword, UNCORRECTABLE with the CRC flag
+  kSoftWrongClean,      // the hard plane is a wrong codeword
+  kSoftErased,
+  kFastOk,
+  kFallbackOk,
+  kFallbackFail,        // REREAD on the soft path
+  kFallbackWrong,
+  kFallbackWrongClean,
+  kFastErased,
+  kFastFail,            // fallback disabled
+  kOutcomes
+};
+
+static const char* const kOutcomeNames[kOutcomes] = {
+    "soft clean",       "soft OK",          "soft no convergence", "soft wrong codeword", "soft wrong clean word",
+    "soft erased",      "fast OK",          "fallback OK",         "fallback REREAD",     "fallback wrong codeword",
+    "fallback wrong clean word", "fast erased", "fast failure"};
+
+static int outcome_of(bool soft, const bgn::Result& r) {
+  if (r.status == bgn::kStErased) return soft ? kSoftErased : kFastErased;
+  if (soft) {
+    if (r.status == bgn::kStOkSoft) return r.iterations ? kSoftOk : kSoftClean;
+    if (r.crc_flag) return r.iterations ? kSoftWrong : kSoftWrongClean;
+    return kSoftFail;
+  }
+  if (r.path == bgn::kPathFast) return r.status == bgn::kStOkFast ? kFastOk : kFastFail;
+  if (r.status == bgn::kStOkSoft) return kFallbackOk;
+  if (r.crc_flag) return r.iterations ? kFallbackWrong : kFallbackWrongClean;
+  return kFallbackFail;
+}
+
+static Recipe recipe_for(int outcome) {
+  switch (outcome) {
+    case kSoftClean: return {true, false, 0, 0, 0.1, false};
+    case kSoftOk: return {true, false, 0.0003, 0.006, 0.1, false};
+    case kSoftFail: return {true, false, 0.06, 0.1, 0.4, false};
+    case kSoftWrong: return {true, true, 0.0003, 0.006, 0.1, false};
+    case kSoftWrongClean: return {true, true, 0, 0, 0.1, false};
+    case kSoftErased: return {true, false, 0, 0, 0.1, true};
+    case kFastOk: return {false, false, 0.0001, 0.0005, 0, false};
+    case kFallbackOk: return {false, false, 0.0005, 0.01, 0, false};
+    case kFallbackFail: return {false, false, 0.04, 0.08, 0, false};
+    case kFallbackWrong: return {false, true, 0.0005, 0.01, 0, false};
+    case kFallbackWrongClean: return {false, true, 0, 0, 0, false};
+    case kFastErased: return {false, false, 0, 0, 0, true};
+    default: return {false, false, 0.02, 0.08, 0, false};
+  }
+}
+
+// Draws words for an outcome until the model agrees, then queues the word.
+static int targeted_job(Env& env, int code, int die, int outcome) {
+  const Recipe recipe = recipe_for(outcome);
+  for (int attempt = 0; attempt < 60; ++attempt) {
+    Draw frame = draw(env, code, recipe);
+    bgn::Result expect = model_of(env, code, frame, die);
+    if (outcome_of(frame.soft, expect) == outcome)
+      return queue_draw(env, code, std::move(frame), die, std::move(expect));
+  }
+  env.fail(std::string("no word found for the outcome ") + kOutcomeNames[outcome] + " on code " +
+           std::to_string(code));
+}
+
+// A word at a random error rate, soft or hard, sometimes a wrong codeword.
+static int random_job(Env& env, int code, int die, double soft_share) {
+  Recipe recipe;
+  recipe.soft = env.chance(soft_share);
+  recipe.wrong = env.chance(0.1);
+  recipe.ber_low = recipe.ber_high = log_uniform(env, 1e-4, 0.08);
+  recipe.weak = log_uniform(env, 0.03, 0.4);
+  Draw frame = draw(env, code, recipe);
+  bgn::Result expect = model_of(env, code, frame, die);
+  return queue_draw(env, code, std::move(frame), die, std::move(expect));
+}
+
+// Targeted and random words in a shuffled order, all queued back to back.
+static void outcome_sweep(Env& env, int code, int die, const std::vector<int>& outcomes, int extras,
+                          double soft_share) {
+  std::vector<int> plan = outcomes;
+  plan.insert(plan.end(), extras, -1);
+  std::shuffle(plan.begin(), plan.end(), env.rng);
+  for (int outcome : plan) {
+    if (outcome < 0)
+      random_job(env, code, die, soft_share);
+    else
+      targeted_job(env, code, die, outcome);
+  }
+}
+
+// Every listed outcome must have completed at least once on the code.
+static void expect_outcomes(Env& env, int code, const std::vector<int>& outcomes) {
+  std::vector<int> seen(kOutcomes, 0);
+  for (const Job& job : env.sb.jobs())
+    if (job.code == code && job.decode() && job.has_expect && job.state == Job::kDone && job.parser_status < 0)
+      ++seen[outcome_of(job.op == kOpDecodeSoft, job.expect)];
+  for (int outcome : outcomes)
+    if (!seen[outcome])
+      env.fail(std::string("outcome ") + kOutcomeNames[outcome] + " never completed on code " + std::to_string(code));
+}
+
+static int iterations_of(const Job& job) { return (job.completion >> 16) & 31; }
+
+static const std::vector<int> kSoftOutcomes = {kSoftClean, kSoftOk,       kSoftFail,
+                                               kSoftWrong, kSoftWrongClean, kSoftErased};
+static const std::vector<int> kFallbackOutcomes = {kFastOk,       kFallbackOk,        kFallbackFail,
+                                                   kFallbackWrongClean, kFastErased};
+
+// SOFT DECODE ON THE DEFAULT CODE
 static void test_soft_decode(Env& env) {
   soft_setup(env);
   const auto& code = bgn::default_code();
   const int beats = (code.n() * 6 + 127) / 128;
   const int no_code = env.raw_header(kOpDecodeSoft, env.take_tag(), 6, 3);
   const int one_plane = env.raw_header(kOpDecodeSoft, env.take_tag(), 0, beats);
-  Channel clean;
-  const int zero = env.decode_job(0, 1, true, clean, 2);
-  for (int errors : {20, 80, 160}) env.decode_job(0, env.take_tag(), true, light_channel(code, errors), 2);
-  Channel heavy;
-  heavy.ber = 0.06;
-  heavy.soft_weak = 0.3;
-  env.decode_job(0, env.take_tag(), true, heavy, 2);
+
+  // Jobs that end without decoding never raise the token request
+  const uint64_t requests = env.sb.token_requests;
+  for (int outcome : {kSoftClean, kSoftErased, kSoftWrongClean, kFallbackWrongClean})
+    targeted_job(env, 0, kGradedDie, outcome);
+  env.finish();
+  if (env.sb.token_requests != requests) env.fail("a job that ends without decoding raised tok_req");
+
+  outcome_sweep(env, 0, kGradedDie, kSoftOutcomes, 6, 1.0);
   env.finish();
   if (env.sb.job(no_code).status_seen != bgn::kStCodeError) env.fail("soft job on an invalid code not CODE_ERROR");
   if (env.sb.job(one_plane).status_seen != bgn::kStLengthError) env.fail("soft job with one plane not LENGTH_ERROR");
-  if (env.sb.job(zero).status_seen != bgn::kStOkSoft || ((env.sb.job(zero).completion >> 16) & 31))
-    env.fail("clean soft word did not finish OK_SOFT in zero iterations");
+  expect_outcomes(env, 0, kSoftOutcomes);
   env.check_statistics();
 }
 
+// HARD JOBS THAT FALL BACK
 static void test_fallback(Env& env) {
   soft_setup(env);
-  const auto& code = bgn::default_code();
-  env.set_hdd_iter(2);
-  for (int errors : {60, 120, 200}) env.decode_job(0, env.take_tag(), false, light_channel(code, errors), 2);
-  crc_mismatch_job(env, 0, env.take_tag(), 2);
-  Channel heavy;
-  heavy.ber = 0.05;
-  env.decode_job(0, env.take_tag(), false, heavy, 2);
+  outcome_sweep(env, 0, kGradedDie, kFallbackOutcomes, 4, 0.0);
   env.finish();
-  int soft = 0;
-  for (const Job& job : env.sb.jobs()) soft += job.path_seen == bgn::kPathSoft;
-  if (soft < 2) env.fail("fewer than two jobs reached the soft engine: the channel is mis-set");
+  expect_outcomes(env, 0, kFallbackOutcomes);
+
+  // Fallback off, then a short fast budget with early stop disabled: both decoders run their budgets
+  env.set_ctrl(false, false);
+  targeted_job(env, 0, kGradedDie, kFastFail);
+  env.finish();
+  env.set_ctrl(true, true);
+  env.set_hdd_iter(2);
+  env.set_ems_iter(3);
+  for (int i = 0; i < 3; ++i) random_job(env, 0, kGradedDie, 0.3);
+  env.finish();
   env.check_statistics();
 }
 
-static void test_token_withheld(Env& env) {
+// ODD CODES
+// Z of 100 and 37 (not multiples of 16) at a few columns and at 36 columns, so the last group is
+// partial and windows that wrap at Z hit a bank twice.
+static void test_soft_odd_codes(Env& env) {
   soft_setup(env);
-  const auto& code = bgn::default_code();
-  env.token.withhold = true;
-  env.set_hdd_iter(1);
-  const int waiting = env.decode_job(0, 1, false, light_channel(code, 150), 2);
-  env.run_until([&] { return env.top->tok_req != 0; }, 20000, "a token request");
-  env.set_hdd_iter(16);
-  const int fast = env.decode_job(0, 2, false, light_channel(code, 4), 2);
-  env.wait_job(fast);
-  env.run(2000);
-  if (env.sb.job(waiting).state == Job::kDone) env.fail("soft job finished without a token");
-  env.token.withhold = false;
-  env.token.grant_delay_max = 30;
-  env.wait_job(waiting);
+  const int shapes[][3] = {{4, 100, 0}, {36, 100, 1}, {5, 37, 1}, {36, 37, 0}};
+  for (int c = 0; c < 4; ++c) env.load_code(c + 1, random_code(env, shapes[c][0], shapes[c][1], shapes[c][2] != 0));
+  const std::vector<int> outcomes = {kSoftClean, kSoftOk,      kSoftFail,    kSoftWrong,
+                                     kSoftWrongClean, kFallbackOk, kFallbackFail};
+  for (int c = 1; c <= 4; ++c) outcome_sweep(env, c, kGradedDie, outcomes, 2, 0.5);
   env.finish();
+  for (int c = 1; c <= 4; ++c) expect_outcomes(env, c, outcomes);
+  env.check_statistics();
 }
 
+// FIRST TOUCH
+// The first soft job after reset and codewords back to back on one code must not read posterior
+// memory that their own codeword has not written.
+static void test_first_touch(Env& env) {
+  soft_setup(env);
+  const int first = targeted_job(env, 0, kGradedDie, kSoftOk);
+  env.wait_job(first);
+  for (int i = 0; i < 4; ++i) targeted_job(env, 0, kGradedDie, kSoftOk);
+  env.finish();
+
+  // Reset in the middle of a decode, then a soft job first again, on a code with Z = 100
+  TokenWatch watch;
+  watch_token(env, watch);
+  const int grants = watch.grants;
+  targeted_job(env, 0, kGradedDie, kSoftFail);
+  env.run_until([&] { return watch.grants > grants; }, 40000, "the token");
+  env.run(env.uniform(200, 2000));
+  env.assert_reset();
+  env.run(3);
+  env.release_reset();
+  env.run(2);
+  env.monitors.clear();
+
+  soft_setup(env);
+  env.load_code(1, random_code(env, 12, 100, true));
+  env.wait_job(targeted_job(env, 1, kGradedDie, kSoftOk));
+  for (int i = 0; i < 3; ++i) targeted_job(env, 1, kGradedDie, kSoftOk);
+  targeted_job(env, 0, kGradedDie, kSoftOk);
+  targeted_job(env, 1, kGradedDie, kSoftOk);
+  env.finish();
+  env.check_statistics();
+}
+
+// ABORT MID-LAYER, THEN ANOTHER CIRCULANT SIZE
 static void test_soft_abort(Env& env) {
   soft_setup(env);
-  const auto& code = bgn::default_code();
-  const bgn::Code small = random_code(env, 9, 40, false);
-  env.load_code(1, small);
+  env.load_code(1, random_code(env, 9, 40, false));
+  env.load_code(2, random_code(env, 12, 100, true));
   env.set_ems_iter(16);
+  TokenWatch watch;
+  watch_token(env, watch);
+  for (int round = 0; round < 6; ++round) {
+    const int grants = watch.grants;
+    const int id = targeted_job(env, 0, kGradedDie, kSoftFail);
+    env.run_until([&] { return watch.grants > grants; }, 40000, "the token");
+    env.run(env.uniform(20, 6000));
+    const int tag = env.sb.job(id).tag;
+    if (round % 2)
+      env.apb_abort(tag);
+    else
+      env.abort_header(tag);
+    env.sb.job(id).must_abort = true;
+    env.sb.job(id).abort_path = bgn::kPathSoft;
+    targeted_job(env, 1 + round % 2, kGradedDie, kSoftOk);
+    targeted_job(env, 0, kGradedDie, kSoftOk);
+    env.finish();
+  }
+  env.monitors.clear();
+  env.check_statistics();
+}
+
+// ABORTS WHILE TWO CODEWORDS MEET
+// The next codeword is aborted while the previous one's last write-backs are in flight, and the
+// previous one is aborted in its output pass while the next decodes.
+static void test_abort_overlap(Env& env) {
+  soft_setup(env);
   env.set_ctrl(true, true);
-  const int id = env.decode_job(0, 3, true, light_channel(code, 100), 2);
-  env.run_until([&] { return env.token.granted(); }, 20000, "the token");
-  env.run(300);
-  env.abort_header(3);
-  env.sb.job(id).must_abort = true;
-  env.set_ctrl(false, true);
-  env.decode_job(1, 4, true, light_channel(small, 10), 2);
-  env.decode_job(0, 3, true, light_channel(code, 30), 2);
+  env.set_ems_iter(2);
+  env.token.release_delay_max = 4;
+  TokenWatch watch;
+  watch_token(env, watch);
+
+  env.wait_job(targeted_job(env, 0, kGradedDie, kSoftOk));
+  const uint64_t hold = watch.request_fall - watch.grant_rise;
+  char text[96];
+  std::snprintf(text, sizeof text, "two iterations hold the token for %llu cycles",
+                static_cast<unsigned long long>(hold));
+  env.note(text);
+
+  for (int lead : {300, 120, 60, 30, 12, 4, 1, 0}) {
+    const int grants = watch.grants;
+    targeted_job(env, 0, kGradedDie, kSoftOk);
+    const int next = random_job(env, 0, kGradedDie, 1.0);
+    targeted_job(env, 0, kGradedDie, kSoftOk);
+    env.run_until([&] { return watch.grants > grants; }, 40000, "the previous codeword's token");
+    const uint64_t at = watch.grant_rise + hold - std::min<uint64_t>(hold, lead);
+    env.run_until([&] { return env.cycle() >= at; }, hold + 1000, "the abort point");
+    env.apb_abort(env.sb.job(next).tag);
+    env.sb.job(next).must_abort = true;
+    env.finish();
+  }
+
+  env.dram.config.aw_ready = 0.1;
+  env.dram.config.b_latency_max = 400;
+  for (int round = 0; round < 4; ++round) {
+    const int grants = watch.grants;
+    const int previous = targeted_job(env, 0, kGradedDie, kSoftOk);
+    targeted_job(env, 0, kGradedDie, kSoftOk);
+    env.run_until([&] { return watch.grants > grants; }, 40000, "the previous codeword's token");
+    const uint64_t granted = watch.grant_rise;
+    env.run_until([&] { return watch.request_fall > granted; }, 40000, "the previous codeword's last write");
+    env.run(env.uniform(0, 60));
+    env.apb_abort(env.sb.job(previous).tag);
+    env.finish();
+  }
+  env.monitors.clear();
+  env.check_statistics();
+}
+
+// TIMEOUT OF A SOFT JOB
+static void test_soft_timeout(Env& env) {
+  soft_setup(env);
+  env.set_ems_iter(16);
+  TokenWatch watch;
+  watch_token(env, watch);
+  const int probe = targeted_job(env, 0, kGradedDie, kSoftFail);
+  env.wait_job(probe);
+  const uint64_t to_grant = watch.grant_rise - env.sb.job(probe).accept_cycle;
+  const uint64_t hold = watch.request_fall - watch.grant_rise;
+
+  // Limit inside the decode, then clean jobs on the default code and on Z = 100
+  env.load_code(1, random_code(env, 10, 100, false));
+  for (int round = 1; round <= 3; ++round) {
+    env.set_cycle_limit(static_cast<uint32_t>(to_grant + hold * round / 4));
+    const int id = targeted_job(env, 0, kGradedDie, kSoftFail);
+    env.sb.job(id).must_timeout = true;
+    env.run_until([&] { return env.sb.job(id).state != Job::kBuilt; }, 20000, "the header");
+    env.set_cycle_limit(0);
+    env.wait_job(id);
+    targeted_job(env, round % 2, kGradedDie, kSoftOk);
+    env.finish();
+  }
+
+  // Limit reached while the token request waits for a grant that is withheld
+  env.token.withhold = true;
+  env.set_cycle_limit(4000);
+  const int waiting = targeted_job(env, 0, kGradedDie, kSoftOk);
+  env.sb.job(waiting).must_timeout = true;
+  env.run_until([&] { return env.sb.job(waiting).state != Job::kBuilt; }, 20000, "the header");
+  env.set_cycle_limit(0);
+  env.wait_job(waiting, 40000);
+  env.run(500);
+  env.token.withhold = false;
+  env.wait_job(targeted_job(env, 0, kGradedDie, kSoftOk));
   env.finish();
+  env.monitors.clear();
+  env.check_statistics();
+}
+
+// TOKEN WITHHELD UNDER HARD TRAFFIC
+static void test_token_withheld(Env& env) {
+  soft_setup(env);
+  env.token.withhold = true;
+  const int fallback = targeted_job(env, 0, kGradedDie, kFallbackOk);
+  const int soft = targeted_job(env, 0, kGradedDie, kSoftOk);
+  env.run_until([&] { return env.top->tok_req != 0; }, 40000, "a token request");
+
+  // The fast path keeps its pages and its rate while the soft queue waits
+  const uint64_t until = env.cycle() + 60000;
+  const uint64_t before = env.sb.completions;
+  while (env.cycle() < until) {
+    env.run_until([&] { return env.cmd.frames_pending() < 2; }, env.watchdog, "room in the sequencer");
+    env.decodable_job(0, env.take_tag(), env.uniform(0, 4));
+  }
+  env.run_until([&] { return env.sb.active_count() == 2 && env.cmd.idle(); }, 40000, "the hard jobs");
+  if (env.sb.completions - before < 40) env.fail("fast path starved while the token was withheld");
+  if (env.sb.job(fallback).state == Job::kDone || env.sb.job(soft).state == Job::kDone)
+    env.fail("soft engine finished a job without the token");
+  if (!env.top->tok_req) env.fail("token request dropped while waiting");
+
+  env.token.withhold = false;
+  env.token.grant_delay_max = 30;
+  env.wait_job(fallback);
+  env.wait_job(soft);
+  env.finish();
+  env.check_statistics();
+}
+
+// EARLY STOP AT A LAYER BOUNDARY
+// Layer 0 ends on a codeword and layer 1 would change a decision. Neither the CRC, the flips nor
+// DRAM may see the change.
+static std::vector<uint8_t> early_stop_case(Env& env) {
+  const char* path = "dv/tests/cases/early_stop_layer0.txt";
+  std::ifstream file(path);
+  if (!file) env.fail(std::string(path) + " not found");
+  uint64_t seed = 0;
+  std::vector<size_t> flips;
+  for (std::string key; file >> key;) {
+    if (key == "sector_seed") file >> seed;
+    if (key == "flips")
+      for (size_t k; file >> k;) flips.push_back(k);
+  }
+  if (!seed || flips.empty()) env.fail(std::string(path) + " holds no case");
+
+  const bgn::Code& code = env.code(0);
+  std::mt19937_64 sectors(seed);
+  std::vector<uint8_t> sector(code.data_bytes() - 4);
+  for (auto& byte : sector) byte = static_cast<uint8_t>(sectors());
+  auto hard = env.codeword_plane(0, sector);
+  for (size_t k : flips) bgn::set_bit(hard, k, !bgn::get_bit(hard, k));
+
+  const auto llrs = bgn::job_bit_llrs(code, env.regs, 0, false, hard, nullptr, nullptr);
+  const bgn::EmsResult stop = bgn::ems_decode(code, llrs, env.regs.ems_max_iter, true);
+  const bgn::EmsResult whole = bgn::ems_decode(code, llrs, stop.iterations, false);
+  if (!stop.converged || stop.iterations < 2 || whole.decisions == stop.decisions)
+    env.fail("the stored case no longer stops at layer 0 with a later change in the model");
+  return hard;
+}
+
+static void test_early_stop_layer0(Env& env) {
+  soft_setup(env);
+  const auto hard = early_stop_case(env);
+  const std::vector<uint8_t> none(hard.size(), 0);
+  const int alone = env.decode_job_from(0, env.take_tag(), true, hard, none, none, 0, ~0ull, Shape());
+  env.wait_job(alone);
+  targeted_job(env, 0, kGradedDie, kSoftOk);
+  const int behind = env.decode_job_from(0, env.take_tag(), true, hard, none, none, 0, ~0ull, Shape());
+  const int hard_job = env.decode_job_from(0, env.take_tag(), false, hard, {}, {}, 0, ~0ull, Shape());
+  env.finish();
+  for (int id : {alone, behind})
+    if (env.sb.job(id).status_seen != bgn::kStOkSoft) env.fail("layer 0 stop case did not complete OK_SOFT");
+  char text[96];
+  std::snprintf(text, sizeof text, "layer 0 stop after %d iterations; as a hard job: %s on path %d",
+                env.sb.job(alone).expect.iterations, status_name(env.sb.job(hard_job).expect.status),
+                env.sb.job(hard_job).expect.path);
+  env.note(text);
+  env.check_statistics();
+}
+
+// TIES AT THE 16TH DEMAPPER ENTRY
+static void test_demap_ties(Env& env) {
+  soft_setup(env);
+  env.load_llr_table(kTiedDie, kTied);
+  Recipe sample_recipe;
+  sample_recipe.soft = true;
+  sample_recipe.ber_low = sample_recipe.ber_high = 0.01;
+  sample_recipe.weak = 0.3;
+  const Draw sample = draw(env, 0, sample_recipe);
+  const auto llrs = bgn::job_bit_llrs(env.code(0), env.regs, kTiedDie, true, sample.hard, &sample.soft_a,
+                                      &sample.soft_b);
+  int tied = 0;
+  for (const auto& llr : llrs) {
+    const bgn::Posterior vector = bgn::ems_demap(llr);
+    tied += vector.floor == vector.msg[bgn::kMsgLen - 1].cost;
+  }
+  char text[96];
+  std::snprintf(text, sizeof text, "%d of %zu symbols tie at the 16th entry", tied, llrs.size());
+  env.note(text);
+  if (2 * tied < static_cast<int>(llrs.size())) env.fail("the tie table leaves most symbols untied");
+
+  outcome_sweep(env, 0, kTiedDie, {kSoftOk, kSoftOk, kSoftOk, kSoftFail, kSoftWrong}, 4, 1.0);
+  outcome_sweep(env, 0, 0, {kFallbackOk, kFallbackOk, kFallbackFail}, 2, 0.0);
+  env.finish();
+  env.check_statistics();
+}
+
+// SOFT THROUGHPUT
+static void perf_soft(Env& env) {
+  soft_setup(env);
+  env.set_ctrl(true, true);
+  env.set_ems_iter(8);
+  env.dram.config.b_latency_max = 200;
+  env.dram.config.aw_ready = 0.9;
+  env.dram.config.w_ready = 0.9;
+  env.token.grant_delay_max = 0;
+  env.watchdog = 20000;
+  const auto& code = bgn::default_code();
+  const int words = 16;
+  const int warmup = 4;
+  for (int i = 0; i < words; ++i) {
+    env.run_until([&] { return env.cmd.frames_pending() < 3; }, env.watchdog, "room in the sequencer");
+    env.decode_job(0, env.take_tag(), true, light_channel(code, env.uniform(0, 60)), kGradedDie);
+  }
+  env.finish();
+
+  std::vector<uint64_t> done;
+  for (const Job& job : env.sb.jobs()) {
+    done.push_back(job.done_cycle);
+    if (iterations_of(job) != 8) env.fail("a codeword ran other than 8 iterations");
+  }
+  std::sort(done.begin(), done.end());
+  const double cycles = static_cast<double>(done.back() - done[warmup - 1]) / (words - warmup);
+  const double rate = 4096.0 * 400e6 / cycles / 1e6;
+  char text[160];
+  std::snprintf(text, sizeof text, "soft path: %.1f cycles per codeword, %.1f MB/s of 4,096-byte sectors at 400 MHz",
+                cycles, rate);
+  env.note(text);
+  if (cycles > 6553.0) env.fail("soft path slower than 6,553 cycles per codeword");
   env.check_statistics();
 }
 
@@ -162,13 +637,21 @@ static void test_power_share(Env& env) {
   env.finish();
 }
 
+
 void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"power_share", "power", {"seed_rated_stream"}, test_power_share});
   tests.push_back({"encode", "encode", {"seed_encode_stream"}, test_encode});
   tests.push_back({"soft_decode", "soft", {"seed_soft_reads"}, test_soft_decode});
   tests.push_back({"fallback", "soft", {"seed_fast_fails"}, test_fallback});
+  tests.push_back({"soft_odd_codes", "soft", {"seed_odd_soft"}, test_soft_odd_codes});
+  tests.push_back({"first_touch", "soft", {"seed_first_touch"}, test_first_touch});
   tests.push_back({"token_withheld", "soft", {"seed_no_budget"}, test_token_withheld});
   tests.push_back({"soft_abort", "soft", {"seed_abort_mid_layer"}, test_soft_abort});
+  tests.push_back({"abort_overlap", "soft", {"seed_abort_overlap"}, test_abort_overlap});
+  tests.push_back({"soft_timeout", "soft", {"seed_soft_limit"}, test_soft_timeout});
+  tests.push_back({"early_stop_layer0", "soft", {"seed_layer_boundary"}, test_early_stop_layer0});
+  tests.push_back({"demap_ties", "soft", {"seed_tied_levels"}, test_demap_ties});
+  tests.push_back({"perf_soft", "perf_soft", {"seed_soft_stream"}, perf_soft});
 }
 
 }  // namespace tb

@@ -35,7 +35,7 @@ define top_group
 	[ $$fail -eq 0 ] || { echo "$(2): failures, logs in $(BUILD)/$(2)"; exit 1; }
 endef
 
-.PHONY: test-top test-top-random test-top-soft test-top-encode perf-fast perf-power
+.PHONY: test-top test-top-random test-top-soft test-top-encode perf-fast perf-soft perf-power
 test-top: $(TOP_SIM)
 	$(call top_group,directed,test-top)
 
@@ -57,10 +57,14 @@ perf-power: $(TOP_SIM)
 perf-fast: $(TOP_SIM)
 	$(call top_group,perf,perf-fast)
 
+perf-soft: $(TOP_SIM)
+	@[ $(TOP_SOFT) -eq 1 ] || { echo "perf-soft: the soft engine is not in the top's file lists"; exit 1; }
+	$(call top_group,perf_soft,perf-soft)
+
 TEST_TARGETS += test-top test-top-random perf-fast
 ifeq ($(TOP_ENC),1)
 TEST_TARGETS += test-top-encode
 endif
 ifeq ($(TOP_SOFT),1)
-TEST_TARGETS += test-top-soft perf-power
+TEST_TARGETS += test-top-soft perf-soft perf-power
 endif
