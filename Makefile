@@ -25,17 +25,24 @@ VFLAGS_LIB := --cc --build -j $(JOBS) --assert --timing -Wall -Wno-fatal --outpu
               -Irtl/include -CFLAGS "-O1 -std=c++17" -O2 --x-assign unique --x-initial unique
 VFLAGS     := $(VFLAGS_LIB) --exe
 
-# CNU LANE LIBRARY
-# Every build with sixteen lanes links the lane as one library, Verilated once per run
-# with its checker bound inside. Verilator's own --hierarchical run cannot be used,
-# because it binds the lane checker to the library stub and fails, so cnu_lane_sources
-# swaps the stub in for the lane sources by hand.
-CNU_LANE_DIR  := $(BUILD)/cnu-lane
-CNU_LANE_LIB  := $(CNU_LANE_DIR)/libbgn_cnu_lane.a
-CNU_LANE_STUB := $(CNU_LANE_DIR)/bgn_cnu_lane.sv
-CNU_LANE_SRCS := rtl/cnu/bgn_cnu_lane.v rtl/cnu/bgn_cnu_lane_chk.sv
-CNU_LANE_DEPS := rtl/common/common.f rtl/cnu/cnu.f rtl/cnu/cnu_chk.f rtl/cnu/cnu_lint.f \
-                 $(wildcard rtl/cnu/*.v rtl/cnu/*.sv rtl/common/*.v rtl/common/*.sv rtl/include/*.vh)
+# LANE LIBRARIES
+# The sixteen-lane units (check-node lanes, v2c and variable-node lanes) are each Verilated
+# once per run as a library and linked into every build that holds them, so the lane code is
+# compiled once instead of once per instance. Verilator's own --hierarchical run cannot be
+# used, because it binds the lane checker to the library stub and fails, so lane_sources
+# swaps the stubs in for the lane sources by hand.
+LANE_MODULES := bgn_cnu_lane bgn_sch_v2c_lane bgn_sch_vnu_lane
+
+LANE_INPUTS_bgn_cnu_lane     := -f rtl/cnu/cnu_lint.f -f rtl/cnu/cnu_chk.f
+LANE_SRCS_bgn_cnu_lane       := rtl/cnu/bgn_cnu_lane.v rtl/cnu/bgn_cnu_lane_chk.sv
+LANE_INPUTS_bgn_sch_v2c_lane := -f rtl/common/common.f rtl/sch/bgn_sch_v2c_lane.v
+LANE_SRCS_bgn_sch_v2c_lane   := rtl/sch/bgn_sch_v2c_lane.v
+LANE_INPUTS_bgn_sch_vnu_lane := -f rtl/common/common.f rtl/sch/bgn_sch_vnu_lane.v
+LANE_SRCS_bgn_sch_vnu_lane   := rtl/sch/bgn_sch_vnu_lane.v
+
+LANE_SRCS := $(foreach lane,$(LANE_MODULES),$(LANE_SRCS_$(lane)))
+LANE_LIBS := $(foreach lane,$(LANE_MODULES),$(BUILD)/lane-$(lane)/lib$(lane).a)
+LANE_DEPS := $(wildcard rtl/*/*.f rtl/cnu/*.v rtl/cnu/*.sv rtl/sch/*_lane.v rtl/common/*.v rtl/include/*.vh)
 
 # Source files of nested file lists, each once and in order
 flist_files = $(shell awk 'function walk(file, line, word) { \
@@ -45,17 +52,24 @@ flist_files = $(shell awk 'function walk(file, line, word) { \
   close(file) } \
   BEGIN { for (i = 1; i < ARGC; i++) walk(ARGV[i]) }' $(1))
 
-# Verilator inputs for file lists that hold the lane, with the library in its place
-cnu_lane_sources = $(CNU_LANE_STUB) $(filter-out $(CNU_LANE_SRCS),$(call flist_files,$(1))) \
-                   $(abspath $(CNU_LANE_LIB))
+# Lanes whose first source file the given lists hold
+lanes_in = $(foreach lane,$(LANE_MODULES),$(if $(filter $(firstword $(LANE_SRCS_$(lane))),$(2)),$(lane)))
 
-$(CNU_LANE_LIB): $(CNU_LANE_DEPS)
-	@mkdir -p $(CNU_LANE_DIR)
-	$(VERILATOR) $(VFLAGS_LIB) --top-module bgn_cnu_lane --lib-create bgn_cnu_lane --Mdir $(CNU_LANE_DIR) \
-	  -f rtl/cnu/cnu_lint.f -f rtl/cnu/cnu_chk.f > $(CNU_LANE_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(CNU_LANE_DIR)/build.log; exit 1; }
+# Verilator inputs for file lists, with each lane they hold replaced by its stub and library
+lane_sources = $(foreach lane,$(call lanes_in,,$(call flist_files,$(1))),$(BUILD)/lane-$(lane)/$(lane).sv) \
+               $(filter-out $(LANE_SRCS),$(call flist_files,$(1))) \
+               $(foreach lane,$(call lanes_in,,$(call flist_files,$(1))),$(abspath $(BUILD)/lane-$(lane)/lib$(lane).a))
 
-$(CNU_LANE_STUB): $(CNU_LANE_LIB)
+# Library prerequisites of the given file lists
+lane_libs = $(foreach lane,$(call lanes_in,,$(call flist_files,$(1))),$(BUILD)/lane-$(lane)/lib$(lane).a)
+
+define lane_rule
+$(BUILD)/lane-$(1)/lib$(1).a: $(LANE_DEPS)
+	@mkdir -p $$(@D)
+	$$(VERILATOR) $$(VFLAGS_LIB) --top-module $(1) --lib-create $(1) --Mdir $$(@D) $$(LANE_INPUTS_$(1)) \
+	  > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
+endef
+$(foreach lane,$(LANE_MODULES),$(eval $(call lane_rule,$(lane))))
 
 # Each unit's fragment appends to these.
 TEST_TARGETS  :=

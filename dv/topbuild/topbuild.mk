@@ -3,18 +3,18 @@ LINT_BUILDS += bgn_top:rtl/bgn_top.f bgn_cmd:rtl/cmd/cmd_lint.f bgn_pwr:rtl/pwr/
 ELAB_TOPS   += bgn_top:rtl/bgn_top.f
 
 # LANE LIBRARY IN THE TOP
-# Once the top's lists reach the check-node lane, the top model is built from a list
-# in the build folder that holds the lane library in place of the lane sources.
+# Once the top's lists reach a lane, the top model is built from a list in the build
+# folder that holds the lane libraries in place of the lane sources.
 TOP_LANE_LIST := $(BUILD)/top-sim/top_lanes.f
-ifneq ($(filter $(CNU_LANE_SRCS),$(call flist_files,$(TOP_FLISTS))),)
+ifneq ($(filter $(LANE_SRCS),$(call flist_files,$(TOP_FLISTS))),)
 TOP_SOURCE_LISTS := $(TOP_FLISTS)
 TOP_FLISTS       := $(TOP_LANE_LIST)
 
 $(TOP_LANE_LIST): $(wildcard rtl/*.f rtl/*/*.f)
 	@mkdir -p $(@D)
-	printf '%s\n' $(call cnu_lane_sources,$(TOP_SOURCE_LISTS)) > $@
+	printf '%s\n' $(call lane_sources,$(TOP_SOURCE_LISTS)) > $@
 
-$(TOP_SIM): $(CNU_LANE_LIB) $(TOP_LANE_LIST)
+$(TOP_SIM): $(call lane_libs,$(TOP_SOURCE_LISTS)) $(TOP_LANE_LIST)
 endif
 
 # NAMED TOP-LEVEL TESTS
