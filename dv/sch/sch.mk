@@ -10,7 +10,7 @@ SCH_TB_TIMEOUT ?= 900
 SCH_TB_PAR     ?= 4
 SCH_TB_TESTS   ?= soft_default fallback_default odd_codes back_to_back abort token iterations layer_stop throughput
 
-# The sixteen lanes link the shared lane library.
+# The lanes link the shared lane libraries.
 $(SCH_TB_BIN): $(SCH_TB_DEPS) $(MODEL_LIB)
 	@for f in $(SCH_TB_LISTS); do test -f $$f || { echo "test-sch: file list $$f not found"; exit 1; }; done
 	@mkdir -p $(SCH_TB_DIR)
@@ -48,5 +48,5 @@ test-sch: $(SCH_TB_BIN)
 test-sch-long: $(SCH_TB_BIN)
 	$(call sch_tb_run,$(call sch_tb_entries,random),test-sch-long)
 
-SCH_TEST_TARGETS := test-sch
+TEST_TARGETS += test-sch
 TEST_MODEL_test-sch := $(SCH_TB_BIN)
