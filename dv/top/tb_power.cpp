@@ -624,8 +624,8 @@ static void test_reset_soft(Env& env) {
     if (env.in_reset() && env.top->tok_req) env.fail("tok_req high while rst_n is low");
   });
   const auto& code = bgn::default_code();
+  soft_setup(env);
   for (int round = 0; round < 3; ++round) {
-    soft_setup(env);
     env.token.withhold = round == 0;
     if (round == 2) {
       env.decode_job(0, env.take_tag(), true, light_channel(code, 40), 2);
