@@ -63,8 +63,8 @@ Plan review
    * - 10
      - Column-parity banking on a degree-31 layer gives 32 accesses in 31 cycles to one half, so the write backlog grows without bound.
      - medium
-     - Groups are padded to an even slot count, the read-to-write distance is odd, stalls come in pairs, and a two-entry write buffer covers the rest. The default code now has degree 32 in both layers.
-     - Bound assertion of the scheduler's checker on every one-port macro and the write buffer, run under the soft throughput test (make perf-soft) and the soft tests on odd codes (make test-top-soft).
+     - The posterior and c2v memories are built on the two-port RAM wrapper (one read and one write port per bank), so a read and a write of one bank never compete and no padding, paired stalls or write buffer are needed. The cost is a larger macro count than the one-port split, which is listed as a known issue.
+     - Soft throughput test at one edge a cycle (make perf-soft, make test-sch throughput) and the soft tests on odd codes of odd layer degree (make test-top-soft soft_odd_codes, make test-sch odd_codes).
    * - 11
      - c2v messages were stored with all 16 entries per edge (2.74 Mbit), not in the required compressed form.
      - medium

@@ -123,7 +123,7 @@ code  status          meaning
 11    OPCODE_ERROR    unknown opcode
 ====  ==============  ==========================================================
 
-Completions leave in order within each path and in any order across paths. The completion queue has one entry per tag, so no path ever waits for it.
+Completions leave in order within each path and in any order across paths. On the soft path the order holds among soft jobs and among fallbacks separately, because a fallback joins the soft engine's queue only when its fast-path decode has failed, so it can complete after a soft job accepted later. The completion queue has one entry per tag, so no path ever waits for it.
 
 Soft path
 ---------

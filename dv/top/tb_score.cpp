@@ -187,9 +187,11 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
     }
   }
 
-  // Order within a path follows header acceptance
-  if (job.accept_cycle < path_latest_[path]) fail(job, seen + ": overtook a later job on the same path");
-  path_latest_[path] = std::max(path_latest_[path], job.accept_cycle);
+  // Order within a path follows header acceptance. A fallback joins the soft path only once its
+  // fast decode has failed, so fallbacks are ordered among themselves and soft jobs among themselves.
+  const int stream = (path == bgn::kPathSoft && job.op == kOpDecodeHard) ? 4 : path;
+  if (job.accept_cycle < path_latest_[stream]) fail(job, seen + ": overtook a later job on the same path");
+  path_latest_[stream] = std::max(path_latest_[stream], job.accept_cycle);
 
   // DRAM side of the job
   if (job.bursts_open) fail(job, seen + ": completion before the last write response");

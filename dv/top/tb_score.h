@@ -116,7 +116,7 @@ class Scoreboard {
   std::array<bool, 32> reserved_{};
   std::array<uint64_t, 32> last_done_{};
   std::array<uint64_t, 32> dup_cycle_{};
-  std::array<uint64_t, 4> path_latest_{};
+  std::array<uint64_t, 5> path_latest_{};  // per path, and the fallbacks of the soft path
 };
 
 const char* status_name(int status);

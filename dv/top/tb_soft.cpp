@@ -160,7 +160,7 @@ static Recipe recipe_for(int outcome) {
 // Draws words for an outcome until the model agrees, then queues the word.
 static int targeted_job(Env& env, int code, int die, int outcome) {
   const Recipe recipe = recipe_for(outcome);
-  for (int attempt = 0; attempt < 60; ++attempt) {
+  for (int attempt = 0; attempt < 400; ++attempt) {
     Draw frame = draw(env, code, recipe);
     bgn::Result expect = model_of(env, code, frame, die);
     if (outcome_of(frame.soft, expect) == outcome)
