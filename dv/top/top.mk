@@ -15,22 +15,27 @@ TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT) +encoder=$(TOP_
 $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
 	@for f in $(TOP_FLISTS); do test -f $$f || { echo "top-level testbench: file list $$f not found"; exit 1; }; done
 	@mkdir -p $(TOP_SIM_DIR)
-	$(VERILATOR) $(VFLAGS) -j 2 --top-module bgn_top $(addprefix -f ,$(TOP_FLISTS)) \
+	$(VERILATOR) $(VFLAGS) --top-module bgn_top $(addprefix -f ,$(TOP_FLISTS)) \
 	  --Mdir $(TOP_SIM_DIR)/obj -o $(abspath $(TOP_SIM)) \
 	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath $(TOP_DIR))" \
 	  -LDFLAGS "$(abspath $(MODEL_LIB))" \
 	  $(abspath $(TOP_SRCS)) > $(TOP_SIM_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(TOP_SIM_DIR)/build.log; exit 1; }
 
-# Runs every test:seed pair of a group, one process each, and fails on any failure.
+# Runs every test:seed pair of a group, one process each, TOP_PAR at a time, and fails on any failure.
+TOP_PAR      ?= 4
 define top_group
-	@mkdir -p $(BUILD)/$(2)
+	@mkdir -p $(BUILD)/$(2) && rm -f $(BUILD)/$(2)/*.rc
 	@list=$$($(TOP_SIM) +list=$(1)) || { echo "$(2): no tests in group $(1)"; exit 1; }; \
+	printf '%s\n' $$list | xargs -P $(TOP_PAR) -I{} sh -c \
+	  'entry={}; test=$${entry%%:*}; seed=$${entry#*:}; log=$(BUILD)/$(2)/$$test.$$seed; \
+	   timeout $(TOP_TIMEOUT) $(TOP_SIM) $(TOP_PLUSARGS) +test=$$test +seed=$$seed > $$log.log 2>&1; \
+	   echo $$? > $$log.rc'; \
 	fail=0; for entry in $$list; do \
-	  test=$${entry%%:*}; seed=$${entry#*:}; log=$(BUILD)/$(2)/$$test.$$seed.log; \
-	  timeout $(TOP_TIMEOUT) $(TOP_SIM) $(TOP_PLUSARGS) +test=$$test +seed=$$seed > $$log 2>&1; rc=$$?; \
-	  grep -E '^(PASS|FAIL|\[)' $$log | grep -v '^\[.*Verilator' ; \
-	  if [ $$rc -ne 0 ]; then fail=1; grep -q '^FAIL' $$log || { echo "FAIL $$test $$seed: exit $$rc"; tail -n 15 $$log; }; fi; \
+	  test=$${entry%%:*}; seed=$${entry#*:}; log=$(BUILD)/$(2)/$$test.$$seed; \
+	  grep -E '^(PASS|FAIL|\[)' $$log.log | grep -v '^\[.*Verilator' ; \
+	  rc=$$(cat $$log.rc 2>/dev/null || echo missing); \
+	  if [ "$$rc" != 0 ]; then fail=1; grep -q '^FAIL' $$log.log || { echo "FAIL $$test $$seed: exit $$rc"; tail -n 15 $$log.log; }; fi; \
 	done; \
 	[ $$fail -eq 0 ] || { echo "$(2): failures, logs in $(BUILD)/$(2)"; exit 1; }
 endef
