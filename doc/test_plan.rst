@@ -135,6 +135,7 @@ soft_timeout           seed_soft_limit                 TIMEOUT at a quarter, hal
 token_withheld         seed_no_budget                  a fallback and a soft job wait 60,000 cycles for a withheld grant while hard jobs complete; neither completes early and the request stays high, then both complete
 early_stop_layer0      seed_layer_boundary             the stored case (``dv/tests/cases/early_stop_layer0.txt``) where layer 0 of iteration 3 ends on the codeword and layer 1 would change a decision, alone, behind another soft job and as a hard job
 demap_ties             seed_tied_levels                a table of two magnitudes (12 and 6) that ties at least half of the demapped vectors at the 16th and 17th entries, so the lower symbol value decides; soft jobs with it, and fallbacks on the default table, where every vector ties
+table_rewrite          seed_table_after_dispatch       a soft job that the graded table decodes waits for its grant while the die table is rewritten with every sign inverted; it must still decode with the table of its dispatch, and the next job takes the new table
 random_soft            seed_soft_mix, seed_soft_churn  the random traffic below with soft jobs (30% of decodes, random graded table, 4% erased, DMA errors on 10% of OK jobs), EMS_ITER changes while drained, 120 frames
 random_soft_reset      seed_soft_reset_rain            the same with a reset every 15 frames, 90 frames
 =====================  ==============================  ===========================================================================================

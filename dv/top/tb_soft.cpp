@@ -638,6 +638,28 @@ static void test_power_share(Env& env) {
 }
 
 
+// DIE TABLE WRITTEN AFTER DISPATCH
+// The table is sampled when the job is dispatched, so a job that waits for its token keeps the
+// old table for its first touch, and the next job takes the new one. The new table inverts every
+// sign, so a decode that used it could not reach the sent codeword.
+static void test_table_rewrite(Env& env) {
+  soft_setup(env);
+  const auto& code = bgn::default_code();
+  static const int8_t kInverted[10] = {-24, -12, -6, -2, 24, 12, 6, 2, -10, 10};
+  env.token.withhold = true;
+  const int waiting = targeted_job(env, 0, kGradedDie, kSoftOk);
+  env.run_until([&] { return env.top->tok_req != 0; }, 20000, "a token request");
+  env.live_budget = true;
+  env.load_llr_table(kGradedDie, kInverted);
+  env.live_budget = false;
+  const int next = env.decode_job(0, env.take_tag(), true, light_channel(code, 60), kGradedDie);
+  env.token.withhold = false;
+  env.wait_job(waiting);
+  env.wait_job(next);
+  env.finish();
+  env.check_statistics();
+}
+
 void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"power_share", "power", {"seed_rated_stream"}, test_power_share});
   tests.push_back({"encode", "encode", {"seed_encode_stream"}, test_encode});
@@ -651,6 +673,7 @@ void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"soft_timeout", "soft", {"seed_soft_limit"}, test_soft_timeout});
   tests.push_back({"early_stop_layer0", "soft", {"seed_layer_boundary"}, test_early_stop_layer0});
   tests.push_back({"demap_ties", "soft", {"seed_tied_levels"}, test_demap_ties});
+  tests.push_back({"table_rewrite", "soft", {"seed_table_after_dispatch"}, test_table_rewrite});
   tests.push_back({"perf_soft", "perf_soft", {"seed_soft_stream"}, perf_soft});
 }
 

@@ -9,7 +9,7 @@ TOP_DEPS     := $(TOP_SRCS) $(wildcard $(TOP_DIR)/*.h) $(wildcard rtl/*.f rtl/*/
 # The soft-engine and encoder groups need those units in the top's file lists.
 TOP_SOFT     := $(if $(shell grep -s 'rtl/sch/' rtl/bgn_top.f),1,0)
 TOP_ENC      := $(if $(shell grep -s 'rtl/enc/' rtl/bgn_top.f),1,0)
-TOP_TIMEOUT  ?= 600
+TOP_TIMEOUT  ?= 1800
 TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT) +encoder=$(TOP_ENC)
 
 $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
