@@ -14,7 +14,7 @@ syn/sta_unit.tcl reads the netlist with the same libraries and the RAM macro lib
 
 * a 2,500 ps clock on ``clk`` with an ideal clock network (a unit without ``clk`` is timed from inputs to outputs against a virtual clock),
 * input and output delays of SYN_IO_DELAY_PS, 0 ps unless set,
-* no timing from ``rst_n``, because resets are not buffered before placement.
+* no timing from ``rst_n``, and no recovery or removal checks at the asynchronous set and reset pins, because resets are not buffered before placement.
 
 The reports land in $(BUILD)/synth-<unit>: synth_stat.txt, sta_paths.txt (the five worst paths) and sta_worst.txt.
 
@@ -71,4 +71,12 @@ instance      rest plus the lane figures times the number of lane instances
 
 Each line gives the cell count, the number of RAM macros, the standard-cell area, the macro area and the worst setup slack. The macro area is read from the fakeram and fakeregfile libraries, because the Yosys area covers standard cells only. The slack of the instance line is the worse of the two runs. Per-unit figures come from the unit targets, since a flat netlist no longer shows which unit a cell belongs to.
 
-No whole-instance figures are recorded here yet.
+One run has been made, flat, on the instance before the soft engine entered its file lists (the command unit, registers, fast path, syndrome unit, output path, encoder and power unit):
+
+==============  ==========  ======  ====================  ===================  ===================================
+run             cells       macros  cell area (um2)       macro area (um2)     worst setup slack (ps)
+==============  ==========  ======  ====================  ===================  ===================================
+synth-top-flat  690,061     193     81,971                34,207               -67,602.5
+==============  ==========  ======  ====================  ===================  ===================================
+
+The run took 3,018 s with a peak of 2.9 GB. Every one of the worst paths starts at the synchronized reset, which drives 11,592 loads through one unbuffered inverter before placement and also reaches data pins through the clock-enable and clear logic. The slack therefore measures that net and not the data paths, and no data-path figure of the instance is established by this run. The instance with the soft engine has not been synthesized.

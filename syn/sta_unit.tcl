@@ -32,6 +32,13 @@ foreach port [all_inputs] {
 }
 set_output_delay $io_delay -clock clk [all_outputs]
 
+# The synchronized reset reaches every asynchronous set and reset pin through an unbuffered
+# net before placement, so recovery and removal checks are left to the placed design
+set async_pins [get_pins -quiet -hierarchical -filter "name == SETN || name == RESETN"]
+if {[llength $async_pins] > 0} {
+  set_false_path -to $async_pins
+}
+
 # REPORTS
 report_checks -path_delay max -group_path_count 5 -fields {fanout slew cap} \
   -digits 1 > $out/sta_paths.txt
