@@ -125,5 +125,5 @@ Unit synthesis is before placement and without wire load (see the synthesis note
 - make pnr, the gate-level check from X, coverage and the SymbiYosys proofs of the tag tracker and the Q-channel are not built.
 - The RAM macro tiling used by synthesis has been synthesized but never simulated.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
-- MUTANTS_LINE
-- CI_LINE
+- Of the 34 mutants in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 32 are killed by their tests. M01 (check-node unit) and M32 (scheduler) survive and are waived with their reasons in `dv/mutants/waivers.tsv`; neither is proved equivalent with eqy.
+- `.ci/run` took 28.6 minutes on 8 cores: lint (4.6), elab (7.5) and test (15.5) side by side, then the mutant table (13.0). Lint, test and elab together are above the ten-minute aim. It has not been timed on a two-core machine. The soft and random top-level groups dominate test, because the top model with the soft engine simulates at about 1,500 cycles a second.
