@@ -22,23 +22,38 @@ $(BUILD)/synth-lib/%.lib: $(SYN_LIB_DIR)/%.lib
 	@mkdir -p $(@D)
 	cp $< $@
 
+# SYN_BLACKBOX_<unit> names modules read as black boxes (the slang option --blackboxed-module);
+# OpenSTA reads no parameter overrides, so they are taken off those instances before timing and the
+# netlist as Yosys wrote it is kept as netlist_params.v. SYN_KEEP_<unit> names instances of the top
+# that stay as hierarchy, so that the reports give their figures one by one.
 synth-%: $(SYN_LIBS)
 	@test -n "$(SYN_TOP_$*)" || { echo "synth-$*: no unit $* in syn/*.mk" >&2; exit 1; }
 	@rm -rf $(BUILD)/synth-$* && mkdir -p $(BUILD)/synth-$*
-	@start=$$(date +%s); \
-	SYN_TOP=$(SYN_TOP_$*) SYN_FILELISTS="$(SYN_FILELISTS_$*)" SYN_DEFINES="$(SYN_DEFINES_$*)" \
-	  SYN_OUT=$(BUILD)/synth-$* SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" TMPDIR=/tmp \
-	  $(YOSYS) -q -l $(BUILD)/synth-$*/yosys.log -c syn/synth_unit.tcl \
-	  || { echo "synth-$*: synthesis failed, see $(BUILD)/synth-$*/yosys.log" >&2; exit 1; }; \
-	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$(BUILD)/synth-$* SYN_LIBS="$(SYN_LIBS)" \
-	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" $(STA) -no_init -no_splash -exit syn/sta_unit.tcl > $(BUILD)/synth-$*/sta.log 2>&1 \
-	  || { tail -20 $(BUILD)/synth-$*/sta.log; echo "synth-$*: timing failed" >&2; exit 1; }; \
-	cells=$$(awk '/cells$$/ && $$1 ~ /^[0-9]+$$/ {print $$1; exit}' $(BUILD)/synth-$*/synth_stat.txt); \
-	area=$$(awk '/Chip area/ {print $$NF; exit}' $(BUILD)/synth-$*/synth_stat.txt); \
-	slack=$$(awk '/^worst slack/ {print $$NF; exit}' $(BUILD)/synth-$*/sta_worst.txt); \
-	test -n "$$cells" && test -n "$$slack" \
-	  || { echo "synth-$*: cells or slack missing from the reports" >&2; exit 1; }; \
-	echo "synth-$*: $(SYN_TOP_$*) $$cells cells, area $$area um2, worst setup slack $$slack ps at 2500 ps, $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); out=$(BUILD)/synth-$*; lists="$(SYN_FILELISTS_$*)"; \
+	if test -n "$(SYN_BLACKBOX_$*)"; then \
+	  for m in $(SYN_BLACKBOX_$*); do echo "--blackboxed-module $$m"; done > $$out/blackbox.f; \
+	  lists="$$out/blackbox.f $$lists"; \
+	fi; \
+	SYN_TOP=$(SYN_TOP_$*) SYN_FILELISTS="$$lists" SYN_DEFINES="$(SYN_DEFINES_$*)" SYN_KEEP="$(SYN_KEEP_$*)" \
+	  SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" TMPDIR=/tmp \
+	  $(YOSYS) -q -l $$out/yosys.log -c syn/synth_unit.tcl \
+	  || { echo "synth-$*: synthesis failed, see $$out/yosys.log" >&2; exit 1; }; \
+	if test -n "$(SYN_BLACKBOX_$*)"; then \
+	  mv $$out/netlist.v $$out/netlist_params.v; \
+	  awk -v boxes="$(SYN_BLACKBOX_$*)" ' \
+	    BEGIN { n = split(boxes, b, " "); for (i = 1; i <= n; i++) box[b[i]] = 1 } \
+	    skip && /^ *\) / { sub(/^ *\) /, "  " skip " "); skip = ""; print; next } \
+	    skip != "" { next } \
+	    ($$1 in box) && $$2 == "#(" { skip = $$1; next } \
+	    { print }' $$out/netlist_params.v > $$out/netlist.v; \
+	fi; \
+	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP_$*)" \
+	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" $(STA) -no_init -no_splash -exit syn/sta_unit.tcl > $$out/sta.log 2>&1 \
+	  || { tail -20 $$out/sta.log; echo "synth-$*: timing failed" >&2; exit 1; }; \
+	echo "synth-$*: $$(( $$(date +%s) - start )) s" > $$out/run_time.txt; \
+	$(PYTHON) syn/syn_report.py --lib-dir $(SYN_LIB_DIR) --boxed "$(SYN_BLACKBOX_$*)" $*=$$out \
+	  || { echo "synth-$*: figures missing from the reports in $$out" >&2; exit 1; }; \
+	echo "synth-$*: $(SYN_TOP_$*), $$(( $$(date +%s) - start )) s"
 
 # Column accumulator, the widest shared primitive
 SYN_UNITS += col_acc

@@ -1,6 +1,7 @@
 # Yosys synthesis of one unit onto the ASAP7 RVT cells at the slow corner.
 # Environment: SYN_TOP, SYN_FILELISTS, SYN_OUT, SYN_LIBS (uncompressed cell
-# libraries), SYN_MACRO_LIBS (RAM macros), optional SYN_DEFINES.
+# libraries), SYN_MACRO_LIBS (RAM macros), optional SYN_DEFINES and SYN_KEEP (instances of the
+# top that stay as hierarchy, so that the statistics and timing reports can name them).
 yosys -import
 
 set top $::env(SYN_TOP)
@@ -16,6 +17,14 @@ if {[info exists ::env(SYN_DEFINES)]} {
     lappend read_args -D$define
   }
 }
+# The slang frontend flattens while it elaborates unless told to keep the hierarchy
+set keep {}
+if {[info exists ::env(SYN_KEEP)]} {
+  set keep $::env(SYN_KEEP)
+}
+if {[llength $keep] > 0} {
+  lappend read_args --keep-hierarchy
+}
 foreach filelist $::env(SYN_FILELISTS) {
   lappend read_args -f $filelist
 }
@@ -24,6 +33,10 @@ foreach lib [concat $libs $::env(SYN_MACRO_LIBS)] {
 }
 read_slang {*}$read_args
 hierarchy -check -top $top
+foreach inst $keep {
+  select -assert-count 1 $top/$inst
+  setattr -set keep_hierarchy 1 $top/$inst
+}
 
 # GENERIC SYNTHESIS
 synth -top $top -flatten -noabc
