@@ -55,3 +55,42 @@ Verification
 ------------
 
 make test-common runs one testbench (dv/common) over all primitives with the checkers bound, against reference code written in C++ in the testbench: every GF(64) product and inverse, 3,000 rotations at Z = 32, 33, 100, 191, 192 and random Z with shifts and bases at 0, Z - 1 and random, the CRC-32C check value and 4,000 random beats of 1 to 32 bytes plus a 4,316-byte message, 3,000 accumulator cycles with clears, random FIFO, RAM and collision traffic over 40,000 cycles, the reset synchronizer and the clock gate.
+
+Macro tiling test
+-----------------
+
+make test-ramtile builds bgn_ram_1p and bgn_ram_1r1w with BGN_RAM_MACROS defined, so that every array over 4,096 bits is tiled onto macros as in synthesis, and compares each wrapper with a plain array in C++. The macros are behavioural models in dv/ramtile, written from the pins and functions in the platform's library and LEF files:
+
+* fakeram7 (one port): with ce_in high, an access reads or writes the word at addr_in. A read puts the word on rd_out at the clock edge. A write puts random data there, because the macro changes its read data on every access. rd_out holds while ce_in is low.
+* fakeregfile (two ports): wen_in writes the bits of wdata_in whose wmask_in bit is one, and ren_in puts the word at raddr_in on rdata_out. A read of the word written at the same edge returns the old word.
+
+The library leaves that last case undefined. make test-ramtile-strict runs the same test with the plusarg ramtile_strict_collision, under which such a read returns random data.
+
+The testbench holds 28 shapes: every RAM shape of the instance, single macros, banks in depth with a partial last bank, width splits, a one-bit word, a spare address bit, and arrays of exactly 4,096 bits, which must stay in flip-flops. Each shape is written in address order, then gets random reads and writes that favour bank boundaries and recently used words. The two-port shapes then run column-order passes with writes trailing reads by 0 to 11 words, and finally every word is read back. Read data is compared only in the cycle after its read, and a read beside a write of the same word expects the old word. Per shape, the test also checks that:
+
+* macros are used exactly when the array is over 4,096 bits, are of the wrapper's kind and hold every bit,
+* the macro type and count follow the tiling rule of the unit synthesis note, recomputed from the LEF outlines with a 2 um halo on every side,
+* no macro is accessed in a cycle without a request to its wrapper, and none is written without a wrapper write.
+
+A failure is printed with the shape, seed, cycle and address, and the first 32 bits that differ, expected and seen. RAMTILE_SEED sets the seed (1 by default) and the plusarg +shape=N runs one shape. The build takes about 40 s and the run 2 s.
+
+With seed 1 every shape passes. The instance shapes are tiled as follows:
+
+=============  =====  ==========================  ====================
+words x bits   ports  memory                      tiling
+=============  =====  ==========================  ====================
+36 x 1152      1p     fast slots                  42 fakeram7_64x28
+36 x 1536      1r1w   HDD state                   24 fakeregfile_64x64
+36 x 1152      1r1w   read pages, HDD decisions   18 fakeregfile_64x64
+288 x 30       1r1w   code RAM                    3 fakeregfile_128x64
+64 x 256       1r1w   encoder buffer              4 fakeregfile_64x64
+36 x 215       1r1w   posterior head rows         4 fakeregfile_64x64
+396 x 215      1r1w   posterior body rows         16 fakeregfile_128x64
+864 x 141      1r1w   c2v                         21 fakeregfile_128x64
+128 x 142      1r1w   write-back context          3 fakeregfile_128x64
+128 x 208      1r1w   CNU message stores          4 fakeregfile_128x64
+432 x 6        1r1w   soft slot banks             flip-flops
+32 x 34        1r1w   tag deadlines               flip-flops
+=============  =====  ==========================  ====================
+
+Note that make test-ramtile-strict fails on every tiled two-port shape. The wrapper passes a same-word read and write to the macro and takes the old word from it, so the tiled two-port memories keep the wrapper's promise only if the fakeregfile macro reads before it writes, or if no unit reads a word in the cycle it writes it.

@@ -56,8 +56,31 @@ void equal_lane(Stimulus& stim, Message& post, C2vWord& word) {
   for (uint8_t& inc : word.inc) inc = 0;
 }
 
+enum class Mix { kRandom, kSaturating, kEqual, kZero };
+
+Slot make_slot(Stimulus& stim, Mix mix, long index) {
+  Slot slot;
+  slot.index = index;
+  slot.coef = stim.coef();
+  slot.zero = mix == Mix::kZero || (mix == Mix::kRandom && stim.chance(10));
+  for (int lane = 0; lane < kLanes; ++lane) {
+    if (mix == Mix::kSaturating || (mix == Mix::kRandom && stim.chance(5))) {
+      saturating_lane(stim, slot.post[lane], slot.c2v[lane]);
+    } else if (mix == Mix::kEqual || (mix == Mix::kRandom && stim.chance(5))) {
+      equal_lane(stim, slot.post[lane], slot.c2v[lane]);
+    } else {
+      slot.post[lane] = stim.posterior().msg;
+      slot.c2v[lane] = stim.c2v_word(slot.post[lane]);
+    }
+    slot.want[lane] = expected_lane(slot, lane);
+  }
+  return slot;
+}
+
 // HARNESS
 struct Harness {
+  static constexpr int latency = kLatency;
+
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vbgn_sch_v2c> dut;
   long cycle = 0;
@@ -130,6 +153,8 @@ struct Harness {
     }
   }
 
+  Slot next_slot(Stimulus& stim, Mix mix, long index) const { return make_slot(stim, mix, index); }
+
   void reset() {
     dut->rst_n = 0;
     dut->v2c_in_valid = 0;
@@ -151,70 +176,16 @@ struct Harness {
   }
 };
 
-enum class Mix { kRandom, kSaturating, kEqual, kZero };
-
-Slot make_slot(Stimulus& stim, Mix mix, long index) {
-  Slot slot;
-  slot.index = index;
-  slot.coef = stim.coef();
-  slot.zero = mix == Mix::kZero || (mix == Mix::kRandom && stim.chance(10));
-  for (int lane = 0; lane < kLanes; ++lane) {
-    if (mix == Mix::kSaturating || (mix == Mix::kRandom && stim.chance(5))) {
-      saturating_lane(stim, slot.post[lane], slot.c2v[lane]);
-    } else if (mix == Mix::kEqual || (mix == Mix::kRandom && stim.chance(5))) {
-      equal_lane(stim, slot.post[lane], slot.c2v[lane]);
-    } else {
-      slot.post[lane] = stim.posterior().msg;
-      slot.c2v[lane] = stim.c2v_word(slot.post[lane]);
-    }
-    slot.want[lane] = expected_lane(slot, lane);
-  }
-  return slot;
-}
-
-void run(Harness& harness, const char* name, uint32_t seed, Mix mix, int slots, int gap_percent) {
-  harness.scenario = name;
-  harness.seed = seed;
-  Stimulus stim(seed);
-  const long before = harness.checked;
-  harness.reset();
-  for (int index = 0; index < slots; ++index) {
-    while (stim.chance(gap_percent)) harness.step(nullptr);
-    const Slot slot = make_slot(stim, mix, index);
-    harness.step(&slot);
-  }
-  harness.drain();
-  std::printf("%-12s seed 0x%08X: %ld slots checked\n", name, seed, harness.checked - before);
-}
-
-// A reset in mid-stream drops every slot in flight
-void run_reset(Harness& harness) {
-  harness.scenario = "reset";
-  harness.seed = 0x5C2C0005;
-  Stimulus stim(harness.seed);
-  harness.reset();
-  for (int round = 0; round < 50; ++round) {
-    const int count = 1 + stim.below(kLatency);
-    for (int index = 0; index < count; ++index) {
-      const Slot slot = make_slot(stim, Mix::kRandom, index);
-      harness.step(&slot);
-    }
-    harness.reset();
-    for (int c = 0; c < kLatency + 2; ++c) harness.step(nullptr);
-  }
-  std::printf("%-12s seed 0x%08X: 50 resets with slots in flight\n", "reset", harness.seed);
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
   Harness harness(argc, argv);
-  run(harness, "random", 0x5C2C0001, Mix::kRandom, 6000, 0);
-  run(harness, "gaps", 0x5C2C0002, Mix::kRandom, 2000, 30);
-  run(harness, "saturating", 0x5C2C0003, Mix::kSaturating, 500, 10);
-  run(harness, "equal", 0x5C2C0004, Mix::kEqual, 300, 10);
-  run(harness, "c2v_zero", 0x5C2C0006, Mix::kZero, 300, 10);
-  run_reset(harness);
+  run_slots(harness, "random", 0x5C2C0001, Mix::kRandom, 6000, 0);
+  run_slots(harness, "gaps", 0x5C2C0002, Mix::kRandom, 2000, 30);
+  run_slots(harness, "saturating", 0x5C2C0003, Mix::kSaturating, 500, 10);
+  run_slots(harness, "equal", 0x5C2C0004, Mix::kEqual, 300, 10);
+  run_slots(harness, "c2v_zero", 0x5C2C0006, Mix::kZero, 300, 10);
+  run_resets(harness, 0x5C2C0005, Mix::kRandom);
   harness.dut->final();
   if (harness.checked == 0) {
     std::printf("FAIL no slot was checked\n");

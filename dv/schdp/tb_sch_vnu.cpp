@@ -144,6 +144,8 @@ Slot make_slot(Stimulus& stim, Mix mix, long index) {
 
 // HARNESS
 struct Harness {
+  static constexpr int latency = kLatency;
+
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vbgn_sch_vnu> dut;
   long cycle = 0;
@@ -225,6 +227,8 @@ struct Harness {
     }
   }
 
+  Slot next_slot(Stimulus& stim, Mix mix, long index) const { return make_slot(stim, mix, index); }
+
   void reset() {
     dut->rst_n = 0;
     dut->vnu_in_valid = 0;
@@ -246,49 +250,17 @@ struct Harness {
   }
 };
 
-void run(Harness& harness, const char* name, uint32_t seed, Mix mix, int slots, int gap_percent) {
-  harness.scenario = name;
-  harness.seed = seed;
-  Stimulus stim(seed);
-  const long before = harness.checked;
-  harness.reset();
-  for (int index = 0; index < slots; ++index) {
-    while (stim.chance(gap_percent)) harness.step(nullptr);
-    const Slot slot = make_slot(stim, mix, index);
-    harness.step(&slot);
-  }
-  harness.drain();
-  std::printf("%-12s seed 0x%08X: %ld slots checked\n", name, seed, harness.checked - before);
-}
-
-void run_reset(Harness& harness) {
-  harness.scenario = "reset";
-  harness.seed = 0x5C2D0007;
-  Stimulus stim(harness.seed);
-  harness.reset();
-  for (int round = 0; round < 50; ++round) {
-    const int count = 1 + stim.below(kLatency);
-    for (int index = 0; index < count; ++index) {
-      const Slot slot = make_slot(stim, Mix::kRandom, index);
-      harness.step(&slot);
-    }
-    harness.reset();
-    for (int c = 0; c < kLatency + 2; ++c) harness.step(nullptr);
-  }
-  std::printf("%-12s seed 0x%08X: 50 resets with slots in flight\n", "reset", harness.seed);
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
   Harness harness(argc, argv);
-  run(harness, "random", 0x5C2D0001, Mix::kRandom, 6000, 0);
-  run(harness, "gaps", 0x5C2D0002, Mix::kRandom, 1500, 30);
-  run(harness, "overlap", 0x5C2D0003, Mix::kOverlap, 500, 5);
-  run(harness, "disjoint", 0x5C2D0004, Mix::kDisjoint, 300, 5);
-  run(harness, "equal", 0x5C2D0005, Mix::kEqual, 300, 5);
-  run(harness, "saturating", 0x5C2D0006, Mix::kSaturating, 500, 5);
-  run_reset(harness);
+  run_slots(harness, "random", 0x5C2D0001, Mix::kRandom, 6000, 0);
+  run_slots(harness, "gaps", 0x5C2D0002, Mix::kRandom, 1500, 30);
+  run_slots(harness, "overlap", 0x5C2D0003, Mix::kOverlap, 500, 5);
+  run_slots(harness, "disjoint", 0x5C2D0004, Mix::kDisjoint, 300, 5);
+  run_slots(harness, "equal", 0x5C2D0005, Mix::kEqual, 300, 5);
+  run_slots(harness, "saturating", 0x5C2D0006, Mix::kSaturating, 500, 5);
+  run_resets(harness, 0x5C2D0007, Mix::kRandom);
   harness.dut->final();
   if (harness.checked == 0) {
     std::printf("FAIL no slot was checked\n");

@@ -225,4 +225,42 @@ class Stimulus {
   std::mt19937 rng_;
 };
 
+// SLOT RUNS
+// A harness gives reset(), step(slot or nullptr), drain(), next_slot(stimulus, mix, index),
+// its latency, and the scenario, seed and checked fields.
+template <typename Harness, typename Mix>
+void run_slots(Harness& harness, const char* name, uint32_t seed, Mix mix, int slots, int gap_percent) {
+  harness.scenario = name;
+  harness.seed = seed;
+  Stimulus stim(seed);
+  const long before = harness.checked;
+  harness.reset();
+  for (int index = 0; index < slots; ++index) {
+    while (stim.chance(gap_percent)) harness.step(nullptr);
+    const auto slot = harness.next_slot(stim, mix, index);
+    harness.step(&slot);
+  }
+  harness.drain();
+  std::printf("%-12s seed 0x%08X: %ld slots checked\n", name, seed, harness.checked - before);
+}
+
+// A reset in mid-stream drops every slot in flight
+template <typename Harness, typename Mix>
+void run_resets(Harness& harness, uint32_t seed, Mix mix) {
+  harness.scenario = "reset";
+  harness.seed = seed;
+  Stimulus stim(seed);
+  harness.reset();
+  for (int round = 0; round < 50; ++round) {
+    const int count = 1 + stim.below(Harness::latency);
+    for (int index = 0; index < count; ++index) {
+      const auto slot = harness.next_slot(stim, mix, index);
+      harness.step(&slot);
+    }
+    harness.reset();
+    for (int c = 0; c < Harness::latency + 2; ++c) harness.step(nullptr);
+  }
+  std::printf("%-12s seed 0x%08X: 50 resets with slots in flight\n", "reset", seed);
+}
+
 }  // namespace schdp
