@@ -241,13 +241,26 @@ Die d (0 to 15) has ten entries at 0x4000 + 0x40 d + 4 k. Entries 0 to 7 hold th
 Power
 -----
 
-Each engine (encoder, fast path, soft engine, output path) has its own clock enable, which drops within 16 cycles once the engine is idle and its queue is empty. The register file, the command unit and the power unit stay ungated.
+Each engine (encoder, fast path, soft engine, output path) has its own clock enable, made by bgn_pwr and taken to a clock gate in bgn_top. An enable is on in every cycle in which its engine has work and is off again no later than the 16th cycle after the last such cycle (bgn_pwr holds it for 12). An engine's queue emptying and its work ending are thus covered by one rule. The register file, the command unit and the power unit stay ungated. An engine has work while:
+
+==============  ============  ================================================================================================
+engine          enable        work
+==============  ============  ================================================================================================
+encoder         pwr_enc_en    an encode job is offered to bgn_enc or bgn_enc holds one
+fast path       pwr_hdd_en    a hard job is offered to bgn_hdd or bgn_hdd holds one, until that job's result has left for the output path
+soft engine     pwr_soft_en   a soft or fallback job is offered to it or it holds one, or ``tok_req`` or ``tok_gnt`` is high
+output path     pwr_out_en    bgn_dma holds a result, an output slot, a CRC pass or a DRAM transfer, a result or an encoder read request is offered to it, or the fast path or the soft engine holds a job
+==============  ============  ================================================================================================
+
+The output path also counts the decoders' jobs because both claim and write their output slots through it, and a slot's free flag is raised only after the output path's first clock edge out of reset. It is therefore clocked while the fast path iterates on a job, even when it has nothing of its own to do.
+
+The enables are not ports. Their wires in bgn_top carry a Verilator public attribute (``public_flat_rd``), so a Verilated testbench reads them from the model without a port being added. The bound checker of bgn_pwr asserts the rule above with its own copy of the work terms.
 
 Q-channel. When ``qreq_n`` falls, the command port stops accepting headers at the next header boundary (a frame in progress is received to its TLAST). From the next cycle on, the instance accepts (``qaccept_n`` low) once no tag is active, no AXI transaction is outstanding, the completion queue is empty and no token is held or requested (``tok_req`` and ``tok_gnt`` both low). It denies instead (``qdeny`` high) if a header was accepted in the closing cycle or ``s_cmd_tvalid`` is high while it waits. While stopped, ``s_cmd_tready`` stays low and every engine clock enable is off. The handshake is the four-phase AMBA Q-channel: after an accept, ``qreq_n`` rising makes ``qaccept_n`` rise and normal operation resume; after a deny, ``qreq_n`` rising makes ``qdeny`` fall. ``qactive`` is high whenever work is pending or a command is offered, and low when the instance is idle with no command offered. ``qactive`` and ``irq`` follow their conditions within two cycles.
 
 Soft token. The soft engine raises ``tok_req`` when a codeword is ready and touches no soft-engine SRAM until ``tok_gnt`` is high. It drops ``tok_req`` after that codeword's last write and asks again only after ``tok_gnt`` has fallen. The arbiter may hold ``tok_gnt`` low for any time. Jobs that end without decoding (erased, aborted in the queue, or already a codeword with early stop enabled) never raise ``tok_req``.
 
-The soft engine's clock enable is on while the soft engine holds or waits for a job, while a soft or fallback job is offered to it, and while ``tok_req`` or ``tok_gnt`` is high. It drops within 16 cycles after all of these end. The output path's enable also stays on while the soft engine holds a job and while a soft output slot is held by a decode or waits for its output pass.
+The soft engine's clock enable is therefore on only while it holds the token, waits for it or has a job, plus the idle delay.
 
 Ordering where requests meet
 ----------------------------

@@ -81,7 +81,7 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - built, needs the encoder
    * - ``make perf-power``
      - power
-     - SOFT_CYCLES over the run at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, and the same figure at the full command rate
+     - the power tests below: the idle drop of every clock enable, every enable off while stopped, and SOFT_CYCLES at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, with the same figure at the full command rate
      - built, needs the soft engine
 
 The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
@@ -143,6 +143,36 @@ random_soft_reset      seed_soft_reset_rain            the same with a reset eve
 The early-stop case was found with the model: default code, sector from ``std::mt19937_64`` with the stored seed (one byte per draw), the stored bit positions of the hard plane flipped, soft planes zero and the reset die table. The test recomputes it with the model and fails when the model no longer stops at layer 0 with a later change. The throughput seed of ``perf-soft`` is ``seed_soft_stream`` (16 codewords, the first 4 not counted).
 
 Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` and ``seed_abort_rain`` (300 frames each) and ``seed_reset_storm`` and ``seed_reset_drizzle`` (200 frames each with a reset every 15). The throughput seed is ``seed_full_stream`` (40 codewords, the first 8 not counted).
+
+Power tests
+~~~~~~~~~~~
+
+The power group reads the four clock enables from the model through their public wires in bgn_top (see the interface specification, Power). A drop is counted in edges, from the edge at which the testbench samples the port event that ends an engine's work to the first edge at which it samples the enable low, and a test fails above 16. The event taken for each engine is the last one at the ports that the engine's own work produces:
+
+==============  ===============================================================================================
+engine          event taken as its queue emptying
+==============  ===============================================================================================
+encoder         the TLAST beat of the last frame accepted on the encoder stream
+fast path       the REREAD completion of a job that the fast path fails with CTRL.fallback clear, first offered on the completion port, since that job writes nothing and hands its result over at once
+soft engine     the first edge with ``tok_req`` and ``tok_gnt`` both low after the last codeword
+output path     the last write response
+==============  ===============================================================================================
+
+A successful fast-path decode is not used for the fast path, because its CRC pass (4,320 bytes at 32 bytes a cycle) lies between the fast path's idle point and its first write, which would loosen the bound by more than 130 cycles. Every test that watches the Q-channel also fails when any enable is on while ``qaccept_n`` is low.
+
+=====================  ==============================  ===========================================================================================
+test                   seed                            checks
+=====================  ==============================  ===========================================================================================
+fast_enable_drop       seed_fast_then_silence          fallback off, three decodable hard jobs and one that the fast path fails, twice: the fast-path enable was on and drops in time, and the encoder and soft enables stay off; then the same work with a stop requested at the last completion
+output_enable_drop     seed_writes_then_silence        four decodable hard jobs with write responses up to 80 cycles late and WREADY 70%, twice: the output-path enable drops in time, and the encoder and soft enables stay off; then a stop at the next completion
+encoder_enable_drop    seed_encode_then_silence        three encode jobs with read data up to 60 cycles late, the encoder stream ready always and then 60%: the encoder enable drops in time, and the fast-path and soft enables stay off; then a stop at the next completion
+soft_enable_drop       seed_token_then_silence         a soft job and a fallback, each with the grant up to 10 cycles late and released at once and then up to 30 cycles late: the soft enable drops in time, the encoder enable stays off, and the fast-path enable stays off for the soft jobs
+soft_idle_enable       seed_soft_then_silence          SOFT_CYCLES stays at zero during fast-path and encode traffic and stops rising within 32 cycles of ``tok_req`` falling after a fallback and a soft job
+qchannel_token         seed_qreq_token                 a stop requested while the token is requested and while it is held is accepted only after the codeword completes, and one with a soft header offered is denied
+reset_soft             seed_reset_token                resets with the token requested, held and a soft frame loading, each followed by a soft job and a fallback against the model
+ems_budget_live        seed_ems_budget_in_traffic      EMS_ITER written while one soft codeword decodes applies to the next one only
+power_share            seed_rated_stream               SOFT_CYCLES share at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, and the same figure at the full command rate
+=====================  ==============================  ===========================================================================================
 
 Unit testbenches
 ----------------
@@ -228,6 +258,9 @@ The testbench counts the cover points below and prints them at the end of each t
    * - qchannel_accept, qchannel_deny
      - each Q-channel answer
      - built
+   * - stop_cut_an_enable, stop_cut_engine_enable
+     - a Q-channel accept that turned off an enable still in its idle delay
+     - built
    * - token_granted
      - a soft token granted
      - built, needs the soft engine
@@ -241,7 +274,8 @@ On the top with the command unit, register file, power unit, fast path, syndrome
 - ``make test-top-random``: 6 of 6 seeds pass, about 45 s of run time. Twelve further seeds of each random test were run by hand and passed.
 - ``make test-top-encode``: 1 of 1 test passes.
 - ``make perf-fast``: 665.7 cycles per codeword, which is 2.46 GB/s of 4,096-byte sectors at 400 MHz (target 819 cycles, 2.0 GB/s).
-- ``make perf-power`` has not run against the RTL. Of the soft group, soft_decode, first_touch, early_stop_layer0 and perf_soft were run once on a first build of the top with the soft engine and all four fail: no soft decode completes, and soft_decode stops on the scheduler checker's a_read_aligned assertion. The rest of ``make test-top-soft`` has not run. The model side of the soft tests was run alone: every targeted outcome is found within 60 draws on the default code and on the four odd codes, the stored layer 0 case stops after 3 iterations, and the tie table ties 4,262 of the 6,144 demapped vectors of the default code.
+- ``make perf-power``: 9 of 9 tests pass. After the last port event of its work the encoder enable falls 15 edges later, the fast-path enable 9, the soft engine's 12 and the output path's 14 (limit 16). At one codeword per 819 cycles the soft engine is enabled in 1.90% of cycles, and in 6.46% at the full command rate.
+- Of the soft group, soft_decode, first_touch, early_stop_layer0 and perf_soft were run once on a first build of the top with the soft engine and all four fail: no soft decode completes, and soft_decode stops on the scheduler checker's a_read_aligned assertion. The rest of ``make test-top-soft`` has not run. The model side of the soft tests was run alone: every targeted outcome is found within 60 draws on the default code and on the four odd codes, the stored layer 0 case stops after 3 iterations, and the tie table ties 4,262 of the 6,144 demapped vectors of the default code.
 - The statistics check at the end of every test, including the SOFT_CYCLES bounds, passes in ``test-top`` and ``test-top-random`` on this top.
 - One random run on an earlier version of the command unit stopped on its one-commit-per-cycle assertion after a LENGTH_ERROR frame (TLAST after 138 of 288 beats) met a fast-path completion. It did not recur on the current RTL with the same seed, whose stimulus has since changed.
 

@@ -1,8 +1,11 @@
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <memory>
 #include <string>
+#include <utility>
 
+#include "tb_power.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -47,6 +50,10 @@ class QRules {
       header_closing_ = header_waiting_ = data_waiting_ = false;
       ++requests;
     }
+    if (!top.qaccept_n) {
+      for (int engine = 0; engine < kEngines; ++engine)
+        if (clock_enable(top, engine)) env_.fail(std::string(engine_name(engine)) + " enable on while stopped");
+    }
     if (answered_) return;
 
     // An answer seen at this edge was registered at the one before, so this edge's port activity
@@ -54,6 +61,7 @@ class QRules {
     if (!top.qaccept_n) {
       answered_ = true;
       accepted = true;
+      if (enables_before_) env_.cover("stop_cut_an_enable");
       denied = false;
       answer_edge = now;
       if (header_closing_) env_.fail("Q-channel accepted although a header was taken in the closing cycle");
@@ -71,6 +79,8 @@ class QRules {
         env_.fail("Q-channel denied with no header in the closing cycle and nothing offered");
     }
     if (answered_) return;
+    enables_before_ = false;
+    for (int engine = 0; engine < kEngines; ++engine) enables_before_ = enables_before_ || clock_enable(top, engine);
 
     const bool header_now = env_.cmd.last_header_cycle == now && env_.cmd.beats_accepted > 0;
     if (header_now && now > low_edge_) {
@@ -101,6 +111,7 @@ class QRules {
   bool header_closing_ = false;
   bool header_waiting_ = false;
   bool data_waiting_ = false;
+  bool enables_before_ = false;  // an enable was on at the edge before the answer
 };
 
 static std::shared_ptr<QRules> watch_qchannel(Env& env) {
@@ -484,20 +495,6 @@ static void soft_setup(Env& env) {
   env.load_llr_table(2, kGradedTable);
 }
 
-// A hard word that the fast path fails and the hard-input EMS decode corrects.
-static int fallback_word(Env& env, int tag) {
-  const auto& code = bgn::default_code();
-  for (int attempt = 0; attempt < 200; ++attempt) {
-    const auto sector = env.random_sector(0);
-    auto hard = env.codeword_plane(0, sector);
-    env.apply_channel(0, hard, light_channel(code, env.uniform(14, 40)));
-    const auto result = bgn::decode_job(code, env.regs, false, hard, nullptr, nullptr, true, 0);
-    if (result.status == bgn::kStOkSoft)
-      return env.decode_job_from(0, tag, false, std::move(hard), {}, {}, 0, ~0ull, Shape());
-  }
-  env.fail("no word found that needs the fallback");
-}
-
 // Polls SOFT_CYCLES until it stops rising and returns the edge at which the enable fell. While the
 // enable is on the counter rises by one an edge, so the read before the last rise dates the fall.
 static uint64_t soft_enable_fall(Env& env, uint64_t limit) {
@@ -527,11 +524,13 @@ static void test_soft_idle_enable(Env& env) {
   soft_setup(env);
   const auto& code = bgn::default_code();
   env.apb_master.idle_max = 0;
-  uint64_t request_fall = 0;
-  bool request_last = false;
-  env.monitors.push_back([&] {
-    if (request_last && !env.top->tok_req) request_fall = env.cycle();
-    request_last = env.top->tok_req;
+
+  // The monitor outlives this function, so its state is shared rather than on the stack
+  auto request = std::make_shared<std::pair<bool, uint64_t>>(false, 0);
+  uint64_t& request_fall = request->second;
+  env.monitors.push_back([&env, request] {
+    if (request->first && !env.top->tok_req) request->second = env.cycle();
+    request->first = env.top->tok_req;
   });
 
   // Fast-path and encode traffic never turn the soft engine on
@@ -678,6 +677,225 @@ static void test_ems_budget_live(Env& env) {
   env.check_statistics();
 }
 
+// ENABLE DROP PER ENGINE
+// Each engine gets its own traffic and then silence. Its enable must have been on while it worked
+// and must be off no more than 16 edges after the port event that ends the engine's work:
+//  - encoder: the TLAST beat of the last frame on the encoder stream
+//  - fast path: the completion of a hard job that the fast path fails with fallback off (REREAD,
+//    nothing written), offered on the completion port
+//  - soft engine: the edge from which tok_req and tok_gnt are both low after the last codeword
+//  - output path: the last write response
+// Every time below is the edge at which the testbench samples the ports.
+struct PowerWatch {
+  bool on[kEngines] = {};
+  uint64_t on_edges[kEngines] = {};  // since the last mark
+  uint64_t fall[kEngines] = {};      // first edge with the enable off after it was on
+  uint64_t enc_last_beat = 0;
+  uint64_t write_response = 0;
+  uint64_t token_free = 0;
+  bool token_last = false;
+  uint64_t cpl_offer[kTags] = {};    // first edge at which each tag's latest completion is offered
+  bool cpl_open = false;
+  uint64_t mark_edge = 0;
+
+  void mark(uint64_t now) {
+    for (auto& edges : on_edges) edges = 0;
+    mark_edge = now;
+  }
+};
+
+static std::shared_ptr<PowerWatch> watch_power(Env& env) {
+  auto watch = std::make_shared<PowerWatch>();
+  env.monitors.push_back([&env, watch] {
+    if (env.in_reset()) return;
+    const Vbgn_top& top = *env.top;
+    const uint64_t now = env.cycle();
+    for (int engine = 0; engine < kEngines; ++engine) {
+      const bool on = clock_enable(top, engine);
+      if (on) ++watch->on_edges[engine];
+      if (!on && watch->on[engine]) watch->fall[engine] = now;
+      watch->on[engine] = on;
+    }
+    if (top.m_enc_tvalid && top.m_enc_tready && top.m_enc_tlast) watch->enc_last_beat = now;
+    if (top.m_axi_bvalid && top.m_axi_bready) watch->write_response = now;
+    const bool token = top.tok_req || top.tok_gnt;
+    if (watch->token_last && !token) watch->token_free = now;
+    watch->token_last = token;
+    if (top.m_cpl_tvalid && !watch->cpl_open) watch->cpl_offer[top.m_cpl_tdata & 31] = now;
+    watch->cpl_open = top.m_cpl_tvalid && !top.m_cpl_tready;
+  });
+  return watch;
+}
+
+// Runs on well past the limit, then checks that the enable fell in time and stays off.
+static void expect_drop(Env& env, const PowerWatch& watch, int engine, uint64_t event, const char* event_name) {
+  char text[200];
+  if (event <= watch.mark_edge) env.fail(std::string(event_name) + " not seen since the traffic started");
+  if (watch.on_edges[engine] == 0) {
+    std::snprintf(text, sizeof text, "%s enable never rose while the engine worked", engine_name(engine));
+    env.fail(text);
+  }
+  if (env.cycle() < event + 4 * kIdleEnableCycles) env.run(event + 4 * kIdleEnableCycles - env.cycle());
+  if (watch.on[engine]) {
+    std::snprintf(text, sizeof text, "%s enable still on %llu edges after %s", engine_name(engine),
+                  static_cast<unsigned long long>(env.cycle() - event), event_name);
+    env.fail(text);
+  }
+  const long long drop = static_cast<long long>(watch.fall[engine]) - static_cast<long long>(event);
+  std::snprintf(text, sizeof text, "%s enable fell %lld edges after %s", engine_name(engine), drop, event_name);
+  env.note(text);
+  if (drop > kIdleEnableCycles) env.fail(std::string(text) + ", more than 16");
+
+  // Nothing is queued, so it must stay off
+  const uint64_t fall = watch.fall[engine];
+  env.run(200);
+  if (watch.on[engine] || watch.fall[engine] != fall) {
+    std::snprintf(text, sizeof text, "%s enable came back on with nothing queued", engine_name(engine));
+    env.fail(text);
+  }
+}
+
+static void expect_dark(Env& env, const PowerWatch& watch, int engine, const char* traffic) {
+  if (watch.on_edges[engine] == 0) return;
+  char text[160];
+  std::snprintf(text, sizeof text, "%s enable on for %llu edges during %s", engine_name(engine),
+                static_cast<unsigned long long>(watch.on_edges[engine]), traffic);
+  env.fail(text);
+}
+
+// Stops the instance as soon as the event has been seen, so that an enable still inside its idle
+// delay is cut by the accept. The Q-channel monitor checks every enable while stopped.
+static void stop_after(Env& env, const PowerWatch& watch, int engine, const std::function<bool()>& event) {
+  env.run_until(event, 400000, "the end of the engine's work");
+  env.qchannel.request_stop();
+  bool was_on = false;
+  env.run_until(
+      [&] {
+        if (env.qchannel.accepted() || env.qchannel.denied()) return true;
+        was_on = watch.on[engine];
+        return false;
+      },
+      40000, "a Q-channel answer");
+  if (!env.qchannel.accepted()) env.fail("idle instance denied the Q-channel request");
+  char text[160];
+  std::snprintf(text, sizeof text, "%s enable was %s at the edge before the accept", engine_name(engine),
+                was_on ? "on" : "already off");
+  env.note(text);
+  if (was_on) env.cover("stop_cut_engine_enable");
+  hold_stopped(env, 40);
+  resume(env);
+}
+
+// A hard word that the fast path fails, so with fallback off it completes REREAD on the fast path.
+static int reread_word(Env& env, int tag) {
+  const auto& code = bgn::default_code();
+  for (int attempt = 0; attempt < 200; ++attempt) {
+    const auto sector = env.random_sector(0);
+    auto hard = env.codeword_plane(0, sector);
+    env.apply_channel(0, hard, light_channel(code, env.uniform(40, 120)));
+    const auto result = bgn::decode_job(code, env.regs, false, hard, nullptr, nullptr, env.soft_engine, 0);
+    if (result.status == bgn::kStReread)
+      return env.decode_job_from(0, tag, false, std::move(hard), {}, {}, 0, ~0ull, Shape());
+  }
+  env.fail("no word found that the fast path fails");
+}
+
+static void test_fast_enable_drop(Env& env) {
+  setup_default(env, false);
+  env.set_ctrl(false, false);
+  auto watch = watch_power(env);
+  watch_qchannel(env);
+  for (int round = 0; round < 2; ++round) {
+    env.wait_idle();
+    env.run(4 * kIdleEnableCycles);
+    watch->mark(env.cycle());
+    for (int i = 0; i < 3; ++i) env.decodable_job(0, env.take_tag(), env.uniform(2, 8));
+    const int last = reread_word(env, env.take_tag());
+    env.wait_job(last);
+    if (env.sb.job(last).status_seen != bgn::kStReread) env.fail("the last job did not complete REREAD");
+    expect_drop(env, *watch, kEngineFast, watch->cpl_offer[env.sb.job(last).tag], "the REREAD completion");
+    expect_dark(env, *watch, kEngineEncoder, "fast-path traffic");
+    expect_dark(env, *watch, kEngineSoft, "fast-path traffic with fallback off");
+  }
+
+  // The same work, stopped as soon as the last completion leaves
+  const int last = reread_word(env, env.take_tag());
+  stop_after(env, *watch, kEngineFast, [&] { return env.sb.job(last).state == Job::kDone; });
+  env.finish();
+  env.check_statistics();
+}
+
+static void test_output_enable_drop(Env& env) {
+  setup_default(env, false);
+  auto watch = watch_power(env);
+  watch_qchannel(env);
+  env.dram.config.b_latency_max = 80;
+  env.dram.config.w_ready = 0.7;
+  for (int round = 0; round < 2; ++round) {
+    env.wait_idle();
+    env.run(4 * kIdleEnableCycles);
+    watch->mark(env.cycle());
+    for (int i = 0; i < 4; ++i) env.decodable_job(0, env.take_tag(), env.uniform(0, 6));
+    env.wait_idle();
+    expect_drop(env, *watch, kEngineOutput, watch->write_response, "the last write response");
+    expect_dark(env, *watch, kEngineEncoder, "decode traffic");
+    expect_dark(env, *watch, kEngineSoft, "fast-path decode traffic");
+  }
+
+  const int last = env.decodable_job(0, env.take_tag(), 3);
+  stop_after(env, *watch, kEngineOutput, [&] { return env.sb.job(last).state == Job::kDone; });
+  env.finish();
+  env.check_statistics();
+}
+
+static void test_encoder_enable_drop(Env& env) {
+  if (!env.encoder) env.fail("the encoder is not in this build");
+  setup_default(env, false);
+  auto watch = watch_power(env);
+  watch_qchannel(env);
+  env.dram.config.r_latency_max = 60;
+  for (int round = 0; round < 2; ++round) {
+    env.wait_idle();
+    env.run(4 * kIdleEnableCycles);
+    watch->mark(env.cycle());
+    env.enc.ready_chance = round == 0 ? 1.0 : 0.6;
+    for (int i = 0; i < 3; ++i) env.encode_job(0, env.take_tag());
+    env.wait_idle();
+    expect_drop(env, *watch, kEngineEncoder, watch->enc_last_beat, "the last beat on the encoder stream");
+    expect_dark(env, *watch, kEngineFast, "encode traffic");
+    expect_dark(env, *watch, kEngineSoft, "encode traffic");
+  }
+  env.enc.ready_chance = 1.0;
+
+  const int last = env.encode_job(0, env.take_tag());
+  stop_after(env, *watch, kEngineEncoder, [&] { return env.sb.job(last).state == Job::kDone; });
+  env.finish();
+  env.check_statistics();
+}
+
+static void test_soft_enable_drop(Env& env) {
+  soft_setup(env);
+  const auto& code = bgn::default_code();
+  auto watch = watch_power(env);
+  env.token.grant_delay_max = 10;
+  for (int round = 0; round < 4; ++round) {
+    env.wait_idle();
+    env.run(4 * kIdleEnableCycles);
+    watch->mark(env.cycle());
+    env.token.release_delay_max = round < 2 ? 0 : 30;
+    const bool soft = round % 2 == 0;
+    const int id = soft ? env.decode_job(0, env.take_tag(), true, light_channel(code, 60), 2)
+                        : fallback_word(env, env.take_tag());
+    env.wait_job(id);
+    expect_drop(env, *watch, kEngineSoft, watch->token_free, soft ? "the token release of a soft job"
+                                                                  : "the token release of a fallback");
+    expect_dark(env, *watch, kEngineEncoder, "soft traffic");
+    if (soft) expect_dark(env, *watch, kEngineFast, "a soft job");
+  }
+  env.finish();
+  env.check_statistics();
+}
+
 void register_power(std::vector<TestInfo>& tests) {
   tests.push_back({"qchannel_races", "directed", {"seed_qreq_offsets"}, test_qchannel_races});
   tests.push_back({"reset_ports", "directed", {"seed_reset_first_access"}, test_reset_ports});
@@ -688,6 +906,10 @@ void register_power(std::vector<TestInfo>& tests) {
   tests.push_back({"qchannel_token", "power", {"seed_qreq_token"}, test_qchannel_token});
   tests.push_back({"reset_soft", "power", {"seed_reset_token"}, test_reset_soft});
   tests.push_back({"ems_budget_live", "power", {"seed_ems_budget_in_traffic"}, test_ems_budget_live});
+  tests.push_back({"fast_enable_drop", "power", {"seed_fast_then_silence"}, test_fast_enable_drop});
+  tests.push_back({"output_enable_drop", "power", {"seed_writes_then_silence"}, test_output_enable_drop});
+  tests.push_back({"encoder_enable_drop", "power", {"seed_encode_then_silence"}, test_encoder_enable_drop});
+  tests.push_back({"soft_enable_drop", "power", {"seed_token_then_silence"}, test_soft_enable_drop});
 }
 
 }  // namespace tb

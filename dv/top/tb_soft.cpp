@@ -6,6 +6,7 @@
 #include <string>
 
 #include "ems.h"
+#include "tb_power.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -591,26 +592,12 @@ static void test_encode(Env& env) {
 }
 
 // POWER: SOFT ENABLE SHARE AT THE RATED STREAM
-// Draws a hard word that the fast path fails and the hard-input EMS decode corrects.
-static int fallback_job(Env& env, int tag) {
-  const auto& code = bgn::default_code();
-  for (int attempt = 0; attempt < 200; ++attempt) {
-    const auto sector = env.random_sector(0);
-    auto hard = env.codeword_plane(0, sector);
-    env.apply_channel(0, hard, light_channel(code, env.uniform(14, 40)));
-    const auto result = bgn::decode_job(code, env.regs, false, hard, nullptr, nullptr, true, 0);
-    if (result.status == bgn::kStOkSoft)
-      return env.decode_job_from(0, tag, false, std::move(hard), {}, {}, 0, ~0ull, Shape());
-  }
-  env.fail("no word found that needs the fallback");
-}
-
 static void measure_soft_share(Env& env, int words, int spacing, const char* label) {
   env.write_reg(stat_reg(kStatSoftCycles), 0);
   const uint64_t start = env.cycle();
   for (int i = 0; i < words; ++i) {
     if (i % 100 == 50)
-      fallback_job(env, env.take_tag());
+      fallback_word(env, env.take_tag());
     else
       env.decodable_job(0, env.take_tag(), env.uniform(0, 4));
     if (spacing) env.run_until([&] { return env.cycle() >= start + static_cast<uint64_t>(spacing) * (i + 1); },

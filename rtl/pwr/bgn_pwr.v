@@ -43,7 +43,9 @@ module bgn_pwr (
   localparam integer ENG_OUT = 1;
   localparam integer ENG_SOFT = 2;
   localparam integer ENG_ENC = 3;
-  localparam [3:0] IDLE_CYCLES = 4'd15;  // enable stays on this long after busy drops
+  // An engine's idle flag trails the last port event of its work by up to three cycles, so the
+  // hold is kept at 12 to have the enable off within 16 cycles of that event.
+  localparam [3:0] IDLE_CYCLES = 4'd12;  // enable stays on this long after busy drops
 
   // Q-CHANNEL
   reg  [2:0] pwr_state_q;

@@ -17,11 +17,20 @@ module bgn_pwr_chk (
     input wire pwr_out_en,
     input wire pwr_soft_en,
     input wire pwr_enc_en,
-    input wire [3:0] pwr_busy
+    input wire cmd_hdd_valid,
+    input wire hdd_idle,
+    input wire hdd_res_valid,
+    input wire cmd_enc_valid,
+    input wire enc_idle,
+    input wire enc_rd_req_valid,
+    input wire cmd_sch_valid,
+    input wire sch_idle,
+    input wire sch_res_valid,
+    input wire [1:0] sch_soft_slot_claim
 );
 
   localparam integer ENGINES = 4;
-  localparam integer IDLE_LIMIT = 16;
+  localparam [4:0] IDLE_LIMIT = 5'd16;  // cycles an enable may stay on without work
 
   // CONTROLLER SIDE
   a_req_falls_in_run :
@@ -100,9 +109,22 @@ module bgn_pwr_chk (
   a_no_header_closed :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_cmd_close |-> !cmd_hdr_fire);
 
+  // ENGINE WORK
+  // Built here from the unit ports and not taken from the power unit, so a busy
+  // term that the power unit adds or leaves out shows up as a failure.
+  wire chk_token = tok_req || tok_gnt;
+  wire chk_hdd_work = cmd_hdd_valid || !hdd_idle;
+  wire chk_enc_work = cmd_enc_valid || !enc_idle;
+  wire chk_soft_work = cmd_sch_valid || !sch_idle || chk_token;
+
+  // The fast path and the soft engine write their output slots while they hold a job
+  wire chk_out_work = !dma_idle || hdd_res_valid || sch_res_valid || enc_rd_req_valid ||
+      (sch_soft_slot_claim != 2'b00) || !hdd_idle || !sch_idle;
+
   // ENABLE DROP
   reg [4:0] chk_idle_q[0:ENGINES-1];
   wire [ENGINES-1:0] chk_en = {pwr_enc_en, pwr_soft_en, pwr_out_en, pwr_hdd_en};
+  wire [ENGINES-1:0] chk_work = {chk_enc_work, chk_soft_work, chk_out_work, chk_hdd_work};
 
   genvar engine;
   generate
@@ -110,42 +132,53 @@ module bgn_pwr_chk (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           chk_idle_q[engine] <= 5'd0;
-        end else if (pwr_busy[engine]) begin
+        end else if (chk_work[engine]) begin
           chk_idle_q[engine] <= 5'd0;
         end else if (chk_idle_q[engine] != 5'd31) begin
           chk_idle_q[engine] <= chk_idle_q[engine] + 5'd1;
         end
       end
 
+      // The count is 0 in the first cycle without work, so the enable may be on
+      // for that cycle and the 15 after it
       a_enable_drops :
       assert property (@(posedge clk) disable iff (!rst_n)
-          chk_idle_q[engine] >= IDLE_LIMIT - 1 && !pwr_busy[engine] |-> !chk_en[engine]);
+          chk_idle_q[engine] >= IDLE_LIMIT && !chk_work[engine] |-> !chk_en[engine]);
 
       a_enable_when_busy :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pwr_busy[engine] && qaccept_n |-> chk_en[engine]);
+          chk_work[engine] && qaccept_n |-> chk_en[engine]);
     end
   endgenerate
 
 endmodule
 
 bind bgn_pwr bgn_pwr_chk u_bgn_pwr_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .qreq_n         (qreq_n),
-    .qaccept_n      (qaccept_n),
-    .qdeny          (qdeny),
-    .s_cmd_tvalid   (s_cmd_tvalid),
-    .cmd_hdr_fire   (cmd_hdr_fire),
-    .cmd_busy       (cmd_busy),
-    .cmd_cpl_pending(cmd_cpl_pending),
-    .dma_idle       (dma_idle),
-    .tok_req        (tok_req),
-    .tok_gnt        (tok_gnt),
-    .pwr_cmd_close  (pwr_cmd_close),
-    .pwr_hdd_en     (pwr_hdd_en),
-    .pwr_out_en     (pwr_out_en),
-    .pwr_soft_en    (pwr_soft_en),
-    .pwr_enc_en     (pwr_enc_en),
-    .pwr_busy       (pwr_busy)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .qreq_n             (qreq_n),
+    .qaccept_n          (qaccept_n),
+    .qdeny              (qdeny),
+    .s_cmd_tvalid       (s_cmd_tvalid),
+    .cmd_hdr_fire       (cmd_hdr_fire),
+    .cmd_busy           (cmd_busy),
+    .cmd_cpl_pending    (cmd_cpl_pending),
+    .dma_idle           (dma_idle),
+    .tok_req            (tok_req),
+    .tok_gnt            (tok_gnt),
+    .pwr_cmd_close      (pwr_cmd_close),
+    .pwr_hdd_en         (pwr_hdd_en),
+    .pwr_out_en         (pwr_out_en),
+    .pwr_soft_en        (pwr_soft_en),
+    .pwr_enc_en         (pwr_enc_en),
+    .cmd_hdd_valid      (cmd_hdd_valid),
+    .hdd_idle           (hdd_idle),
+    .hdd_res_valid      (hdd_res_valid),
+    .cmd_enc_valid      (cmd_enc_valid),
+    .enc_idle           (enc_idle),
+    .enc_rd_req_valid   (enc_rd_req_valid),
+    .cmd_sch_valid      (cmd_sch_valid),
+    .sch_idle           (sch_idle),
+    .sch_res_valid      (sch_res_valid),
+    .sch_soft_slot_claim(sch_soft_slot_claim)
 );

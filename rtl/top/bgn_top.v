@@ -142,10 +142,10 @@ module bgn_top (
   // POWER UNIT
   wire pwr_cmd_close;
   wire pwr_stopped;
-  wire pwr_hdd_en;
-  wire pwr_out_en;
-  wire pwr_soft_en;
-  wire pwr_enc_en;
+  wire pwr_hdd_en  /* verilator public_flat_rd */;
+  wire pwr_out_en  /* verilator public_flat_rd */;
+  wire pwr_soft_en  /* verilator public_flat_rd */;
+  wire pwr_enc_en  /* verilator public_flat_rd */;
 
   // ENCODER
   wire enc_cmd_ready;
