@@ -74,7 +74,7 @@ The testbench holds 28 shapes: every RAM shape of the instance, single macros, b
 
 A failure is printed with the shape, seed, cycle and address, and the first 32 bits that differ, expected and seen. RAMTILE_SEED sets the seed (1 by default) and the plusarg +shape=N runs one shape. The build takes about 40 s and the run 2 s.
 
-With seed 1 every shape passes. The instance shapes are tiled as follows:
+With seed 1 every shape passes both targets, and both run in make test. The instance shapes are tiled as follows:
 
 =============  =====  ==========================  ====================
 words x bits   ports  memory                      tiling
@@ -93,4 +93,4 @@ words x bits   ports  memory                      tiling
 32 x 34        1r1w   tag deadlines               flip-flops
 =============  =====  ==========================  ====================
 
-Note that make test-ramtile-strict fails on every tiled two-port shape. The wrapper passes a same-word read and write to the macro and takes the old word from it, so the tiled two-port memories keep the wrapper's promise only if the fakeregfile macro reads before it writes, or if no unit reads a word in the cycle it writes it.
+The strict target is the one that matters for the two-port shapes. The wrapper parks a write that meets a read of the same word and never passes both to a macro (see the unit synthesis note, section Memories and clock gates), so the old word comes back whatever the macro does in that case. A wrapper that passed both accesses to the macro fails the strict run on every tiled two-port shape.

@@ -1,5 +1,5 @@
 # RAM wrappers with macro tiling, against behavioural macro models
-TEST_TARGETS += test-ramtile
+TEST_TARGETS += test-ramtile test-ramtile-strict
 
 RAMTILE_DIR  := $(BUILD)/test-ramtile
 RAMTILE_BIN  := $(RAMTILE_DIR)/obj/tb_ramtile
@@ -27,3 +27,5 @@ TEST_MODEL_test-ramtile := $(RAMTILE_BIN)
 .PHONY: test-ramtile-strict
 test-ramtile-strict: $(RAMTILE_BIN)
 	timeout 120 $(RAMTILE_BIN) +verilator+rand+reset+2 +seed=$(RAMTILE_SEED) +ramtile_strict_collision
+
+TEST_MODEL_test-ramtile-strict := $(RAMTILE_BIN)

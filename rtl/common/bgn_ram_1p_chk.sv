@@ -30,7 +30,7 @@ module bgn_ram_1p_chk #(
   assert property (@(posedge clk) armed && ram_ce |-> !$isunknown({ram_we, ram_addr}));
 
   a_addr_range :
-  assert property (@(posedge clk) armed && ram_ce |-> ram_addr < DEPTH);
+  assert property (@(posedge clk) armed && ram_ce |-> 32'(ram_addr) < DEPTH);
 
 endmodule
 

@@ -26,11 +26,17 @@ module bgn_ram_1r1w_chk #(
   a_en_known :
   assert property (@(posedge clk) !$isunknown({ram_wr_en, ram_rd_en}));
 
+  a_wr_addr_known :
+  assert property (@(posedge clk) armed && ram_wr_en |-> !$isunknown(ram_wr_addr));
+
   a_wr_addr_range :
-  assert property (@(posedge clk) armed && ram_wr_en |-> !$isunknown(ram_wr_addr) && ram_wr_addr < DEPTH);
+  assert property (@(posedge clk) armed && ram_wr_en |-> 32'(ram_wr_addr) < DEPTH);
+
+  a_rd_addr_known :
+  assert property (@(posedge clk) armed && ram_rd_en |-> !$isunknown(ram_rd_addr));
 
   a_rd_addr_range :
-  assert property (@(posedge clk) armed && ram_rd_en |-> !$isunknown(ram_rd_addr) && ram_rd_addr < DEPTH);
+  assert property (@(posedge clk) armed && ram_rd_en |-> 32'(ram_rd_addr) < DEPTH);
 
 endmodule
 

@@ -53,13 +53,48 @@ module bgn_ram_1r1w_macro #(
 
   `include "bgn_ram_tiling.vh"
 
+  // COLLISION BUFFER
+  // The library leaves a read of the word written at the same edge undefined.
+  // Such a write is parked here while the read takes the old word from the
+  // macros, and a later read of the parked word is served from the buffer.
+  // The entry moves to the macros when the next colliding write takes its
+  // place. The buffer is part of the array and is not reset, like the macro
+  // contents, because any start value only stands for an unwritten word.
+  reg buf_valid_q;
+  reg [ADDR_W-1:0] buf_addr_q;
+  reg [WIDTH-1:0] buf_data_q;
+  reg rd_hit_q;
+
+  wire collide = ram_wr_en && ram_rd_en && (ram_wr_addr == ram_rd_addr);
+  wire rd_hit = ram_rd_en && buf_valid_q && (ram_rd_addr == buf_addr_q);
+  wire park = collide && !rd_hit;
+  wire wr_hit = ram_wr_en && buf_valid_q && (ram_wr_addr == buf_addr_q);
+
+  // A parked write pushes the old entry out to the macros. A direct write of
+  // the buffered word leaves the entry stale.
+  always @(posedge clk) begin
+    if (park) begin
+      buf_valid_q <= 1'b1;
+      buf_addr_q  <= ram_wr_addr;
+      buf_data_q  <= ram_wr_data;
+    end else if (wr_hit) begin
+      buf_valid_q <= 1'b0;
+    end
+  end
+
+  // MACRO REQUESTS
+  wire macro_wr_en = ram_wr_en && (!park || buf_valid_q);
+  wire [ADDR_W-1:0] macro_wr_addr = park ? buf_addr_q : ram_wr_addr;
+  wire [WIDTH-1:0] macro_wr_data = park ? buf_data_q : ram_wr_data;
+  wire macro_rd_en = ram_rd_en && !rd_hit;
+
   // ADDRESS SPLIT
-  wire [EXT_ADDR_W-1:0] wr_addr_ext = {{(EXT_ADDR_W - ADDR_W) {1'b0}}, ram_wr_addr};
+  wire [EXT_ADDR_W-1:0] wr_addr_ext = {{(EXT_ADDR_W - ADDR_W) {1'b0}}, macro_wr_addr};
   wire [EXT_ADDR_W-1:0] rd_addr_ext = {{(EXT_ADDR_W - ADDR_W) {1'b0}}, ram_rd_addr};
   wire [BANK_W-1:0] wr_bank;
   wire [BANK_W-1:0] rd_bank;
   reg [BANK_W-1:0] rd_bank_q;
-  wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, ram_wr_data};
+  wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, macro_wr_data};
   wire [PAD_W-1:0] bank_rd_data[0:BANKS-1];
 
   generate
@@ -72,21 +107,27 @@ module bgn_ram_1r1w_macro #(
     end
   endgenerate
 
+  // READ DATA
+  // The buffer changes only at a parked write, which always comes with a
+  // read, so buffered read data holds until the next read as macro data does
   always @(posedge clk) begin
     if (ram_rd_en) begin
+      rd_hit_q <= rd_hit;
+    end
+    if (macro_rd_en) begin
       rd_bank_q <= rd_bank;
     end
   end
 
-  assign ram_rd_data = bank_rd_data[rd_bank_q][WIDTH-1:0];
+  assign ram_rd_data = rd_hit_q ? buf_data_q : bank_rd_data[rd_bank_q][WIDTH-1:0];
 
   // TILES
   genvar bank;
   genvar slice;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire bank_wen = ram_wr_en && (wr_bank == bank);
-      wire bank_ren = ram_rd_en && (rd_bank == bank);
+      wire bank_wen = macro_wr_en && (wr_bank == bank);
+      wire bank_ren = macro_rd_en && (rd_bank == bank);
 
       for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
         wire [MACRO_WIDTH-1:0] tile_wdata = wr_data_pad[slice*MACRO_WIDTH+:MACRO_WIDTH];
