@@ -157,7 +157,7 @@ bgn_sch_rd.v           page read and windows, demapper feed, memory reads, v2c a
 bgn_sch_mem.v          posterior banks and c2v stores
 bgn_sch_wb.v           edge context store, CNU to VNU, memory writes, stamp and syndrome updates
 bgn_sch_slot.v         decision queue and soft slot writes
-bgn_sch_queue.v        small flop queue with flush, used for the sidebands and the decision queue
+bgn_sch_queue.v        small flop queue with flush, used for the v2c sideband, the open checks and the decisions
 =====================  ==========================================================================
 
 Schedule
@@ -198,10 +198,11 @@ cycle                          work
 7 + SCH_V2C_LATENCY            CNU input
 CNU output t                   edge context read, CNU output registered
 t + 1                          VNU input with the edge's coefficient
+t + SCH_VNU_LATENCY            write context registered, per bank and per c2v lane in the memories
 t + 1 + SCH_VNU_LATENCY        posterior, c2v and stamp writes, syndrome update, decision queued
 =============================  ===============================================================
 
-The v2c and VNU sidebands travel in queues that are pushed at the unit's input and popped at its output, so the scheduler does not depend on the two latencies. The CNU takes its first output of a check 24 cycles after the last input. With the current latencies (3 and 3) a slot's posterior is written about 38 cycles after its check's last edge left the sequencer.
+The v2c sideband travels in a queue that is pushed at the unit's input and popped at its output, so the read pipeline does not depend on SCH_V2C_LATENCY. The VNU sideband is a delay line of SCH_VNU_LATENCY - 1 stages instead, because the write-back and the memories register the context of a write in the cycle before the VNU output. The stamps, the syndrome tracker and the decision queue then take it from flops rather than from a queue head. The write-back therefore assumes a VNU latency of 3, and the bound checker asserts it. The CNU takes its first output of a check 24 cycles after the last input. With the current latencies (3 and 3) a slot's posterior is written about 38 cycles after its check's last edge left the sequencer.
 
 On the default code the starting groups keep the first group of a layer clear of the previous layer's last two groups, and the second group clear of its last group. The first reads of a layer then find their sources written about 20 cycles earlier, and the second and third groups have about the same margin, so the sequencer does not stall between layers. We expect 12 x 32 = 384 cycles per layer with no turnaround, and 16 x 384 = 6,144 cycles for 8 iterations. Each codeword adds about 130 cycles for the descriptor copy, the slot claim and token, the pipeline drain, the last stop test and the result. The unit testbench measures 6,280 cycles per default codeword at 8 iterations with early stop disabled, against the specification's limit of 6,553.
 
@@ -228,7 +229,9 @@ edge context        1             128 x 142       edge order, modulo 128
 
 Symbol c of column j is in bank c mod 16, at row 12 j + c / 16 of the layout above. Row 0 of every column sits in the head array and rows 1 to 11 in the body array. A window that wraps at Z when Z is not a multiple of 16 can hit a bank twice, but then one of the two symbols is in row 0 (symbols 0 to 14) and the other in row 1 or above (symbols at or above Z - 15). Each bank therefore sees at most one head access and one body access per slot, and the window is read and written in one slot. A posterior word is the 16 entries with the floor above them. The floor is written but not read, because v2c takes the floor of its own message.
 
-The c2v store of lane l holds the records of lane l's checks: record (i, g) for layer i and group g, edge k of the record at 432 i + 36 g + k, in edge order.
+The c2v store of lane l holds the records of lane l's checks: record (i, g) for layer i and group g, edge k of the record at 432 i + 36 g + k, in edge order. A lane at or past the window's live count skips its c2v read, because its v2c message is replaced by the masked one before the CNU.
+
+Every bank and every c2v lane keeps its own registered copy of its write address, write enable and lane select, loaded in the cycle before the write with an enable of its own. The c2v read address is registered per lane in the same way, and a head bank is read only when its direct symbol is in row 0 or the window wraps. These copies keep each address net down to one bank's macros, since a single flop cannot drive the pins of all sixteen banks at 400 MHz before placement.
 
 The edge context holds each in-flight edge's column, window base, live lanes, coefficient, c2v address, layer, group, last-of-layer flag and the 16 previous decisions (entry 0 of the posterior read, or zero at a first touch). It is written in issue order, and a queue of the last edge of every check in the CNU gives the read address at ``cnu_out_first``, from which the write-back counts down.
 
@@ -251,9 +254,34 @@ The bound checker bgn_sch_chk asserts:
 * that every SRAM access (page read, demapper input, CNU input, posterior and c2v reads and writes, edge context writes, slot writes) happens with ``tok_req`` and ``tok_gnt`` both high, and the four-phase order of the token,
 * the result handshake, one result for every job taken, and the one-hot slot claim,
 * the CNU framing that the scheduler drives,
+* that the VNU output follows its input by exactly the three stages that the write-back sideband assumes,
 * that no read passes a pending write, with a pending bit per symbol that a read sets and the symbol's write clears,
 * that no slot write belongs to a layer after a stop.
 
 bgn_sch_queue_chk asserts that no queue overflows or underflows.
 
 The unit testbench (``make test-sch``) runs bgn_sch with bgn_cnu and bgn_llr against the C++ model. The decoder results, the slot contents, the token rule and the throughput are its checks.
+
+Timing
+~~~~~~
+
+``make synth-sch`` synthesizes bgn_sch at the slow corner and times it at 400 MHz, with the v2c and variable-node lanes read as black boxes and the blocks kept as hierarchy. The lanes are synthesized on their own (synth-sch_v2c_lane, synth-sch_vnu_lane). On the current RTL every block meets timing:
+
+=========  =========  ======  ===============  ======================
+block      cells      macros  cell area (um2)  worst setup slack (ps)
+=========  =========  ======  ===============  ======================
+u_ctl      7,488      0       1,132            +1,634.7
+u_seq      14,891     0       1,877            +1,340.9
+u_rd       27,501     0       3,679            +1,746.8
+u_mem      184,017    656     17,995           +833.6
+u_wb       27,940     3       4,537            +1,733.3
+u_syn      19,370     0       2,778            +1,484.0
+u_slot     39,446     0       5,841            +1,323.6
+bgn_sch    320,781    659     37,853           +833.6
+=========  =========  ======  ===============  ======================
+
+The macros add 178,414 um2. The worst path runs from the column register of the read pipeline through the body address adder to the read address of a body macro.
+
+Without placement, no buffer is inserted on a net between two blocks or on a flop that drives macro pins directly, so a single flop cannot drive the address pins of all sixteen banks. The write controls are therefore registered per bank and per c2v lane in the cycle before the write, the c2v read address is registered per lane, and the head read enable goes through per-bank logic. Each copy has its own enable, because Yosys merges flops with identical inputs.
+
+Paths that enter or leave a lane are cut at the black box and are not timed by either run. These are the posterior select of the v2c input, the coefficient inverse ahead of the VNU lanes and the VNU outputs into the memory write muxes.

@@ -205,6 +205,7 @@ module bgn_sch (
   wire          mem_rd_en;
   wire [   5:0] mem_rd_col;
   wire [   7:0] mem_rd_base;
+  wire [   4:0] mem_rd_live;
   wire          mem_c2v_rd_en;
   wire [   9:0] mem_c2v_rd_addr;
   wire [3327:0] mem_rd_post;
@@ -259,6 +260,7 @@ module bgn_sch (
       .mem_rd_en         (mem_rd_en),
       .mem_rd_col        (mem_rd_col),
       .mem_rd_base       (mem_rd_base),
+      .mem_rd_live       (mem_rd_live),
       .mem_c2v_rd_en     (mem_c2v_rd_en),
       .mem_c2v_rd_addr   (mem_c2v_rd_addr),
       .mem_rd_post       (mem_rd_post),
@@ -301,36 +303,37 @@ module bgn_sch (
   );
 
   // MEMORIES
+  wire          mem_wr_pre_valid;
+  wire [   5:0] mem_wr_pre_col;
+  wire [   7:0] mem_wr_pre_base;
+  wire [   4:0] mem_wr_pre_live;
+  wire [   9:0] mem_c2v_wr_pre_addr;
   wire          mem_wr_en;
-  wire [   5:0] mem_wr_col;
-  wire [   7:0] mem_wr_base;
-  wire [   4:0] mem_wr_live;
   wire [3439:0] mem_wr_post;
   wire          mem_c2v_wr_en;
-  wire [   9:0] mem_c2v_wr_addr;
-  wire [  15:0] mem_c2v_wr_mask;
   wire [2255:0] mem_c2v_wr_data;
 
   bgn_sch_mem u_mem (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .mem_z          (ctl_z),
-      .mem_rd_en      (mem_rd_en),
-      .mem_rd_col     (mem_rd_col),
-      .mem_rd_base    (mem_rd_base),
-      .mem_c2v_rd_en  (mem_c2v_rd_en),
-      .mem_c2v_rd_addr(mem_c2v_rd_addr),
-      .mem_rd_post    (mem_rd_post),
-      .mem_rd_c2v     (mem_rd_c2v),
-      .mem_wr_en      (mem_wr_en),
-      .mem_wr_col     (mem_wr_col),
-      .mem_wr_base    (mem_wr_base),
-      .mem_wr_live    (mem_wr_live),
-      .mem_wr_post    (mem_wr_post),
-      .mem_c2v_wr_en  (mem_c2v_wr_en),
-      .mem_c2v_wr_addr(mem_c2v_wr_addr),
-      .mem_c2v_wr_mask(mem_c2v_wr_mask),
-      .mem_c2v_wr_data(mem_c2v_wr_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mem_z              (ctl_z),
+      .mem_rd_en          (mem_rd_en),
+      .mem_rd_col         (mem_rd_col),
+      .mem_rd_base        (mem_rd_base),
+      .mem_rd_live        (mem_rd_live),
+      .mem_c2v_rd_en      (mem_c2v_rd_en),
+      .mem_c2v_rd_addr    (mem_c2v_rd_addr),
+      .mem_rd_post        (mem_rd_post),
+      .mem_rd_c2v         (mem_rd_c2v),
+      .mem_wr_pre_valid   (mem_wr_pre_valid),
+      .mem_wr_pre_col     (mem_wr_pre_col),
+      .mem_wr_pre_base    (mem_wr_pre_base),
+      .mem_wr_pre_live    (mem_wr_pre_live),
+      .mem_c2v_wr_pre_addr(mem_c2v_wr_pre_addr),
+      .mem_wr_en          (mem_wr_en),
+      .mem_wr_post        (mem_wr_post),
+      .mem_c2v_wr_en      (mem_c2v_wr_en),
+      .mem_c2v_wr_data    (mem_c2v_wr_data)
   );
 
   // WRITE-BACK
@@ -346,6 +349,7 @@ module bgn_sch (
   wire          wb_upd_valid;
   wire [   5:0] wb_upd_col;
   wire [   7:0] wb_upd_base;
+  wire [  29:0] wb_upd_desc;
   wire [  15:0] wb_upd_mask;
   wire [  95:0] wb_upd_old;
   wire [  95:0] wb_upd_new;
@@ -354,56 +358,58 @@ module bgn_sch (
   wire [   4:0] wb_upd_live;
 
   bgn_sch_wb u_wb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wb_live        (ctl_live),
-      .edge_valid     (edge_valid),
-      .edge_col       (edge_col),
-      .edge_base      (edge_base),
-      .edge_live      (edge_live),
-      .edge_coef      (edge_coef),
-      .edge_c2v_addr  (edge_c2v_addr),
-      .edge_layer     (edge_layer),
-      .edge_group     (edge_group),
-      .edge_last      (edge_last),
-      .edge_layer_end (edge_layer_end),
-      .edge_old_dec   (edge_old_dec),
-      .cnu_out_valid  (cnu_out_valid),
-      .cnu_out_first  (cnu_out_first),
-      .cnu_out_c2v    (cnu_out_c2v),
-      .cnu_out_v2c    (cnu_out_v2c),
-      .vnu_in_valid   (vnu_in_valid),
-      .vnu_in_c2v     (vnu_in_c2v),
-      .vnu_in_v2c     (vnu_in_v2c),
-      .vnu_in_coef    (vnu_in_coef),
-      .vnu_out_valid  (vnu_out_valid),
-      .vnu_out_c2v    (vnu_out_c2v),
-      .vnu_out_post   (vnu_out_post),
-      .vnu_out_floor  (vnu_out_floor),
-      .vnu_out_dec    (vnu_out_dec),
-      .mem_wr_en      (mem_wr_en),
-      .mem_wr_col     (mem_wr_col),
-      .mem_wr_base    (mem_wr_base),
-      .mem_wr_live    (mem_wr_live),
-      .mem_wr_post    (mem_wr_post),
-      .mem_c2v_wr_en  (mem_c2v_wr_en),
-      .mem_c2v_wr_addr(mem_c2v_wr_addr),
-      .mem_c2v_wr_mask(mem_c2v_wr_mask),
-      .mem_c2v_wr_data(mem_c2v_wr_data),
-      .stamp_valid    (stamp_valid),
-      .stamp_col      (stamp_col),
-      .stamp_group    (stamp_group),
-      .stamp_layer    (stamp_layer),
-      .wb_upd_valid   (wb_upd_valid),
-      .wb_upd_col     (wb_upd_col),
-      .wb_upd_base    (wb_upd_base),
-      .wb_upd_mask    (wb_upd_mask),
-      .wb_upd_old     (wb_upd_old),
-      .wb_upd_new     (wb_upd_new),
-      .wb_upd_last    (wb_upd_last),
-      .wb_upd_layer   (wb_upd_layer),
-      .wb_upd_live    (wb_upd_live),
-      .wb_busy        (wb_busy)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wb_live            (ctl_live),
+      .edge_valid         (edge_valid),
+      .edge_col           (edge_col),
+      .edge_base          (edge_base),
+      .edge_live          (edge_live),
+      .edge_coef          (edge_coef),
+      .edge_c2v_addr      (edge_c2v_addr),
+      .edge_layer         (edge_layer),
+      .edge_group         (edge_group),
+      .edge_last          (edge_last),
+      .edge_layer_end     (edge_layer_end),
+      .edge_old_dec       (edge_old_dec),
+      .cnu_out_valid      (cnu_out_valid),
+      .cnu_out_first      (cnu_out_first),
+      .cnu_out_c2v        (cnu_out_c2v),
+      .cnu_out_v2c        (cnu_out_v2c),
+      .vnu_in_valid       (vnu_in_valid),
+      .vnu_in_c2v         (vnu_in_c2v),
+      .vnu_in_v2c         (vnu_in_v2c),
+      .vnu_in_coef        (vnu_in_coef),
+      .vnu_out_valid      (vnu_out_valid),
+      .vnu_out_c2v        (vnu_out_c2v),
+      .vnu_out_post       (vnu_out_post),
+      .vnu_out_floor      (vnu_out_floor),
+      .vnu_out_dec        (vnu_out_dec),
+      .wb_desc            (ctl_desc),
+      .mem_wr_pre_valid   (mem_wr_pre_valid),
+      .mem_wr_pre_col     (mem_wr_pre_col),
+      .mem_wr_pre_base    (mem_wr_pre_base),
+      .mem_wr_pre_live    (mem_wr_pre_live),
+      .mem_c2v_wr_pre_addr(mem_c2v_wr_pre_addr),
+      .mem_wr_en          (mem_wr_en),
+      .mem_wr_post        (mem_wr_post),
+      .mem_c2v_wr_en      (mem_c2v_wr_en),
+      .mem_c2v_wr_data    (mem_c2v_wr_data),
+      .stamp_valid        (stamp_valid),
+      .stamp_col          (stamp_col),
+      .stamp_group        (stamp_group),
+      .stamp_layer        (stamp_layer),
+      .wb_upd_valid       (wb_upd_valid),
+      .wb_upd_col         (wb_upd_col),
+      .wb_upd_base        (wb_upd_base),
+      .wb_upd_desc        (wb_upd_desc),
+      .wb_upd_mask        (wb_upd_mask),
+      .wb_upd_old         (wb_upd_old),
+      .wb_upd_new         (wb_upd_new),
+      .wb_upd_last        (wb_upd_last),
+      .wb_upd_layer       (wb_upd_layer),
+      .wb_upd_live        (wb_upd_live),
+      .wb_busy            (wb_busy)
   );
 
   bgn_sch_vnu u_vnu (
@@ -427,7 +433,7 @@ module bgn_sch (
       .ssyn_clear     (ctl_start),
       .ssyn_z         (ctl_z),
       .ssyn_upd_valid (wb_upd_valid),
-      .ssyn_upd_desc  (ctl_desc[wb_upd_col*BGN_COLDESC_W+:BGN_COLDESC_W]),
+      .ssyn_upd_desc  (wb_upd_desc),
       .ssyn_upd_base  (wb_upd_base),
       .ssyn_upd_mask  (wb_upd_mask),
       .ssyn_upd_old   (wb_upd_old),

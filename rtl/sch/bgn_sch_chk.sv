@@ -24,6 +24,8 @@ module bgn_sch_chk (
     input wire [ 7:0] mem_wr_base,
     input wire [ 4:0] mem_wr_live,
     input wire        mem_c2v_wr_en,
+    input wire        vnu_in_valid,
+    input wire        vnu_out_valid,
     input wire        edge_valid,
     input wire        ctl_live,
     input wire        ctl_start,
@@ -42,6 +44,7 @@ module bgn_sch_chk (
   localparam int Z_MAX = 192;
   localparam int LANES = 16;
   localparam int READ_STAGE = 4;  // issue to posterior read
+  localparam int VNU_STAGES = 3;  // write-back sideband delay
 
   // State is random until the first reset, so checks start after it
   logic reset_seen_q;
@@ -133,6 +136,16 @@ module bgn_sch_chk (
   a_cnu_degree :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_cnu_in_valid && ctl_live && sch_cnu_in_last |-> check_edges_q >= 1 && check_edges_q < NB_MAX);
+
+  // The write-back registers its write controls one cycle before the VNU output.
+  // The first sample after a reset can hold the state from before it, so the
+  // check starts once the whole window lies after the reset.
+  a_vnu_aligned :
+  assert property (@(posedge clk) disable iff (checks_off) $past(
+      rst_n, VNU_STAGES
+  ) |-> vnu_out_valid == $past(
+      vnu_in_valid, VNU_STAGES
+  ));
 
   // STOP TEST
   a_no_slot_write_past_stop :
@@ -247,10 +260,12 @@ bind bgn_sch bgn_sch_chk u_bgn_sch_chk (
     .mem_rd_col         (mem_rd_col),
     .mem_c2v_rd_en      (mem_c2v_rd_en),
     .mem_wr_en          (mem_wr_en),
-    .mem_wr_col         (mem_wr_col),
-    .mem_wr_base        (mem_wr_base),
-    .mem_wr_live        (mem_wr_live),
+    .mem_wr_col         (wb_upd_col),
+    .mem_wr_base        (wb_upd_base),
+    .mem_wr_live        (wb_upd_live),
     .mem_c2v_wr_en      (mem_c2v_wr_en),
+    .vnu_in_valid       (vnu_in_valid),
+    .vnu_out_valid      (vnu_out_valid),
     .edge_valid         (edge_valid),
     .ctl_live           (ctl_live),
     .ctl_start          (ctl_start),

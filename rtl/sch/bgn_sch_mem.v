@@ -6,18 +6,19 @@ module bgn_sch_mem (
     input  wire          mem_rd_en,
     input  wire [   5:0] mem_rd_col,
     input  wire [   7:0] mem_rd_base,
+    input  wire [   4:0] mem_rd_live,
     input  wire          mem_c2v_rd_en,
     input  wire [   9:0] mem_c2v_rd_addr,
     output reg  [3327:0] mem_rd_post,
     output wire [2255:0] mem_rd_c2v,
+    input  wire          mem_wr_pre_valid,
+    input  wire [   5:0] mem_wr_pre_col,
+    input  wire [   7:0] mem_wr_pre_base,
+    input  wire [   4:0] mem_wr_pre_live,
+    input  wire [   9:0] mem_c2v_wr_pre_addr,
     input  wire          mem_wr_en,
-    input  wire [   5:0] mem_wr_col,
-    input  wire [   7:0] mem_wr_base,
-    input  wire [   4:0] mem_wr_live,
     input  wire [3439:0] mem_wr_post,
     input  wire          mem_c2v_wr_en,
-    input  wire [   9:0] mem_c2v_wr_addr,
-    input  wire [  15:0] mem_c2v_wr_mask,
     input  wire [2255:0] mem_c2v_wr_data
 );
 
@@ -34,13 +35,31 @@ module bgn_sch_mem (
 
   // READ ADDRESSES
   wire [8:0] rd_col_body = {3'd0, mem_rd_col} * 9'd11;
-  wire [8:0] wr_col_body = {3'd0, mem_wr_col} * 9'd11;
+  wire [8:0] wr_col_body = {3'd0, mem_wr_pre_col} * 9'd11;
 
   wire [BGN_POST_W-1:0] head_rd_data[0:BGN_LANES-1];
   wire [BGN_POST_W-1:0] body_rd_data[0:BGN_LANES-1];
   wire [BGN_POST_W-1:0] wr_lane_data[0:BGN_LANES-1];
   reg [BGN_LANES-1:0] rd_head_sel_q;
   reg [7:0] rd_base_q;
+  wire [8:0] rd_span_now = {1'b0, mem_z} - {1'b0, mem_rd_base};
+  wire rd_wraps = (rd_span_now < 9'd16);
+
+  // Write controls per bank, registered in the cycle before the write. Every
+  // bank keeps its own copy with its own enable, so that no one flop drives
+  // the address pins of all sixteen banks. The lane selects stay combinational
+  // from one registered base, so that the sixteen data muxes share one rotator.
+  reg [BGN_LANES-1:0] wr_head_q;
+  reg [BGN_LANES-1:0] wr_body_q;
+  reg [BGN_LANES-1:0] wr_wrap_q;
+  reg [3:0] wr_base_q;
+  wire [3:0] wr_wrap_rot = mem_z[3:0] - wr_base_q;
+
+  always @(posedge clk) begin
+    if (mem_wr_pre_valid) begin
+      wr_base_q <= mem_wr_pre_base[3:0];
+    end
+  end
 
   genvar bank;
   genvar lane;
@@ -62,14 +81,43 @@ module bgn_sch_mem (
       wire [8:0] rd_body_addr = rd_col_body + {5'd0, rd_sym[7:4]} - 9'd1;
 
       // Direct lane of this bank, and the wrapped lane that takes symbol BANK
-      wire [3:0] wr_lane = BANK - mem_wr_base[3:0];
-      wire [8:0] wr_sym = {1'b0, mem_wr_base} + {5'd0, wr_lane};
-      wire wr_dir_live = ({1'b0, wr_lane} < mem_wr_live) && (wr_sym < {1'b0, mem_z});
-      wire [8:0] wr_wrap_lane = {5'd0, BANK} + {1'b0, mem_z} - {1'b0, mem_wr_base};
-      wire wr_wrap_live = (wr_wrap_lane < {4'd0, mem_wr_live});
-      wire wr_head = wr_wrap_live || (wr_dir_live && wr_sym < 9'd16);
-      wire wr_body = wr_dir_live && (wr_sym >= 9'd16);
+      wire [3:0] wr_lane = BANK - mem_wr_pre_base[3:0];
+      wire [8:0] wr_sym = {1'b0, mem_wr_pre_base} + {5'd0, wr_lane};
+      wire wr_dir_live = ({1'b0, wr_lane} < mem_wr_pre_live) && (wr_sym < {1'b0, mem_z});
+      wire [8:0] wr_wrap_lane = {5'd0, BANK} + {1'b0, mem_z} - {1'b0, mem_wr_pre_base};
+      wire wr_wrap_live = (wr_wrap_lane < {4'd0, mem_wr_pre_live});
+      wire wr_head = mem_wr_pre_valid && (wr_wrap_live || (wr_dir_live && wr_sym < 9'd16));
+      wire wr_body = mem_wr_pre_valid && wr_dir_live && (wr_sym >= 9'd16);
       wire [8:0] wr_body_addr = wr_col_body + {5'd0, wr_sym[7:4]} - 9'd1;
+
+      reg [HEAD_ADDR_W-1:0] wr_head_addr_q;
+      reg [BODY_ADDR_W-1:0] wr_body_addr_q;
+      wire [3:0] wr_dir_sel = BANK - wr_base_q;
+      wire [3:0] wr_wrap_sel = BANK + wr_wrap_rot;
+
+      always @(posedge clk) begin
+        if (wr_head) begin
+          wr_head_addr_q <= mem_wr_pre_col;
+        end
+        if (wr_body) begin
+          wr_body_addr_q <= wr_body_addr;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_head_q[bank] <= 1'b0;
+          wr_body_q[bank] <= 1'b0;
+          wr_wrap_q[bank] <= 1'b0;
+        end else begin
+          wr_head_q[bank] <= wr_head;
+          wr_body_q[bank] <= wr_body;
+          wr_wrap_q[bank] <= wr_wrap_live;
+        end
+      end
+
+      // A head word is read when the bank's direct symbol is in row 0 or the window wraps
+      wire rd_head = mem_rd_en && (!rd_in_body || rd_wraps);
 
       bgn_ram_1r1w #(
           .WIDTH (BGN_POST_W),
@@ -77,10 +125,10 @@ module bgn_sch_mem (
           .ADDR_W(HEAD_ADDR_W)
       ) u_head (
           .clk        (clk),
-          .ram_wr_en  (mem_wr_en && wr_head),
-          .ram_wr_addr(mem_wr_col),
-          .ram_wr_data(wr_wrap_live ? wr_lane_data[wr_wrap_lane[3:0]] : wr_lane_data[wr_lane]),
-          .ram_rd_en  (mem_rd_en),
+          .ram_wr_en  (mem_wr_en && wr_head_q[bank]),
+          .ram_wr_addr(wr_head_addr_q),
+          .ram_wr_data(wr_wrap_q[bank] ? wr_lane_data[wr_wrap_sel] : wr_lane_data[wr_dir_sel]),
+          .ram_rd_en  (rd_head),
           .ram_rd_addr(mem_rd_col),
           .ram_rd_data(head_rd_data[bank])
       );
@@ -91,9 +139,9 @@ module bgn_sch_mem (
           .ADDR_W(BODY_ADDR_W)
       ) u_body (
           .clk        (clk),
-          .ram_wr_en  (mem_wr_en && wr_body),
-          .ram_wr_addr(wr_body_addr),
-          .ram_wr_data(wr_lane_data[wr_lane]),
+          .ram_wr_en  (mem_wr_en && wr_body_q[bank]),
+          .ram_wr_addr(wr_body_addr_q),
+          .ram_wr_data(wr_lane_data[wr_dir_sel]),
           .ram_rd_en  (mem_rd_en && rd_in_body),
           .ram_rd_addr(rd_body_addr),
           .ram_rd_data(body_rd_data[bank])
@@ -137,33 +185,51 @@ module bgn_sch_mem (
   endgenerate
 
   // C2V STORES
-  reg c2v_rd_en_q;
-  reg [BGN_C2V_ADDR_W-1:0] c2v_rd_addr_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c2v_rd_en_q <= 1'b0;
-    end else begin
-      c2v_rd_en_q <= mem_c2v_rd_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    c2v_rd_addr_q <= mem_c2v_rd_addr;
-  end
+  // Read and write addresses are registered per lane with the lane's own
+  // enable, so that each copy drives one lane's macros only. A lane past the
+  // window's live count skips its read, because its message is replaced by
+  // the masked one before the CNU
+  reg [BGN_LANES-1:0] c2v_rd_en_q;
+  reg [BGN_LANES-1:0] c2v_wr_q;
 
   generate
     for (lane = 0; lane < BGN_LANES; lane = lane + 1) begin : g_c2v
+      localparam [4:0] LANE = lane;
+
+      wire c2v_rd = mem_c2v_rd_en && (LANE < mem_rd_live);
+      wire c2v_wr = mem_wr_pre_valid && (LANE < mem_wr_pre_live);
+      reg [BGN_C2V_ADDR_W-1:0] c2v_rd_addr_q;
+      reg [BGN_C2V_ADDR_W-1:0] c2v_wr_addr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          c2v_rd_en_q[lane] <= 1'b0;
+          c2v_wr_q[lane]    <= 1'b0;
+        end else begin
+          c2v_rd_en_q[lane] <= c2v_rd;
+          c2v_wr_q[lane]    <= c2v_wr;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (c2v_rd) begin
+          c2v_rd_addr_q <= mem_c2v_rd_addr;
+        end
+        if (c2v_wr) begin
+          c2v_wr_addr_q <= mem_c2v_wr_pre_addr;
+        end
+      end
+
       bgn_ram_1r1w #(
           .WIDTH (BGN_C2V_W),
           .DEPTH (BGN_C2V_DEPTH),
           .ADDR_W(BGN_C2V_ADDR_W)
       ) u_c2v (
           .clk        (clk),
-          .ram_wr_en  (mem_c2v_wr_en && mem_c2v_wr_mask[lane]),
-          .ram_wr_addr(mem_c2v_wr_addr),
+          .ram_wr_en  (mem_c2v_wr_en && c2v_wr_q[lane]),
+          .ram_wr_addr(c2v_wr_addr_q),
           .ram_wr_data(mem_c2v_wr_data[lane*BGN_C2V_W+:BGN_C2V_W]),
-          .ram_rd_en  (c2v_rd_en_q),
+          .ram_rd_en  (c2v_rd_en_q[lane]),
           .ram_rd_addr(c2v_rd_addr_q),
           .ram_rd_data(mem_rd_c2v[lane*BGN_C2V_W+:BGN_C2V_W])
       );

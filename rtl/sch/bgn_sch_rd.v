@@ -30,6 +30,7 @@ module bgn_sch_rd (
     output wire          mem_rd_en,
     output wire [   5:0] mem_rd_col,
     output wire [   7:0] mem_rd_base,
+    output wire [   4:0] mem_rd_live,
     output wire          mem_c2v_rd_en,
     output wire [   9:0] mem_c2v_rd_addr,
     input  wire [3327:0] mem_rd_post,
@@ -161,6 +162,7 @@ module bgn_sch_rd (
   assign mem_rd_en       = s_valid_q[3] && !s_first_touch_q[3] && rd_live;
   assign mem_rd_col      = s_col_q[3];
   assign mem_rd_base     = s_base_q[3];
+  assign mem_rd_live     = s_live_q[3];
   assign mem_c2v_rd_en   = s_valid_q[3] && !s_c2v_zero_q[3] && rd_live;
   assign mem_c2v_rd_addr = s_c2v_addr_q[3];
 

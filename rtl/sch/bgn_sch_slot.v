@@ -120,16 +120,18 @@ module bgn_sch_slot (
     end
   end
 
+  integer wr_bank;
+
   always @(posedge clk) begin
     sch_slot_wr_slot <= slot_sel;
     slot_wr_layer    <= head_layer;
-    for (bank = 0; bank < BGN_LANES; bank = bank + 1) begin
-      if (dir_live[bank] && !second_q) begin
-        sch_slot_wr_addr[bank*9+:9] <= dir_row[bank];
-        sch_slot_wr_data[bank*6+:6] <= dir_dec[bank];
+    for (wr_bank = 0; wr_bank < BGN_LANES; wr_bank = wr_bank + 1) begin
+      if (dir_live[wr_bank] && !second_q) begin
+        sch_slot_wr_addr[wr_bank*9+:9] <= dir_row[wr_bank];
+        sch_slot_wr_data[wr_bank*6+:6] <= dir_dec[wr_bank];
       end else begin
-        sch_slot_wr_addr[bank*9+:9] <= col_row;
-        sch_slot_wr_data[bank*6+:6] <= wrap_dec[bank];
+        sch_slot_wr_addr[wr_bank*9+:9] <= col_row;
+        sch_slot_wr_data[wr_bank*6+:6] <= wrap_dec[wr_bank];
       end
     end
   end

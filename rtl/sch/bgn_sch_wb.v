@@ -27,14 +27,15 @@ module bgn_sch_wb (
     input  wire [3327:0] vnu_out_post,
     input  wire [ 111:0] vnu_out_floor,
     input  wire [  95:0] vnu_out_dec,
+    input  wire [1079:0] wb_desc,
+    output wire          mem_wr_pre_valid,
+    output wire [   5:0] mem_wr_pre_col,
+    output wire [   7:0] mem_wr_pre_base,
+    output wire [   4:0] mem_wr_pre_live,
+    output wire [   9:0] mem_c2v_wr_pre_addr,
     output wire          mem_wr_en,
-    output wire [   5:0] mem_wr_col,
-    output wire [   7:0] mem_wr_base,
-    output wire [   4:0] mem_wr_live,
     output wire [3439:0] mem_wr_post,
     output wire          mem_c2v_wr_en,
-    output wire [   9:0] mem_c2v_wr_addr,
-    output wire [  15:0] mem_c2v_wr_mask,
     output wire [2255:0] mem_c2v_wr_data,
     output wire          stamp_valid,
     output wire [   5:0] stamp_col,
@@ -43,6 +44,7 @@ module bgn_sch_wb (
     output wire          wb_upd_valid,
     output wire [   5:0] wb_upd_col,
     output wire [   7:0] wb_upd_base,
+    output wire [  29:0] wb_upd_desc,
     output wire [  15:0] wb_upd_mask,
     output wire [  95:0] wb_upd_old,
     output wire [  95:0] wb_upd_new,
@@ -58,8 +60,6 @@ module bgn_sch_wb (
   localparam integer CTX_ADDR_W = 7;
   localparam integer CHECKS = 64;
   localparam integer CHECK_ADDR_W = 6;
-  localparam integer VNU_SIDE_DEPTH = 32;
-  localparam integer VNU_SIDE_ADDR_W = 5;
 
   // Context fields, low to high
   localparam integer CTX_COL_LSB = 0;
@@ -175,35 +175,67 @@ module bgn_sch_wb (
   assign vnu_in_coef  = ctx_rd_data[CTX_COEF_LSB+:6];
 
   // VNU SIDEBAND
-  wire side_valid;
-  wire [SIDE_W-1:0] side;
+  // The context travels beside the VNU in a delay line one stage shorter than
+  // SCH_VNU_LATENCY and is registered here and in the memories in the cycle
+  // before the VNU output, which keeps the write fanout off a queue head. The
+  // checker asserts the latency.
+  reg side_valid_s1_q;
+  reg side_valid_s2_q;
+  reg [SIDE_W-1:0] side_s1_q;
+  reg [SIDE_W-1:0] side_s2_q;
 
-  bgn_sch_queue #(
-      .WIDTH (SIDE_W),
-      .DEPTH (VNU_SIDE_DEPTH),
-      .ADDR_W(VNU_SIDE_ADDR_W)
-  ) u_side (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .queue_flush    (1'b0),
-      .queue_push     (vnu_in_valid),
-      .queue_push_data(ctx_rd_data[SIDE_W-1:0]),
-      .queue_pop      (vnu_out_valid),
-      .queue_valid    (side_valid),
-      .queue_head     (side)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_valid_s1_q <= 1'b0;
+      side_valid_s2_q <= 1'b0;
+    end else begin
+      side_valid_s1_q <= vnu_in_valid;
+      side_valid_s2_q <= side_valid_s1_q;
+    end
+  end
 
-  // WRITES
-  wire w_valid = vnu_out_valid && side_valid && wb_live;
-  wire [4:0] w_live = side[CTX_LIVE_LSB+:5];
-  reg [BGN_LANES-1:0] w_mask;
+  always @(posedge clk) begin
+    if (vnu_in_valid) begin
+      side_s1_q <= ctx_rd_data[SIDE_W-1:0];
+    end
+    if (side_valid_s1_q) begin
+      side_s2_q <= side_s1_q;
+    end
+  end
+
+  wire [5:0] side_col = side_s2_q[CTX_COL_LSB+:6];
+  wire [4:0] side_live = side_s2_q[CTX_LIVE_LSB+:5];
+  reg [BGN_LANES-1:0] side_mask;
   integer lane;
 
   always @(*) begin
     for (lane = 0; lane < BGN_LANES; lane = lane + 1) begin
-      w_mask[lane] = (lane < w_live);
+      side_mask[lane] = (lane < side_live);
     end
   end
+
+  // Early copy for the memories, which register their own bank controls
+  assign mem_wr_pre_valid    = side_valid_s2_q;
+  assign mem_wr_pre_col      = side_col;
+  assign mem_wr_pre_base     = side_s2_q[CTX_BASE_LSB+:8];
+  assign mem_wr_pre_live     = side_live;
+  assign mem_c2v_wr_pre_addr = side_s2_q[CTX_ADDR_LSB+:10];
+
+  // WRITE CONTEXT
+  reg [SIDE_W-1:0] side_s3_q;
+  reg [BGN_LANES-1:0] w_mask_q;
+  reg [BGN_COLDESC_W-1:0] w_desc_q;
+
+  always @(posedge clk) begin
+    if (side_valid_s2_q) begin
+      side_s3_q <= side_s2_q;
+      w_mask_q  <= side_mask;
+      w_desc_q  <= wb_desc[side_col*BGN_COLDESC_W+:BGN_COLDESC_W];
+    end
+  end
+
+  // WRITES
+  wire w_valid = vnu_out_valid && wb_live;
 
   genvar post_lane;
   generate
@@ -216,29 +248,25 @@ module bgn_sch_wb (
   endgenerate
 
   assign mem_wr_en       = w_valid;
-  assign mem_wr_col      = side[CTX_COL_LSB+:6];
-  assign mem_wr_base     = side[CTX_BASE_LSB+:8];
-  assign mem_wr_live     = w_live;
   assign mem_c2v_wr_en   = w_valid;
-  assign mem_c2v_wr_addr = side[CTX_ADDR_LSB+:10];
-  assign mem_c2v_wr_mask = w_mask;
   assign mem_c2v_wr_data = vnu_out_c2v;
 
   assign stamp_valid     = w_valid;
-  assign stamp_col       = side[CTX_COL_LSB+:6];
-  assign stamp_group     = side[CTX_GROUP_LSB+:4];
-  assign stamp_layer     = side[CTX_LAYER_LSB+:3];
+  assign stamp_col       = side_s3_q[CTX_COL_LSB+:6];
+  assign stamp_group     = side_s3_q[CTX_GROUP_LSB+:4];
+  assign stamp_layer     = side_s3_q[CTX_LAYER_LSB+:3];
 
   assign wb_upd_valid    = w_valid;
-  assign wb_upd_col      = side[CTX_COL_LSB+:6];
-  assign wb_upd_base     = side[CTX_BASE_LSB+:8];
-  assign wb_upd_mask     = w_mask;
-  assign wb_upd_old      = side[CTX_OLD_LSB+:96];
+  assign wb_upd_col      = side_s3_q[CTX_COL_LSB+:6];
+  assign wb_upd_base     = side_s3_q[CTX_BASE_LSB+:8];
+  assign wb_upd_desc     = w_desc_q;
+  assign wb_upd_mask     = w_mask_q;
+  assign wb_upd_old      = side_s3_q[CTX_OLD_LSB+:96];
   assign wb_upd_new      = vnu_out_dec;
-  assign wb_upd_last     = side[CTX_END_BIT];
-  assign wb_upd_layer    = side[CTX_LAYER_LSB+:6];
-  assign wb_upd_live     = w_live;
+  assign wb_upd_last     = side_s3_q[CTX_END_BIT];
+  assign wb_upd_layer    = side_s3_q[CTX_LAYER_LSB+:6];
+  assign wb_upd_live     = side_s3_q[CTX_LIVE_LSB+:5];
 
-  assign wb_busy         = cr_valid_q || side_valid;
+  assign wb_busy         = cr_valid_q || side_valid_s1_q || side_valid_s2_q || vnu_out_valid;
 
 endmodule
