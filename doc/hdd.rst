@@ -135,18 +135,17 @@ The CRC part takes 1 to 32 bytes a beat on syn_crc_in_*, with no gaps required. 
 Synthesis
 ---------
 
-The figures below were taken before the check counts were added to bgn_hdd, and synth-hdd has not been run since.
+``make synth-hdd`` and ``make synth-syn`` run the unit synthesis flow on bgn_hdd and bgn_syn at full size (192 lanes, 36 block columns). In bgn_hdd the RAM wrapper maps the state memory onto 24 fakeregfile_64x64 macros and the hard-plane memory onto 18 more. The cell counts and the cell area below leave the macros out. bgn_syn holds no memory. The bgn_hdd figures are from a run with the check counts, and the bgn_syn figures from an earlier run.
 
-``make synth-hdd`` and ``make synth-syn`` run the unit synthesis flow on bgn_hdd and bgn_syn at full size (192 lanes, 36 block columns). In bgn_hdd the RAM wrapper maps the state memory onto 24 fakeregfile_64x64 macros and the hard-plane memory onto 18 more, and the cell area below leaves them out. bgn_syn holds no memory. Results of the runs on the committed RTL:
+=======================  ================================  ============================
+figure                   bgn_hdd (synth-hdd)               bgn_syn (synth-syn)
+=======================  ================================  ============================
+cells                    329,827 and 42 macros             129,961
+flops                    19,066 (3,121 with reset)         7,546 (2,313 with reset)
+standard-cell area       37,504 um2                        15,321 um2
+macro area               9,632 um2                         none
+worst setup slack        +1,093.7 ps                       +1,307.1 ps
+synthesis and timing     1,056 s                           250 s
+=======================  ================================  ============================
 
-=======================  ============================  ============================
-figure                   bgn_hdd (synth-hdd)           bgn_syn (synth-syn)
-=======================  ============================  ============================
-cells                    268,390, of which 42 macros   129,961
-flops                    16,170 (2,353 with reset)     7,546 (2,313 with reset)
-standard-cell area       31,070 um2                    15,321 um2
-worst setup slack        +1,067.4 ps                   +1,307.1 ps
-synthesis and timing     723 s                         250 s
-=======================  ============================  ============================
-
-Both units meet 400 MHz at the slow corner, so no stage was added and a pass still costs Nb + 7 cycles. This includes the zero test of the 2,304 syndrome bits ahead of the stop rules and the CRC register loop. The worst path of bgn_hdd is the write enable of the 18 hard-plane macros, which one inverter drives because ABC does not see the macro pin loads. It is left to the buffering at placement. The run times were measured on a shared machine and vary with its load.
+Both units meet 400 MHz at the slow corner, so no stage was added and a pass still costs Nb + 7 cycles. This includes the zero test of the 2,304 syndrome bits ahead of the stop rules and the CRC register loop. The check counts add about 61,000 cells and 2,900 flops to bgn_hdd. They are rotated at S3 beside the scaling and registered before the update at S4, so they do not lengthen a path. The worst path of bgn_hdd is the write enable of the 18 hard-plane macros, which one inverter drives without buffering. It is left to the buffering at placement. The worst path through logic runs from the state memory's read data through the update at S4 into the registers behind it (+1,367 ps). The run times were measured on a shared machine and vary with its load.

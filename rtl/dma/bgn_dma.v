@@ -555,6 +555,27 @@ module bgn_dma (
     end
   end
 
+  // SLOT REQUEST STAGE
+  // Slot requests are registered, so that the 42 macros of a slot take their address and enables
+  // straight from flops. A read returns its column two cycles after the request.
+  reg [COL_W-1:0] slot_wdata_q;
+  reg             crc_fast_wait_q;  // fast column read of the CRC stage in flight
+  reg             wr_fast_wait_q;  // fast column read of the DRAM stage in flight
+
+  always @(posedge clk) begin
+    slot_wdata_q <= hdd_slot_wr_data;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_fast_wait_q <= 1'b0;
+      wr_fast_wait_q  <= 1'b0;
+    end else begin
+      crc_fast_wait_q <= crc_fast_rd;
+      wr_fast_wait_q  <= wr_fast_rd;
+    end
+  end
+
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
@@ -574,16 +595,34 @@ module bgn_dma (
         end
       end
 
+      reg                 slot_ce_q;
+      reg                 slot_we_q;
+      reg [BGN_COL_W-1:0] slot_addr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_ce_q <= 1'b0;
+          slot_we_q <= 1'b0;
+        end else begin
+          slot_ce_q <= slot_wr || slot_crc_rd || slot_wr_rd;
+          slot_we_q <= slot_wr;
+        end
+      end
+
+      always @(posedge clk) begin
+        slot_addr_q <= slot_wr ? hdd_slot_wr_col : (slot_crc_rd ? crc_rd_col : wr_rd_col);
+      end
+
       bgn_ram_1p #(
           .WIDTH (COL_W),
           .DEPTH (BGN_NB_MAX),
           .ADDR_W(BGN_COL_W)
       ) u_slot_ram (
           .clk      (clk),
-          .ram_ce   (slot_wr || slot_crc_rd || slot_wr_rd),
-          .ram_we   (slot_wr),
-          .ram_addr (slot_wr ? hdd_slot_wr_col : (slot_crc_rd ? crc_rd_col : wr_rd_col)),
-          .ram_wdata(hdd_slot_wr_data),
+          .ram_ce   (slot_ce_q),
+          .ram_we   (slot_we_q),
+          .ram_addr (slot_addr_q),
+          .ram_wdata(slot_wdata_q),
           .ram_rdata(slot_rdata[s])
       );
     end
@@ -654,9 +693,9 @@ module bgn_dma (
   );
 
   assign crc_rd_data  = crc_soft_q ? sft_col_data : slot_rdata[crc_slot_q];
-  assign crc_rd_valid = !crc_soft_q || sft_col_valid;
+  assign crc_rd_valid = crc_soft_q ? sft_col_valid : !crc_fast_wait_q;
   assign wr_rd_data   = wr_soft_active ? sft_col_data : slot_rdata[wr_rd_slot];
-  assign wr_rd_valid  = !wr_soft_active || sft_col_valid;
+  assign wr_rd_valid  = wr_soft_active ? sft_col_valid : !wr_fast_wait_q;
 
   // ENCODER READS
   // The read engine's data FIFO is ready in reset, so R is held off until the

@@ -76,7 +76,7 @@ module bgn_hdd_cnt (
       wire [BGN_SHIFT_W-1:0] shift_s0 = entry_s0[BGN_ENTRY_SHIFT_LSB+:BGN_SHIFT_W];
       wire [SYM_W*LANES-1:0] rotated_s0;
       reg  [      LANES-1:0] check_flags_s1;
-      reg  [CNT_W*LANES-1:0] count_q;
+      wire [CNT_W*LANES-1:0] count_q;
 
       bgn_rot_col #(
           .LANES(LANES)
@@ -96,21 +96,23 @@ module bgn_hdd_cnt (
       end
 
       // SATURATING ACCUMULATE
-      integer row;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= {(CNT_W * LANES) {1'b0}};
-        end else if (cnt_clear_s1) begin
-          for (row = 0; row < LANES; row = row + 1) begin
-            count_q[row*CNT_W+:CNT_W] <= {1'b0, cnt_valid_s1 && check_flags_s1[row]};
-          end
-        end else if (cnt_valid_s1) begin
-          for (row = 0; row < LANES; row = row + 1) begin
-            if (check_flags_s1[row] && count_q[row*CNT_W+:CNT_W] != CNT_MANY) begin
-              count_q[row*CNT_W+:CNT_W] <= count_q[row*CNT_W+:CNT_W] + 1'b1;
-            end
+      // One block per check, so that no loop index sits in an asynchronously reset block
+      genvar row;
+      for (row = 0; row < LANES; row = row + 1) begin : g_row
+        reg  [CNT_W-1:0] row_count_q;
+        wire             row_flag_s1 = check_flags_s1[row];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            row_count_q <= {CNT_W{1'b0}};
+          end else if (cnt_clear_s1) begin
+            row_count_q <= {{(CNT_W - 1) {1'b0}}, cnt_valid_s1 && row_flag_s1};
+          end else if (cnt_valid_s1 && row_flag_s1 && (row_count_q != CNT_MANY)) begin
+            row_count_q <= row_count_q + 1'b1;
           end
         end
+
+        assign count_q[row*CNT_W+:CNT_W] = row_count_q;
       end
     end
   endgenerate
