@@ -19,7 +19,7 @@ module bgn_col_acc_chk (
 
   a_z_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acc_valid |-> acc_z >= Z_MIN && acc_z <= Z_MAX);
+      acc_valid |-> 32'(acc_z) >= Z_MIN && 32'(acc_z) <= Z_MAX);
 
   // Shifts of nonzero entries must lie below Z, the rotator assumes it
   a_shift0_range :

@@ -22,11 +22,11 @@ module bgn_fifo_chk #(
 
   // OCCUPANCY
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(fifo_count) <= DEPTH);
 
   a_no_push_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_in_valid && fifo_in_ready |-> fifo_count < DEPTH);
+      fifo_in_valid && fifo_in_ready |-> 32'(fifo_count) < DEPTH);
 
   a_no_pop_empty :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_out_valid |-> fifo_count != 0);
