@@ -25,6 +25,14 @@ Memories and clock gates
 
 bgn_ram_1p and bgn_ram_1r1w keep arrays of up to 4,096 bits as flip-flops. A larger array is tiled onto fakeram7 macros (one-port) or fakeregfile macros (two-port) by bgn_ram_1p_macro and bgn_ram_1r1w_macro. The tiling picks the macro whose tiles take the smallest footprint with a 2 um halo, and the fewest macros on a tie. Words are split across banks by the high address bits and the read data is selected by the bank of the last read. A fakeram macro changes its read data on every access, so the data of a one-port RAM is only valid in the cycle after its read. bgn_clk_gate becomes the library cell ICGx1 in synthesis.
 
+The fakeregfile library does not define a read of the word that is written at the same edge, so bgn_ram_1r1w_macro never presents one to a macro. We keep the behaviour of the flip-flop form instead:
+
+* When a read and a write of one word meet and the word is not buffered, the read takes the old word from the macros and the write is parked in a one-entry buffer. The previous entry goes to the macros in its place.
+* A read of the parked word is served from the buffer and reads no macro.
+* Any other write goes straight to the macros and drops a buffered copy of its word.
+
+A macro is therefore accessed only in a cycle with a request to the wrapper, and read data holds until the next read as before. The buffer adds WIDTH + ADDR_W + 2 flip-flops to every tiled two-port RAM and is not reset, like the macro contents. It also puts a comparison of the read and write addresses and a 2:1 select in front of the macro write port, which adds to the path of a late write address.
+
 Adding a unit
 -------------
 
@@ -40,9 +48,15 @@ make target       top           cells     area (um2)    worst setup slack (ps)  
 ================  ============  ========  ============  ======================  ========
 synth-llr         bgn_llr       205,040   25,306        +802.1                  1,604 s
 synth-col_acc     bgn_col_acc   118,937   14,078        +1,682.0                239 s
+synth-cmd         bgn_cmd       197,500   22,780        +272.9                  232 s
+synth-reg         bgn_reg       23,319    3,011         +1,216.0                45 s
 ================  ============  ========  ============  ======================  ========
 
-Both units meet 400 MHz at the slow corner without changes. bgn_llr has 10,663 flip-flops. Its worst path runs from the die table through the LLR lookup and the half sort into the first pipeline register. The run times were measured on a shared machine and vary with its load.
+Every unit in the table meets 400 MHz at the slow corner without changes. bgn_llr has 10,663 flip-flops. Its worst path runs from the die table through the LLR lookup and the half sort into the first pipeline register. The run times were measured on a shared machine and vary with its load.
+
+The area column leaves out the RAM macros. bgn_cmd holds 144 fakeregfile_64x64 macros (33,023 um2), 18 for each of the eight read pages, and bgn_reg holds 15 fakeregfile_128x64 macros (4,128 um2) for the five copies of the code table.
+
+The worst path of bgn_cmd starts at ``hdd_pg_rd_addr``, finds the page and column, and runs through the collision compare of the macro wrapper into the write address of a page macro. Two nets on it each drive 18 to 20 macro pins unbuffered and take about 600 ps apiece, because ABC does not see the load of a macro pin. Its slack therefore moves by hundreds of picoseconds with the mapping, and the path must be timed again once those nets are buffered. At the instance level it is also longer by the adder with which bgn_hdd forms the address after its last register. The worst path of bgn_reg runs from the status of a completion in the statistics event stage through the saturating add of its counter.
 
 Whole instance
 --------------

@@ -59,23 +59,23 @@ module bgn_cmd_pool (
   reg [3:0] pool_count;
   reg [BGN_PAGE_W-1:0] pool_first_ready;
 
-  integer page_index;
-
   // LOAD EVENT DELAY
   reg [LOAD_DELAY-1:0] pool_load_pipe_q;
   reg [3*BGN_PAGE_W-1:0] pool_load_pages_q[0:LOAD_DELAY-1];
 
+  integer load_index;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_load_pipe_q <= {LOAD_DELAY{1'b0}};
-      for (page_index = 0; page_index < LOAD_DELAY; page_index = page_index + 1) begin
-        pool_load_pages_q[page_index] <= {(3 * BGN_PAGE_W) {1'b0}};
+      for (load_index = 0; load_index < LOAD_DELAY; load_index = load_index + 1) begin
+        pool_load_pages_q[load_index] <= {(3 * BGN_PAGE_W) {1'b0}};
       end
     end else begin
       pool_load_pipe_q     <= {pool_load_pipe_q[LOAD_DELAY-2:0], prs_loaded};
       pool_load_pages_q[0] <= prs_loaded_pages;
-      for (page_index = 1; page_index < LOAD_DELAY; page_index = page_index + 1) begin
-        pool_load_pages_q[page_index] <= pool_load_pages_q[page_index-1];
+      for (load_index = 1; load_index < LOAD_DELAY; load_index = load_index + 1) begin
+        pool_load_pages_q[load_index] <= pool_load_pages_q[load_index-1];
       end
     end
   end
@@ -99,14 +99,16 @@ module bgn_cmd_pool (
   reg [BGN_PAGES-1:0] rec_fallback_tag;
   reg [BGN_PAGES-1:0] rec_end;
 
+  integer rec_index;
+
   always @(*) begin
-    for (page_index = 0; page_index < BGN_PAGES; page_index = page_index + 1) begin
-      rec_soft[page_index] = (pool_record_q[page_index][BGN_JOB_KIND_LSB+:BGN_JOB_KIND_W]
+    for (rec_index = 0; rec_index < BGN_PAGES; rec_index = rec_index + 1) begin
+      rec_soft[rec_index] = (pool_record_q[rec_index][BGN_JOB_KIND_LSB+:BGN_JOB_KIND_W]
           == BGN_KIND_SOFT);
-      rec_fallback_tag[page_index] =
-          pool_fallback_q[pool_record_q[page_index][BGN_JOB_TAG_LSB+:BGN_TAG_W]];
-      rec_end[page_index] = dma_fast_end_valid && pool_held_q[page_index]
-          && (pool_record_q[page_index][BGN_JOB_TAG_LSB+:BGN_TAG_W] == dma_fast_end_tag);
+      rec_fallback_tag[rec_index] =
+          pool_fallback_q[pool_record_q[rec_index][BGN_JOB_TAG_LSB+:BGN_TAG_W]];
+      rec_end[rec_index] = dma_fast_end_valid && pool_held_q[rec_index]
+          && (pool_record_q[rec_index][BGN_JOB_TAG_LSB+:BGN_TAG_W] == dma_fast_end_tag);
     end
   end
 
@@ -123,22 +125,26 @@ module bgn_cmd_pool (
       | (ev_loaded & (pool_syn_seen_q | ev_syn)) | ev_handover;
 
   // ALLOCATION AND SOFT PICK
+  integer pick_index;
+
   always @(*) begin
     pool_first_free  = {BGN_PAGE_W{1'b0}};
     pool_first_ready = {BGN_PAGE_W{1'b0}};
     pool_count       = 4'd0;
-    for (page_index = BGN_PAGES - 1; page_index >= 0; page_index = page_index - 1) begin
-      if (pool_free_q[page_index]) begin
-        pool_first_free = page_index[BGN_PAGE_W-1:0];
+    for (pick_index = BGN_PAGES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (pool_free_q[pick_index]) begin
+        pool_first_free = pick_index[BGN_PAGE_W-1:0];
       end
-      if (pool_ready_q[page_index]) begin
-        pool_first_ready = page_index[BGN_PAGE_W-1:0];
+      if (pool_ready_q[pick_index]) begin
+        pool_first_ready = pick_index[BGN_PAGE_W-1:0];
       end
-      pool_count = pool_count + {3'd0, pool_free_q[page_index]};
+      pool_count = pool_count + {3'd0, pool_free_q[pick_index]};
     end
   end
 
   // PAGE STATE UPDATE
+  integer state_index;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_free_q     <= {BGN_PAGES{1'b1}};
@@ -150,78 +156,80 @@ module bgn_cmd_pool (
       pool_loaded_q   <= {BGN_PAGES{1'b0}};
       pool_held_q     <= {BGN_PAGES{1'b0}};
       pool_ready_q    <= {BGN_PAGES{1'b0}};
-      for (page_index = 0; page_index < BGN_PAGES; page_index = page_index + 1) begin
-        pool_page_a_q[page_index] <= {BGN_PAGE_W{1'b0}};
-        pool_page_b_q[page_index] <= {BGN_PAGE_W{1'b0}};
+      for (state_index = 0; state_index < BGN_PAGES; state_index = state_index + 1) begin
+        pool_page_a_q[state_index] <= {BGN_PAGE_W{1'b0}};
+        pool_page_b_q[state_index] <= {BGN_PAGE_W{1'b0}};
       end
     end else begin
-      for (page_index = 0; page_index < BGN_PAGES; page_index = page_index + 1) begin
-        if (pool_release[page_index]) begin
-          pool_free_q[page_index] <= 1'b1;
-        end else if (ev_take[page_index]) begin
-          pool_free_q[page_index] <= 1'b0;
+      for (state_index = 0; state_index < BGN_PAGES; state_index = state_index + 1) begin
+        if (pool_release[state_index]) begin
+          pool_free_q[state_index] <= 1'b1;
+        end else if (ev_take[state_index]) begin
+          pool_free_q[state_index] <= 1'b0;
         end
 
-        if (ev_take[page_index]) begin
-          pool_syn_pend_q[page_index] <= 1'b0;
-          pool_drop_q[page_index]     <= 1'b0;
-          pool_syn_seen_q[page_index] <= 1'b0;
-          pool_loaded_q[page_index]   <= 1'b0;
-          pool_held_q[page_index]     <= 1'b0;
-          pool_ready_q[page_index]    <= 1'b0;
+        if (ev_take[state_index]) begin
+          pool_syn_pend_q[state_index] <= 1'b0;
+          pool_drop_q[state_index]     <= 1'b0;
+          pool_syn_seen_q[state_index] <= 1'b0;
+          pool_loaded_q[state_index]   <= 1'b0;
+          pool_held_q[state_index]     <= 1'b0;
+          pool_ready_q[state_index]    <= 1'b0;
         end else begin
-          if (ev_hard_done[page_index]) begin
-            pool_syn_pend_q[page_index] <= 1'b1;
-          end else if (ev_syn[page_index]) begin
-            pool_syn_pend_q[page_index] <= 1'b0;
+          if (ev_hard_done[state_index]) begin
+            pool_syn_pend_q[state_index] <= 1'b1;
+          end else if (ev_syn[state_index]) begin
+            pool_syn_pend_q[state_index] <= 1'b0;
           end
-          if (ev_defer[page_index]) begin
-            pool_drop_q[page_index] <= 1'b1;
-          end else if (ev_syn[page_index]) begin
-            pool_drop_q[page_index] <= 1'b0;
+          if (ev_defer[state_index]) begin
+            pool_drop_q[state_index] <= 1'b1;
+          end else if (ev_syn[state_index]) begin
+            pool_drop_q[state_index] <= 1'b0;
           end
-          if (ev_syn[page_index] && rec_soft[page_index]) begin
-            pool_syn_seen_q[page_index] <= 1'b1;
+          if (ev_syn[state_index] && rec_soft[state_index]) begin
+            pool_syn_seen_q[state_index] <= 1'b1;
           end
-          if (ev_loaded[page_index]) begin
-            pool_loaded_q[page_index] <= 1'b1;
+          if (ev_loaded[state_index]) begin
+            pool_loaded_q[state_index] <= 1'b1;
           end
-          if (ev_hold[page_index]) begin
-            pool_held_q[page_index] <= 1'b1;
-          end else if (rec_end[page_index]) begin
-            pool_held_q[page_index] <= 1'b0;
+          if (ev_hold[state_index]) begin
+            pool_held_q[state_index] <= 1'b1;
+          end else if (rec_end[state_index]) begin
+            pool_held_q[state_index] <= 1'b0;
           end
-          if (ev_ready[page_index]) begin
-            pool_ready_q[page_index] <= 1'b1;
-          end else if (ev_push[page_index]) begin
-            pool_ready_q[page_index] <= 1'b0;
+          if (ev_ready[state_index]) begin
+            pool_ready_q[state_index] <= 1'b1;
+          end else if (ev_push[state_index]) begin
+            pool_ready_q[state_index] <= 1'b0;
           end
         end
 
-        if (ev_syn[page_index]) begin
-          pool_zero_q[page_index]   <= syn_page_zero;
-          pool_erased_q[page_index] <= syn_page_erased;
+        if (ev_syn[state_index]) begin
+          pool_zero_q[state_index]   <= syn_page_zero;
+          pool_erased_q[state_index] <= syn_page_erased;
         end
 
         // Fallback jobs name their own page as pages A and B, so a scheduler
         // read of the unused planes stays on a page the job owns.
-        if (ev_handover[page_index]) begin
-          pool_page_a_q[page_index] <= page_index[BGN_PAGE_W-1:0];
-          pool_page_b_q[page_index] <= page_index[BGN_PAGE_W-1:0];
-        end else if (ev_loaded[page_index]) begin
-          pool_page_a_q[page_index] <= load_page_a;
-          pool_page_b_q[page_index] <= load_page_b;
+        if (ev_handover[state_index]) begin
+          pool_page_a_q[state_index] <= state_index[BGN_PAGE_W-1:0];
+          pool_page_b_q[state_index] <= state_index[BGN_PAGE_W-1:0];
+        end else if (ev_loaded[state_index]) begin
+          pool_page_a_q[state_index] <= load_page_a;
+          pool_page_b_q[state_index] <= load_page_b;
         end
       end
     end
   end
 
+  integer record_index;
+
   always @(posedge clk) begin
-    for (page_index = 0; page_index < BGN_PAGES; page_index = page_index + 1) begin
-      if (ev_start[page_index]) begin
-        pool_record_q[page_index] <= prs_start_job;
-      end else if (ev_handover[page_index]) begin
-        pool_record_q[page_index][BGN_JOB_KIND_LSB+:BGN_JOB_KIND_W] <= BGN_KIND_FALLBACK;
+    for (record_index = 0; record_index < BGN_PAGES; record_index = record_index + 1) begin
+      if (ev_start[record_index]) begin
+        pool_record_q[record_index] <= prs_start_job;
+      end else if (ev_handover[record_index]) begin
+        pool_record_q[record_index][BGN_JOB_KIND_LSB+:BGN_JOB_KIND_W] <= BGN_KIND_FALLBACK;
       end
     end
   end
@@ -260,20 +268,18 @@ module bgn_cmd_pool (
   assign cmd_hdd_erased = hard_queue_out[BGN_JOB_W+1];
 
   // FALLBACK PER TAG
+  // The dispatch sample wins over an end of the same tag
   wire [BGN_TAG_W-1:0] hdd_tag = cmd_hdd_job[BGN_JOB_TAG_LSB+:BGN_TAG_W];
-  integer tag_index;
+  wire [BGN_TAGS-1:0] fallback_sample = {{(BGN_TAGS - 1) {1'b0}}, hdd_fire} << hdd_tag;
+  wire [BGN_TAGS-1:0] fallback_end = {{(BGN_TAGS - 1) {1'b0}}, dma_fast_end_valid}
+      << dma_fast_end_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_fallback_q <= {BGN_TAGS{1'b0}};
     end else begin
-      for (tag_index = 0; tag_index < BGN_TAGS; tag_index = tag_index + 1) begin
-        if (hdd_fire && (hdd_tag == tag_index[BGN_TAG_W-1:0])) begin
-          pool_fallback_q[tag_index] <= reg_fallback_en;
-        end else if (dma_fast_end_valid && (dma_fast_end_tag == tag_index[BGN_TAG_W-1:0])) begin
-          pool_fallback_q[tag_index] <= 1'b0;
-        end
-      end
+      pool_fallback_q <= (pool_fallback_q & ~(fallback_sample | fallback_end))
+          | (fallback_sample & {BGN_TAGS{reg_fallback_en}});
     end
   end
 

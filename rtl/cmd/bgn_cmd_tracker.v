@@ -194,14 +194,16 @@ module bgn_cmd_tracker (
   reg [7:0] trk_code_busy_c;
   reg [5:0] trk_active_count_c;
 
+  integer count_index;
+
   always @(*) begin
     trk_code_busy_c    = 8'd0;
     trk_active_count_c = 6'd0;
-    for (tag_index = 0; tag_index < BGN_TAGS; tag_index = tag_index + 1) begin
-      if (trk_active_q[tag_index]) begin
-        trk_code_busy_c[trk_code_q[tag_index]] = 1'b1;
+    for (count_index = 0; count_index < BGN_TAGS; count_index = count_index + 1) begin
+      if (trk_active_q[count_index]) begin
+        trk_code_busy_c[trk_code_q[count_index]] = 1'b1;
       end
-      trk_active_count_c = trk_active_count_c + {5'd0, trk_active_q[tag_index]};
+      trk_active_count_c = trk_active_count_c + {5'd0, trk_active_q[count_index]};
     end
   end
 
