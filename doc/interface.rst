@@ -249,10 +249,10 @@ engine          enable        work
 encoder         pwr_enc_en    an encode job is offered to bgn_enc or bgn_enc holds one
 fast path       pwr_hdd_en    a hard job is offered to bgn_hdd or bgn_hdd holds one, until that job's result has left for the output path
 soft engine     pwr_soft_en   a soft or fallback job is offered to it or it holds one, or ``tok_req`` or ``tok_gnt`` is high
-output path     pwr_out_en    bgn_dma holds a result, an output slot, a CRC pass or a DRAM transfer, a result or an encoder read request is offered to it, or the fast path or the soft engine holds a job
+output path     pwr_out_en    bgn_dma holds a result, a claimed output slot, a CRC pass or a DRAM transfer, or a result, a slot claim, a fast slot write or an encoder read request is offered to it
 ==============  ============  ================================================================================================
 
-The output path also counts the decoders' jobs because both claim and write their output slots through it, and a slot's free flag is raised only after the output path's first clock edge out of reset. It is therefore clocked while the fast path iterates on a job, even when it has nothing of its own to do.
+A decoder that iterates on a job does not keep the output path clocked. Its slot writes come only after its slot claim, and the claimed slot counts as output-path work until it is released, so the fast path's decode runs with the output path gated. The soft engine claims its slot before it requests the token, so the output path does stay clocked through a soft decode. Note that the output path's enable is also on for the first 12 cycles after reset, with no work, because a slot's free flag is raised only at the output path's first clock edge out of reset and both decoders wait on it before they claim.
 
 The enables are not ports. Their wires in bgn_top carry a Verilator public attribute (``public_flat_rd``), so a Verilated testbench reads them from the model without a port being added. The bound checker of bgn_pwr asserts the rule above with its own copy of the work terms.
 

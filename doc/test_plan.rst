@@ -172,6 +172,7 @@ qchannel_token         seed_qreq_token                 a stop requested while th
 reset_soft             seed_reset_token                resets with the token requested, held and a soft frame loading, each followed by a soft job and a fallback against the model
 ems_budget_live        seed_ems_budget_in_traffic      EMS_ITER written while one soft codeword decodes applies to the next one only
 power_share            seed_rated_stream               SOFT_CYCLES share at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, and the same figure at the full command rate
+output_share           seed_rated_output               the same two streams, reporting the share of cycles with the output-path enable on beside the soft and fast-path shares (no target); fails if SOFT_CYCLES differs from the count of soft-enable edges, if the encoder enable comes on, or if any AXI handshake is seen with the output-path enable off
 =====================  ==============================  ===========================================================================================
 
 Unit testbenches

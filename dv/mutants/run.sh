@@ -14,6 +14,7 @@ mkdir -p "$work"
 # The reference model library does not change with the RTL, so every copy starts
 # from the one already built. Copies keep their times, so make finds it current.
 model=$(realpath -m "${BUILD:-build}")/model
+lanes=$(realpath -m "${BUILD:-build}")
 
 # The test column is a make target, optionally followed by variable settings
 # (test-top-named TOP_TESTS=registers,statistics)
@@ -28,6 +29,10 @@ run_one() {
   if [ -f "$model/libbgnmodel.a" ]; then
     mkdir -p "$dir/build" && cp -a "$model" "$dir/build/"
   fi
+  # So do the lane libraries, which make rebuilds when the mutant touches their sources
+  for lane in "$lanes"/lane-*; do
+    [ -d "$lane" ] && mkdir -p "$dir/build" && cp -a "$lane" "$dir/build/"
+  done
 
   # LOCATE THE LINE
   # A line moved by later edits is followed only when its text occurs exactly once.
@@ -76,7 +81,7 @@ run_one() {
   echo "$id $unit: $verdict$where, $((SECONDS - start)) s" > "$dir/verdict"
 }
 export -f run_one
-export work table model model_jobs
+export work table model lanes model_jobs
 
 # Rows on the top-level model go first, because they take longest.
 tail -n +2 "$table" | awk -F'\t' '{ print ($9 ~ /^test-top/ ? 0 : 1) "\t" $0 }' | sort -s -t$'\t' -k1,1n | cut -f2- |

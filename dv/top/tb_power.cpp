@@ -896,6 +896,80 @@ static void test_soft_enable_drop(Env& env) {
   env.check_statistics();
 }
 
+// ENABLE SHARE AT THE RATED STREAM
+// Counts the edges at which each enable is on over the same stream as the soft share, so the
+// output path's figure sits beside the soft engine's. The output path has no target. A handshake
+// on the DRAM port with the output path's enable off would be lost, so every one is checked.
+struct ShareWatch {
+  bool counting = false;
+  uint64_t on_edges[kEngines] = {};
+  uint64_t handshakes = 0;
+};
+
+static void measure_shares(Env& env, const std::shared_ptr<ShareWatch>& watch, int words, int spacing,
+                           const char* label) {
+  env.write_reg(stat_reg(kStatSoftCycles), 0);
+  for (auto& edges : watch->on_edges) edges = 0;
+  watch->counting = true;
+  const uint64_t start = env.cycle();
+  for (int i = 0; i < words; ++i) {
+    if (i % 100 == 50)
+      fallback_word(env, env.take_tag());
+    else
+      env.decodable_job(0, env.take_tag(), env.uniform(0, 4));
+    if (spacing) env.run_until([&] { return env.cycle() >= start + static_cast<uint64_t>(spacing) * (i + 1); },
+                               2 * spacing + 1000, "the next slot of the stream");
+  }
+  env.wait_idle();
+  env.run(kIdleEnableCycles + 4);
+  watch->counting = false;
+  const uint64_t cycles = env.cycle() - start;
+  const uint32_t soft = read_stat(env, kStatSoftCycles);
+
+  char text[240];
+  const auto share = [cycles](uint64_t edges) { return 100.0 * static_cast<double>(edges) / cycles; };
+  std::snprintf(text, sizeof text,
+                "%s: output path enabled %llu of %llu cycles (%.2f%%), soft engine %u (%.2f%%), fast path %.2f%%",
+                label, static_cast<unsigned long long>(watch->on_edges[kEngineOutput]),
+                static_cast<unsigned long long>(cycles), share(watch->on_edges[kEngineOutput]), soft, share(soft),
+                share(watch->on_edges[kEngineFast]));
+  env.note(text);
+
+  // The soft figure from the register and from the enable itself must agree
+  if (soft != watch->on_edges[kEngineSoft]) {
+    std::snprintf(text, sizeof text, "SOFT_CYCLES reads %u, the soft enable was on at %llu edges", soft,
+                  static_cast<unsigned long long>(watch->on_edges[kEngineSoft]));
+    env.fail(text);
+  }
+  if (watch->on_edges[kEngineEncoder] != 0) env.fail("encoder enable on during decode traffic");
+}
+
+static void test_output_share(Env& env) {
+  soft_setup(env);
+  env.dram.config.b_latency_max = 100;
+  env.token.grant_delay_max = 10;
+  auto watch = std::make_shared<ShareWatch>();
+  env.monitors.push_back([&env, watch] {
+    if (env.in_reset()) return;
+    const Vbgn_top& top = *env.top;
+    const bool handshake = (top.m_axi_awvalid && top.m_axi_awready) || (top.m_axi_wvalid && top.m_axi_wready)
+        || (top.m_axi_bvalid && top.m_axi_bready) || (top.m_axi_arvalid && top.m_axi_arready)
+        || (top.m_axi_rvalid && top.m_axi_rready);
+    if (handshake) {
+      ++watch->handshakes;
+      if (!clock_enable(top, kEngineOutput)) env.fail("DRAM port handshake with the output path's enable off");
+    }
+    if (!watch->counting) return;
+    for (int engine = 0; engine < kEngines; ++engine)
+      if (clock_enable(top, engine)) ++watch->on_edges[engine];
+  });
+  measure_shares(env, watch, 300, 819, "one codeword per 819 cycles");
+  measure_shares(env, watch, 200, 0, "full command rate");
+  if (watch->handshakes == 0) env.fail("no DRAM port handshake seen");
+  env.finish();
+  env.check_statistics();
+}
+
 void register_power(std::vector<TestInfo>& tests) {
   tests.push_back({"qchannel_races", "directed", {"seed_qreq_offsets"}, test_qchannel_races});
   tests.push_back({"reset_ports", "directed", {"seed_reset_first_access"}, test_reset_ports});
@@ -910,6 +984,7 @@ void register_power(std::vector<TestInfo>& tests) {
   tests.push_back({"output_enable_drop", "power", {"seed_writes_then_silence"}, test_output_enable_drop});
   tests.push_back({"encoder_enable_drop", "power", {"seed_encode_then_silence"}, test_encoder_enable_drop});
   tests.push_back({"soft_enable_drop", "power", {"seed_token_then_silence"}, test_soft_enable_drop});
+  tests.push_back({"output_share", "power", {"seed_rated_output"}, test_output_share});
 }
 
 }  // namespace tb

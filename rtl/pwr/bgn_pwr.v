@@ -15,6 +15,8 @@ module bgn_pwr (
     input wire dma_idle,
     input wire hdd_idle,
     input wire hdd_res_valid,
+    input wire [1:0] hdd_slot_claim,
+    input wire hdd_slot_wr_en,
     input wire cmd_enc_valid,
     input wire enc_idle,
     input wire enc_rd_req_valid,
@@ -123,21 +125,24 @@ module bgn_pwr (
   wire [ENGINES-1:0] pwr_en;
 
   assign pwr_busy[ENG_HDD] = !hdd_idle || cmd_hdd_valid;
-  // The scheduler writes its decisions through the output path's slot ports. Its
-  // slot claim waits on free flags that the output path raises only after its
-  // first clock edge out of reset, so a scheduler holding a job keeps the output
-  // path clocked.
-  assign pwr_busy[ENG_OUT]  = !dma_idle || !hdd_idle || hdd_res_valid || enc_rd_req_valid ||
-      !sch_idle || sch_res_valid || (sch_soft_slot_claim != 2'b00);
+  // A decoder's slot writes fall between its claim and its result, and the
+  // output path stays busy from the claim until the slot is released.
+  assign pwr_busy[ENG_OUT]  = !dma_idle || hdd_res_valid || (hdd_slot_claim != 2'b00) ||
+      hdd_slot_wr_en || sch_res_valid || (sch_soft_slot_claim != 2'b00) || enc_rd_req_valid;
   assign pwr_busy[ENG_SOFT] = !sch_idle || cmd_sch_valid || pwr_token_held;
   assign pwr_busy[ENG_ENC] = !enc_idle || cmd_enc_valid;
 
+  // The output path leaves reset inside its idle hold rather than past it. Its
+  // slot free flags rise only at its first edge after reset, and both decoders
+  // wait on them before they claim a slot.
   genvar engine;
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine
+      localparam [3:0] RESET_IDLE = (engine == ENG_OUT) ? 4'd0 : IDLE_CYCLES;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pwr_idle_q[engine] <= IDLE_CYCLES;
+          pwr_idle_q[engine] <= RESET_IDLE;
         end else if (pwr_busy[engine]) begin
           pwr_idle_q[engine] <= 4'd0;
         end else if (pwr_idle_q[engine] != IDLE_CYCLES) begin

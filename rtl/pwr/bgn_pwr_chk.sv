@@ -20,6 +20,8 @@ module bgn_pwr_chk (
     input wire cmd_hdd_valid,
     input wire hdd_idle,
     input wire hdd_res_valid,
+    input wire [1:0] hdd_slot_claim,
+    input wire hdd_slot_wr_en,
     input wire cmd_enc_valid,
     input wire enc_idle,
     input wire enc_rd_req_valid,
@@ -117,9 +119,24 @@ module bgn_pwr_chk (
   wire chk_enc_work = cmd_enc_valid || !enc_idle;
   wire chk_soft_work = cmd_sch_valid || !sch_idle || chk_token;
 
-  // The fast path and the soft engine write their output slots while they hold a job
+  // A decoder that holds a job but has not claimed a slot is not output work
   wire chk_out_work = !dma_idle || hdd_res_valid || sch_res_valid || enc_rd_req_valid ||
-      (sch_soft_slot_claim != 2'b00) || !hdd_idle || !sch_idle;
+      (hdd_slot_claim != 2'b00) || hdd_slot_wr_en || (sch_soft_slot_claim != 2'b00);
+
+  // OUTPUT PATH AFTER RESET
+  // Its slot free flags need one edge after reset before either decoder can claim
+  reg chk_fresh_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_fresh_q <= 1'b1;
+    end else begin
+      chk_fresh_q <= 1'b0;
+    end
+  end
+
+  a_out_clocked_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_fresh_q |-> pwr_out_en);
 
   // ENABLE DROP
   reg [4:0] chk_idle_q[0:ENGINES-1];
@@ -174,6 +191,8 @@ bind bgn_pwr bgn_pwr_chk u_bgn_pwr_chk (
     .cmd_hdd_valid      (cmd_hdd_valid),
     .hdd_idle           (hdd_idle),
     .hdd_res_valid      (hdd_res_valid),
+    .hdd_slot_claim     (hdd_slot_claim),
+    .hdd_slot_wr_en     (hdd_slot_wr_en),
     .cmd_enc_valid      (cmd_enc_valid),
     .enc_idle           (enc_idle),
     .enc_rd_req_valid   (enc_rd_req_valid),

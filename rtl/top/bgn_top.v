@@ -429,6 +429,8 @@ module bgn_top (
       .dma_idle           (dma_idle),
       .hdd_idle           (hdd_idle),
       .hdd_res_valid      (hdd_res_valid),
+      .hdd_slot_claim     (hdd_slot_claim),
+      .hdd_slot_wr_en     (hdd_slot_wr_en),
       .cmd_enc_valid      (cmd_enc_valid),
       .enc_idle           (enc_idle),
       .enc_rd_req_valid   (enc_rd_req_valid),

@@ -76,6 +76,8 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | soft path in the scheduler's own testbench, token granted at once | at most 6,553 cycles per codeword | 6,280 cycles per codeword | test-sch |
 | soft clock enable, 99% fast success, one codeword per 819 cycles | under 3% of cycles | 1.90% | perf-power |
 | soft clock enable, 99% fast success, full command rate | (reported only) | 6.46% | perf-power |
+| output-path clock enable, 99% fast success, one codeword per 819 cycles | (reported only) | 50.76% | perf-power |
+| output-path clock enable, 99% fast success, full command rate | (reported only) | 97.47% | perf-power |
 | clock-enable drop after the last port event of an engine's work | at most 16 cycles | encoder 15, fast path 9, soft engine 12, output path 14 | perf-power |
 | encoder output, DRAM latency 100 to 240 cycles | 32 bytes a cycle (144 cycles per codeword) | 144.00 cycles per codeword | test-enc |
 | encoder output, DRAM latency 150 to 250 cycles | (beyond what 16 bursts cover) | 144.89 cycles per codeword | test-enc |
@@ -120,7 +122,6 @@ Unit synthesis is before placement and without wire load (see the synthesis note
 - The model's ems_decode stops at 0 iterations when the demapped decisions already form a codeword, where the specification tests the hard plane. The two differ only for a die table whose sign disagrees with the hard bit. The job model reruns such a decode, and the scheduler testbench avoids such tables.
 - The variable-node update's own testbench runs 4 lanes, because its flat 16-lane Verilator build does not finish in time. The 16-lane unit runs in the scheduler and top-level tests through the lane library.
 - The whole-instance synthesis (make synth-top) has been run once, on the instance without the soft engine. Its worst setup slack (-68.7 ns, -67.6 ns with recovery checks left out) comes from the synchronized reset, an unbuffered net of 11,592 loads before placement that also reaches data pins through the clock-enable and clear logic, so the data-path slack of the instance is not established and no path was pipelined from this run. make synth-sch and the whole-instance synthesis with the soft engine have not been run. A hand count puts the v2c and variable-node lanes at about 520,000 cells, on top of 16 CNU lanes of about 207,000 cells and bgn_llr at about 205,000, so the soft engine is far above the 40,000-cell layout limit. The fast-path synthesis figure predates the check counts.
-- The output path's clock enable stays on while the fast path iterates on a job, because bgn_pwr sees the fast path's idle flag but not its slot claim and slot writes. At the rated stream the output path is therefore clocked almost all the time. Narrowing it needs those two signals at bgn_pwr.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - make test-sch-long (scheduler random traffic on several seeds) has not run on the final RTL.
 - make pnr, the gate-level check from X, coverage and the SymbiYosys proofs of the tag tracker and the Q-channel are not built.
