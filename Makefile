@@ -111,6 +111,7 @@ $(foreach n,$(shell seq 1 $(words $(LINT_BUILDS))),$(eval $(call lint_rule,$(n),
 lint: $(LINT_TARGETS)
 
 # ELAB: Yosys reads each top through slang and must find no latch, loop, undriven or multiply driven net.
+# ELAB_OPTS_<top> adds slang options for one top.
 # The latch of the clock-gate cell is the one intended latch, so it is taken out of the check by its source.
 ELAB_TARGETS := $(addprefix elab-,$(shell seq 1 $(words $(ELAB_TOPS))))
 
@@ -119,7 +120,7 @@ define elab_rule
 elab-$(1): $(filter $(BUILD)/%,$(3))
 	@mkdir -p $(BUILD)/elab
 	@echo "elab $(2)"
-	@$(YOSYS) -q -l $(BUILD)/elab/$(2).log -p "read_slang -Irtl/include -f $(3) --top $(2); \
+	@$(YOSYS) -q -l $(BUILD)/elab/$(2).log -p "read_slang -Irtl/include $(ELAB_OPTS_$(2)) -f $(3) --top $(2); \
 	  hierarchy -top $(2); proc; \
 	  select -assert-none t:\$$$$dlatch t:\$$$$adlatch t:\$$$$dlatchsr %u %u a:src=rtl/common/bgn_clk_gate.v* %d; \
 	  flatten; opt_clean; check -assert -noinit"

@@ -2,6 +2,11 @@
 LINT_BUILDS += bgn_top:rtl/bgn_top.f bgn_cmd:rtl/cmd/cmd_lint.f bgn_pwr:rtl/pwr/pwr.f
 ELAB_TOPS   += bgn_top:rtl/bgn_top.f
 
+# Sixteen copies of each lane make most of the flattened top, so the top is read with the lanes
+# as black boxes and every lane is elaborated on its own
+ELAB_OPTS_bgn_top := $(addprefix --blackboxed-module ,$(LANE_MODULES))
+ELAB_TOPS         += bgn_sch_v2c_lane:rtl/sch/sch_lint.f bgn_sch_vnu_lane:rtl/sch/sch_lint.f
+
 # LANE LIBRARY IN THE TOP
 # Once the top's lists reach a lane, the top model is built from a list in the build
 # folder that holds the lane libraries in place of the lane sources.
