@@ -538,14 +538,14 @@ module bgn_dma (
   assign dma_fast_end_fallback = !wr_cpl_fast;
 
   // FAST SLOTS
-  // A slot is written only between its claim and its result, and read only after its result,
-  // so one port per slot is enough.
-  reg  [SLOTS-1:0] slot_busy_q;
   reg              crc_slot_q;
-  wire [SLOTS-1:0] slot_release;
-  wire [COL_W-1:0] slot_rdata                               [0:SLOTS-1];
   wire             crc_fast_rd = crc_rd_en && !crc_soft_q;
+  wire             crc_fast_wait;
+  wire [COL_W-1:0] crc_fast_data;
   wire             wr_fast_rd = wr_rd_en && !wr_soft_active;
+  wire             wr_fast_wait;
+  wire [COL_W-1:0] wr_fast_data;
+  wire [SLOTS-1:0] slot_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -555,80 +555,31 @@ module bgn_dma (
     end
   end
 
-  // SLOT REQUEST STAGE
-  // Slot requests are registered, so that the 42 macros of a slot take their address and enables
-  // straight from flops. A read returns its column two cycles after the request.
-  reg [COL_W-1:0] slot_wdata_q;
-  reg             crc_fast_wait_q;  // fast column read of the CRC stage in flight
-  reg             wr_fast_wait_q;  // fast column read of the DRAM stage in flight
+  wire [SLOTS-1:0] res_slot_bit = res_slot ? 2'b10 : 2'b01;
 
-  always @(posedge clk) begin
-    slot_wdata_q <= hdd_slot_wr_data;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crc_fast_wait_q <= 1'b0;
-      wr_fast_wait_q  <= 1'b0;
-    end else begin
-      crc_fast_wait_q <= crc_fast_rd;
-      wr_fast_wait_q  <= wr_fast_rd;
-    end
-  end
-
-  genvar s;
-  generate
-    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
-      wire slot_wr = hdd_slot_wr_en && (hdd_slot_wr_slot == s);
-      wire slot_crc_rd = crc_fast_rd && (crc_slot_q == s);
-      wire slot_wr_rd = wr_fast_rd && (wr_rd_slot == s);
-
-      assign slot_release[s] = (crc_drop && (res_slot == s)) || wr_release[s];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          slot_busy_q[s] <= 1'b0;
-        end else if (hdd_slot_claim[s]) begin
-          slot_busy_q[s] <= 1'b1;
-        end else if (slot_release[s]) begin
-          slot_busy_q[s] <= 1'b0;
-        end
-      end
-
-      reg                 slot_ce_q;
-      reg                 slot_we_q;
-      reg [BGN_COL_W-1:0] slot_addr_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          slot_ce_q <= 1'b0;
-          slot_we_q <= 1'b0;
-        end else begin
-          slot_ce_q <= slot_wr || slot_crc_rd || slot_wr_rd;
-          slot_we_q <= slot_wr;
-        end
-      end
-
-      always @(posedge clk) begin
-        slot_addr_q <= slot_wr ? hdd_slot_wr_col : (slot_crc_rd ? crc_rd_col : wr_rd_col);
-      end
-
-      bgn_ram_1p #(
-          .WIDTH (COL_W),
-          .DEPTH (BGN_NB_MAX),
-          .ADDR_W(BGN_COL_W)
-      ) u_slot_ram (
-          .clk      (clk),
-          .ram_ce   (slot_ce_q),
-          .ram_we   (slot_we_q),
-          .ram_addr (slot_addr_q),
-          .ram_wdata(slot_wdata_q),
-          .ram_rdata(slot_rdata[s])
-      );
-    end
-  endgenerate
-
-  assign dma_slot_free = ~slot_busy_q & {SLOTS{dma_alive_q}};
+  bgn_dma_fast u_fast (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fast_alive      (dma_alive_q),
+      .hdd_slot_wr_en  (hdd_slot_wr_en),
+      .hdd_slot_wr_slot(hdd_slot_wr_slot),
+      .hdd_slot_wr_col (hdd_slot_wr_col),
+      .hdd_slot_wr_data(hdd_slot_wr_data),
+      .hdd_slot_claim  (hdd_slot_claim),
+      .dma_slot_free   (dma_slot_free),
+      .fast_release    ((crc_drop ? res_slot_bit : {SLOTS{1'b0}}) | wr_release),
+      .fast_busy       (slot_busy),
+      .fast_crc_rd_en  (crc_fast_rd),
+      .fast_crc_rd_slot(crc_slot_q),
+      .fast_crc_rd_col (crc_rd_col),
+      .fast_crc_rd_wait(crc_fast_wait),
+      .fast_crc_rd_data(crc_fast_data),
+      .fast_wr_rd_en   (wr_fast_rd),
+      .fast_wr_rd_slot (wr_rd_slot),
+      .fast_wr_rd_col  (wr_rd_col),
+      .fast_wr_rd_wait (wr_fast_wait),
+      .fast_wr_rd_data (wr_fast_data)
+  );
 
   // SOFT SLOTS
   // The DRAM stage takes the column reader for its soft jobs, and the CRC stage
@@ -692,10 +643,10 @@ module bgn_dma (
       .cmd_dma_pg_rd_data(cmd_dma_pg_rd_data)
   );
 
-  assign crc_rd_data  = crc_soft_q ? sft_col_data : slot_rdata[crc_slot_q];
-  assign crc_rd_valid = crc_soft_q ? sft_col_valid : !crc_fast_wait_q;
-  assign wr_rd_data   = wr_soft_active ? sft_col_data : slot_rdata[wr_rd_slot];
-  assign wr_rd_valid  = wr_soft_active ? sft_col_valid : !wr_fast_wait_q;
+  assign crc_rd_data  = crc_soft_q ? sft_col_data : crc_fast_data;
+  assign crc_rd_valid = crc_soft_q ? sft_col_valid : !crc_fast_wait;
+  assign wr_rd_data   = wr_soft_active ? sft_col_data : wr_fast_data;
+  assign wr_rd_valid  = wr_soft_active ? sft_col_valid : !wr_fast_wait;
 
   // ENCODER READS
   // The read engine's data FIFO is ready in reset, so R is held off until the
@@ -742,7 +693,7 @@ module bgn_dma (
   // A claimed slot keeps the output path awake, since its writes need the slot clock.
   // Reads count too, because no AXI transaction may be outstanding when the Q-channel accepts.
   assign dma_idle = (res_count == 2'd0) && (sres_count == 2'd0) && (crc_state_q == ST_IDLE) &&
-      !crc_gb_busy && (wq_count == 2'd0) && wr_idle && (slot_busy_q == {SLOTS{1'b0}}) &&
+      !crc_gb_busy && (wq_count == 2'd0) && wr_idle && (slot_busy == {SLOTS{1'b0}}) &&
       (sft_busy == {BGN_SOFT_SLOTS{1'b0}}) && sft_idle && rd_idle;
 
   wire dma_unused = ^{rd_data_last, crc_gb_active, crc_gb_release, crc_burst_last,

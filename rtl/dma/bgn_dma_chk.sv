@@ -6,7 +6,7 @@ module bgn_dma_chk (
     input logic         hdd_slot_wr_slot,
     input logic [  1:0] dma_slot_free,
     input logic [  1:0] hdd_slot_claim,
-    input logic [  1:0] slot_busy_q,
+    input logic [  1:0] slot_busy,
     input logic         hdd_res_valid,
     input logic         dma_res_ready,
     input logic [ 85:0] hdd_res_data,
@@ -186,12 +186,12 @@ module bgn_dma_chk (
   else $error("two slots claimed at once");
 
   a_write_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n) hdd_slot_wr_en |-> slot_busy_q[hdd_slot_wr_slot])
+  assert property (@(posedge clk) disable iff (!rst_n) hdd_slot_wr_en |-> slot_busy[hdd_slot_wr_slot])
   else $error("slot write without a claim");
 
   a_result_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hdd_res_valid && hdd_res_data[44] |-> slot_busy_q[hdd_res_data[43]])
+    hdd_res_valid && hdd_res_data[44] |-> slot_busy[hdd_res_data[43]])
   else $error("result with data for a free slot");
 
   a_slot_port :
@@ -203,7 +203,7 @@ module bgn_dma_chk (
 
   a_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (crc_rd_en |-> slot_busy_q[crc_slot_q]) and (wr_rd_en |-> slot_busy_q[wr_rd_slot]))
+    (crc_rd_en |-> slot_busy[crc_slot_q]) and (wr_rd_en |-> slot_busy[wr_rd_slot]))
   else $error("read of a free slot");
 
   // HANDSHAKES
@@ -304,7 +304,7 @@ bind bgn_dma bgn_dma_chk u_bgn_dma_chk (
     .hdd_slot_wr_slot     (hdd_slot_wr_slot),
     .dma_slot_free        (dma_slot_free),
     .hdd_slot_claim       (hdd_slot_claim),
-    .slot_busy_q          (slot_busy_q),
+    .slot_busy            (slot_busy),
     .hdd_res_valid        (hdd_res_valid),
     .dma_res_ready        (dma_res_ready),
     .hdd_res_data         (hdd_res_data),
