@@ -912,16 +912,7 @@ static void measure_shares(Env& env, const std::shared_ptr<ShareWatch>& watch, i
   for (auto& edges : watch->on_edges) edges = 0;
   watch->counting = true;
   const uint64_t start = env.cycle();
-  for (int i = 0; i < words; ++i) {
-    if (i % 100 == 50)
-      fallback_word(env, env.take_tag());
-    else
-      env.decodable_job(0, env.take_tag(), env.uniform(0, 4));
-    if (spacing) env.run_until([&] { return env.cycle() >= start + static_cast<uint64_t>(spacing) * (i + 1); },
-                               2 * spacing + 1000, "the next slot of the stream");
-  }
-  env.wait_idle();
-  env.run(kIdleEnableCycles + 4);
+  rated_stream(env, words, spacing, start);
   watch->counting = false;
   const uint64_t cycles = env.cycle() - start;
   const uint32_t soft = read_stat(env, kStatSoftCycles);

@@ -42,4 +42,21 @@ inline int fallback_word(Env& env, int tag) {
   env.fail("no word found that needs the fallback");
 }
 
+// RATED STREAM
+// One word in 100 needs the fallback, the rest decode on the fast path. A word starts every
+// spacing cycles from start, or as fast as the command port takes them with spacing 0.
+inline void rated_stream(Env& env, int words, int spacing, uint64_t start) {
+  for (int i = 0; i < words; ++i) {
+    if (i % 100 == 50)
+      fallback_word(env, env.take_tag());
+    else
+      env.decodable_job(0, env.take_tag(), env.uniform(0, 4));
+    if (spacing)
+      env.run_until([&] { return env.cycle() >= start + static_cast<uint64_t>(spacing) * (i + 1); },
+                    2 * spacing + 1000, "the next slot of the stream");
+  }
+  env.wait_idle();
+  env.run(kIdleEnableCycles + 4);
+}
+
 }  // namespace tb

@@ -595,16 +595,7 @@ static void test_encode(Env& env) {
 static void measure_soft_share(Env& env, int words, int spacing, const char* label) {
   env.write_reg(stat_reg(kStatSoftCycles), 0);
   const uint64_t start = env.cycle();
-  for (int i = 0; i < words; ++i) {
-    if (i % 100 == 50)
-      fallback_word(env, env.take_tag());
-    else
-      env.decodable_job(0, env.take_tag(), env.uniform(0, 4));
-    if (spacing) env.run_until([&] { return env.cycle() >= start + static_cast<uint64_t>(spacing) * (i + 1); },
-                               2 * spacing + 1000, "the next slot of the stream");
-  }
-  env.wait_idle();
-  env.run(kIdleEnableCycles + 4);
+  rated_stream(env, words, spacing, start);
   const uint64_t cycles = env.cycle() - start;
   const uint32_t soft = env.read_reg(stat_reg(kStatSoftCycles));
   char text[200];
