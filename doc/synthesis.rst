@@ -14,11 +14,11 @@ syn/sta_unit.tcl reads the netlist with the same libraries and the RAM macro lib
 
 * a 2,500 ps clock on ``clk`` with an ideal clock network (a unit without ``clk`` is timed from inputs to outputs against a virtual clock),
 * input and output delays of SYN_IO_DELAY_PS, 0 ps unless set,
-* no timing from ``rst_n``, and no recovery or removal checks at the asynchronous set and reset pins, because resets are not buffered before placement.
+* no timing from ``rst_n``, no recovery or removal checks at the asynchronous set and reset pins, and no timing through the nets that drive those pins, because the synchronized reset is one unbuffered net of tens of thousands of loads before placement. This also leaves untimed the places where that net enters clear and enable logic.
 
-The reports land in $(BUILD)/synth-<unit>: synth_stat.txt, sta_paths.txt (the five worst paths) and sta_worst.txt.
+The reports land in $(BUILD)/synth-<unit>: synth_stat.txt, sta_paths.txt (the five worst paths), sta_worst.txt, sta_reset.txt (the count of reset pins left untimed) and, for a run that keeps hierarchy, sta_units.txt. syn/syn_report.py reads them and prints the figures, and the target fails when a report or a figure is missing.
 
-Note that there is no placement and no wire load, so the slack shows the logic depth and fanout of the unit and not its wiring. The IO delays of 0 ps leave a path that crosses a unit boundary to be timed at the top level.
+Note that there is no placement and no wire load, so the slack shows the logic depth and fanout of the unit and not its wiring. ABC buffers the nets inside the logic it maps, but it does not see the load of a RAM macro pin or of a port of a kept block, so a net that drives many macro pins or crosses between kept blocks stays unbuffered and its delay is mostly load. Such paths are fixed in the RTL with a register per bank or per lane where the unit allows it, and the rest are named in the results. The IO delays of 0 ps leave a path that crosses a unit boundary to be timed at the top level.
 
 Memories and clock gates
 ------------------------
@@ -36,7 +36,7 @@ A macro is therefore accessed only in a cycle with a request to the wrapper, and
 Adding a unit
 -------------
 
-A fragment syn/<unit>.mk sets SYN_TOP_<unit> and SYN_FILELISTS_<unit> (root-relative file lists), optionally SYN_DEFINES_<unit>, and appends <unit> to SYN_UNITS. syn/common.mk carries the rule and the column accumulator, the widest shared primitive.
+A fragment syn/<unit>.mk sets SYN_TOP_<unit> and SYN_FILELISTS_<unit> (root-relative file lists), optionally SYN_DEFINES_<unit>, SYN_BLACKBOX_<unit> (modules read as black boxes) and SYN_KEEP_<unit> (instances of the top kept as hierarchy, each reported on its own line), and appends <unit> to SYN_UNITS. syn/common.mk carries the rule and the column accumulator, the widest shared primitive.
 
 Results
 -------
@@ -61,36 +61,21 @@ The worst path of bgn_cmd starts at ``hdd_pg_rd_addr``, finds the page and colum
 Whole instance
 --------------
 
-``make synth-top``, or its alias ``make synth``, synthesizes bgn_top with every unit of ``rtl/bgn_top.f`` and their RAM macros. It uses the unit script and constraints above, so the instance is timed at 400 MHz at the slow corner with an ideal clock and 0 ps port delays.
+``make synth-top``, or its alias ``make synth``, synthesizes bgn_top with every unit of ``rtl/bgn_top.f`` and their RAM macros, with the unit script and constraints above. A flat run would be several million cells, so the repeated lanes (bgn_cnu_lane, bgn_sch_v2c_lane, bgn_sch_vnu_lane, sixteen of each) are synthesized alone by synth-cnu, synth-sch_v2c_lane and synth-sch_vnu_lane, and synth-top-rest reads them as black boxes. The rest run keeps the ten units under the top as hierarchy, so that its statistics and its timing name them, and times the paths between them. syn/syn_report.py then adds the lane figures once for every black-box instance and prints a line per unit and one for the instance.
 
-While the top's file lists carry no CNU lane, the instance is synthesized flat into $(BUILD)/synth-top-flat. With the soft engine in, a flat run would be several million cells, because one bgn_cnu_lane is already about 208,000 cells and the instance has sixteen. That is far beyond two hours of Yosys and ABC and more memory than the shared build machine has. The target then keeps the lanes as hierarchy and makes two runs:
+Note that a path which enters or leaves a lane is cut at the black box in the rest run and sees only the 0 ps port delays in the lane run, so it is not timed end to end. The slack of a unit is that of the worst path ending in one of its cells.
 
-* synth-top-lane synthesizes and times bgn_cnu_lane alone, as ``make synth-cnu`` does,
-* synth-top-rest synthesizes bgn_top with every bgn_cnu_lane instance read as a black box (the slang option ``--blackboxed-module``) and times the rest of the instance.
+Two runs have been made on the instance with the soft engine. The rest run took 4,614 s and 4,746 s on a shared machine.
 
-The instance line adds the lane's figures once for every black-box instance that the rest netlist contains. TOP_SYN_HIER=0 or 1 on the make command line forces either form.
+=========  ===========  ======  ================  =================  ==========================================
+run        cells        macros  cell area (um2)   macro area (um2)   worst setup slack (ps)
+=========  ===========  ======  ================  =================  ==========================================
+first      5,970,515    1,076   789,623.1         267,657.8          -4,093.5 (bgn_sch), -797.5 (bgn_dma)
+second     6,182,502    1,076   815,446.9         267,657.8          -791.3 (bgn_cmd), -421.2 (bgn_sch)
+=========  ===========  ======  ================  =================  ==========================================
 
-Note that a path which enters or leaves a lane is cut at the black box in the rest run and sees only the 0 ps port delays in the lane run, so it is not timed end to end. OpenSTA reads no parameter overrides, so they are removed from the black-box instances before timing, and the netlist as Yosys wrote it is kept as netlist_params.v.
+The first run found two kinds of failing path. In bgn_sch a register of the write-back queue drove 336 c2v macro address pins and 76 inputs of other units unbuffered, and in bgn_dma the fast path's slot write reached 42 slot macro address pins through one small gate. Both were fixed with registers per bank and per lane in front of the macros (see the scheduler note). Between the runs the two-port wrapper gained its collision buffer, which put an address compare and a select in front of every two-port macro write port. The instance grew by about 210,000 cells between the runs, mostly from that buffer.
 
-The target prints one line for each part and fails when a run fails or a figure is missing from its reports:
+The second run misses by -791.3 ps. Its worst path starts at the fast path's page read address, which bgn_hdd forms with an adder after its last register, runs through the page decode of bgn_cmd and the collision compare, and ends at the write address of a page macro. The worst path of bgn_sch runs from a read-column register with 68 loads through the posterior body address adders and the collision compare into a body macro. Three nets on each path drive 16 to 68 loads unbuffered and take 500 to 600 ps apiece. We expect both to close with a register after the page decode and after the body address adders, and buffering at placement would recover most of the rest. Neither has been run.
 
-============  =================================================================
-line          content
-============  =================================================================
-flat          bgn_top, when the lists carry no lane
-bgn_cnu_lane  one lane
-bgn_top rest  the instance without its lanes
-instance      rest plus the lane figures times the number of lane instances
-============  =================================================================
-
-Each line gives the cell count, the number of RAM macros, the standard-cell area, the macro area and the worst setup slack. The macro area is read from the fakeram and fakeregfile libraries, because the Yosys area covers standard cells only. The slack of the instance line is the worse of the two runs. Per-unit figures come from the unit targets, since a flat netlist no longer shows which unit a cell belongs to.
-
-One run has been made, flat, on the instance before the soft engine entered its file lists (the command unit, registers, fast path, syndrome unit, output path, encoder and power unit):
-
-==============  ==========  ======  ====================  ===================  ===================================
-run             cells       macros  cell area (um2)       macro area (um2)     worst setup slack (ps)
-==============  ==========  ======  ====================  ===================  ===================================
-synth-top-flat  690,061     193     81,971                34,207               -67,602.5
-==============  ==========  ======  ====================  ===================  ===================================
-
-The run took 3,018 s with a peak of 2.9 GB. Every one of the worst paths starts at the synchronized reset, which drives 11,592 loads through one unbuffered inverter before placement and also reaches data pins through the clock-enable and clear logic. The slack therefore measures that net and not the data paths, and no data-path figure of the instance is established by this run. The instance with the soft engine has not been synthesized.
+The per-unit figures of the second run are in the README. Every other unit meets 400 MHz in it, with the least margin in bgn_reg (+418.0 ps) and bgn_hdd (+501.2 ps).

@@ -61,7 +61,7 @@ make mutants   # the mutant table, each fault on a copy of the tree
 
 The sixteen-lane units (check-node lanes, v2c and variable-node lanes) are Verilated once per run as libraries and linked into every model that holds them, so the top model stays a build of minutes.
 
-Outside CI: `make widths` (width study), `make fer` (error-rate curves), `make model-hdd-rates` (fast-path frame error rates), `make test-sch-long` (scheduler random traffic), `make synth-<unit>` (unit synthesis and timing at 400 MHz, slow corner, for cnu, llr, hdd, syn, enc, sch and col_acc) and `make synth` (whole instance, see the synthesis note). The synthesis flow reads the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
+Outside CI: `make widths` (width study), `make fer` (error-rate curves), `make model-hdd-rates` (fast-path frame error rates), `make test-sch-long` (scheduler random traffic), `make synth-<unit>` (unit synthesis and timing at 400 MHz, slow corner, for cmd, reg, pwr, dma, hdd, syn, enc, llr, cnu, sch, sch_v2c_lane, sch_vnu_lane and col_acc) and `make synth` (whole instance, see the synthesis note). The synthesis flow reads the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
 
 The package galois is installed from the Python package index by `.ci/run`.
 
@@ -71,11 +71,11 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| fast path, every codeword 16 iterations, source never idle, DRAM at random latency | at least 2.0 GB/s (at most 819 cycles per codeword) | 664.7 cycles per codeword, 2.46 GB/s | perf-fast |
+| fast path, every codeword 16 iterations, source never idle, DRAM at random latency | at least 2.0 GB/s (at most 819 cycles per codeword) | 666.6 cycles per codeword, 2.46 GB/s | perf-fast |
 | soft path, every codeword 8 iterations, source never idle, DRAM at random latency | at least 250 MB/s (at most 6,553 cycles per codeword) | 6,278.9 cycles per codeword, 260.9 MB/s | perf-soft |
 | soft path in the scheduler's own testbench, token granted at once | at most 6,553 cycles per codeword | 6,280 cycles per codeword | test-sch |
-| soft clock enable, 99% fast success, one codeword per 819 cycles | under 3% of cycles | 1.90% | perf-power |
-| soft clock enable, 99% fast success, full command rate | (reported only) | 6.46% | perf-power |
+| soft clock enable, 99% fast success, one codeword per 819 cycles | under 3% of cycles | 1.75% | perf-power |
+| soft clock enable, 99% fast success, full command rate | (reported only) | 5.78% | perf-power |
 | output-path clock enable, 99% fast success, one codeword per 819 cycles | (reported only) | 50.76% | perf-power |
 | output-path clock enable, 99% fast success, full command rate | (reported only) | 97.47% | perf-power |
 | clock-enable drop after the last port event of an engine's work | at most 16 cycles | encoder 15, fast path 9, soft engine 12, output path 14 | perf-power |
@@ -83,13 +83,8 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | encoder output, DRAM latency 150 to 250 cycles | (beyond what 16 bursts cover) | 144.89 cycles per codeword | test-enc |
 | bit-exact EMS versus float EMS at FER 1e-2, AWGN | within 0.1 dB, 5,000 frames per point | not established: one point at 5,000 frames (4.6 dB: 416 against 165 frame errors), above the crossing | fer |
 | bit-exact EMS versus float EMS at FER 1e-2, NAND read model | within 0.1 dB, 5,000 frames per point | not established: not reached in the run | fer |
-| bgn_cnu_lane, one CNU lane | 400 MHz, slow corner | 207,610 cells, slack +943.7 ps | synth-cnu |
-| bgn_llr | 400 MHz, slow corner | 205,040 cells, slack +802.1 ps | synth-llr |
-| bgn_hdd, before the check counts | 400 MHz, slow corner | 268,390 cells with 42 macros, slack +1,067.4 ps | synth-hdd |
-| bgn_syn | 400 MHz, slow corner | 129,961 cells, slack +1,307.1 ps | synth-syn |
+| whole instance with the soft engine, before placement | 400 MHz, slow corner | missed: worst setup slack -791.3 ps (6,182,502 cells and 1,076 macros; see the table below and Known issues) | synth-top |
 | bgn_col_acc | 400 MHz, slow corner | 118,937 cells, slack +1,682.0 ps | synth-col_acc |
-| bgn_enc | 400 MHz, slow corner | 263,109 cells, slack +998.3 ps | synth-enc |
-| whole instance without the soft engine (flat) | 400 MHz, slow corner | 690,061 cells and 193 macros, 81,971 um2 of cells and 34,207 um2 of macros; slack not established (see Known issues) | synth-top |
 
 Fast-path frame error rate on the default code with the model, 10,000 frames per point, 16 iterations (make model-hdd-rates):
 
@@ -98,7 +93,26 @@ Fast-path frame error rate on the default code with the model, 10,000 frames per
 | before the check counts | 1.1e-3 | 4.5e-3 | 2.4e-2 | 9.0e-2 | 3.0e-1 | 5.5e-1 | 8.7e-1 | 9.8e-1 | 9.99e-1 |
 | with the check counts | 0 | 0 | 6.0e-4 | 2.4e-3 | 1.4e-2 | 5.2e-2 | 2.2e-1 | 4.6e-1 | 8.0e-1 |
 
-Unit synthesis is before placement and without wire load (see the synthesis note). The whole instance has not been placed and routed.
+Whole-instance synthesis per unit (make synth-top, second run, on the RTL of this release). Cells are standard cells, areas are in um2, and a unit that holds lanes includes sixteen copies of each lane's own run:
+
+| unit | cells | macros | cell area | macro area | worst setup slack (ps) |
+|---|---|---|---|---|---|
+| bgn_reg | 23,344 | 15 | 3,013.6 | 4,127.8 | +418.0 |
+| bgn_cmd | 197,654 | 144 | 22,875.7 | 33,022.7 | -791.3 |
+| bgn_pwr | 122 | 0 | 17.6 | 0.0 | +1,670.6 |
+| bgn_syn | 129,799 | 0 | 15,311.7 | 0.0 | +1,332.5 |
+| bgn_hdd | 349,301 | 42 | 40,028.2 | 9,631.6 | +501.2 |
+| bgn_dma | 517,776 | 84 | 73,611.5 | 6,320.7 | +936.7 |
+| bgn_enc | 265,598 | 4 | 31,118.3 | 917.3 | +947.5 |
+| bgn_sch, with 16 v2c and 16 variable-node lanes | 1,039,196 | 659 | 131,051.9 | 178,413.6 | -421.2 |
+| bgn_cnu, 16 lanes | 3,450,911 | 128 | 472,696.3 | 35,224.1 | +865.8 |
+| bgn_llr | 208,787 | 0 | 25,719.4 | 0.0 | +708.7 |
+| one bgn_cnu_lane | 215,681 | 8 | 29,543.4 | 2,201.5 | +865.8 |
+| one bgn_sch_v2c_lane | 11,956 | 0 | 1,585.0 | 0.0 | +665.4 |
+| one bgn_sch_vnu_lane | 28,357 | 0 | 3,671.8 | 0.0 | +669.2 |
+| instance | 6,182,502 | 1,076 | 815,446.9 | 267,657.8 | -791.3 |
+
+The slack of a unit is that of the worst path ending in it. Synthesis is before placement and without wire load, the reset distribution is not timed, and paths that enter or leave a lane are cut at the lane's ports (see the synthesis note). The whole instance has not been placed and routed.
 
 ## Documents
 
@@ -121,11 +135,17 @@ Unit synthesis is before placement and without wire load (see the synthesis note
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The model's ems_decode stops at 0 iterations when the demapped decisions already form a codeword, where the specification tests the hard plane. The two differ only for a die table whose sign disagrees with the hard bit. The job model reruns such a decode, and the scheduler testbench avoids such tables.
 - The variable-node update's own testbench runs 4 lanes, because its flat 16-lane Verilator build does not finish in time. The 16-lane unit runs in the scheduler and top-level tests through the lane library.
-- The whole-instance synthesis (make synth-top) has been run once, on the instance without the soft engine. Its worst setup slack (-68.7 ns, -67.6 ns with recovery checks left out) comes from the synchronized reset, an unbuffered net of 11,592 loads before placement that also reaches data pins through the clock-enable and clear logic, so the data-path slack of the instance is not established and no path was pipelined from this run. make synth-sch and the whole-instance synthesis with the soft engine have not been run. A hand count puts the v2c and variable-node lanes at about 520,000 cells, on top of 16 CNU lanes of about 207,000 cells and bgn_llr at about 205,000, so the soft engine is far above the 40,000-cell layout limit. The fast-path synthesis figure predates the check counts.
+- The instance misses 400 MHz at the slow corner before placement after two runs of make synth-top. The first run (before any fix) had -4,093.5 ps in bgn_sch and -797.5 ps in bgn_dma. Both paths were fixed in the RTL with registers per bank and per lane in front of the macros, and the scheduler alone then met +833.6 ps (make synth-sch) and the output path +1,017.8 ps (make synth-dma). The second run has -791.3 ps in bgn_cmd and -421.2 ps in bgn_sch. The bgn_cmd path starts at the fast path's page read address (the adder after its last register), crosses into the page decode of bgn_cmd and the collision compare of the two-port wrapper and ends at a page macro's write address. The bgn_sch path runs from a read-column register with 68 loads through the posterior body address adders and the collision compare into a body macro's write address. On both, three nets each drive 16 to 68 loads unbuffered (about 500 to 600 ps apiece), because ABC does not see the load of a macro pin or of a port of a kept unit. The fix is to register the fast path's page and column separately and decode them in bgn_cmd after a register, and to register the body write address after the adders, or to place and buffer the design. Neither was run.
+- The collision compare of the two-port macro wrapper was added after the scheduler's own synthesis, so make synth-sch (+833.6 ps) does not include it.
+- Paths that enter or leave a lane (the first-touch posterior select into the v2c lanes, the coefficient inverse ahead of the variable-node lanes, the variable-node outputs into the memory write selects, the CNU lane ports) are cut at the black boxes of make synth-top and not timed end to end.
+- The synchronized reset is not timed: paths through the nets that drive asynchronous set and reset pins (38,010 pins) are false paths in the synthesis timing, also where the net enters clear and enable logic.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
-- make test-sch-long (scheduler random traffic on several seeds) has not run on the final RTL.
+- make test-sch-long (scheduler random traffic, three seeds, outside CI) passed on the final scheduler RTL. Its seed 0x524e4432 had failed on an assertion of the write-back alignment that compared against a sample taken before a reset; the assertion now starts once its window lies after reset.
 - make pnr, the gate-level check from X, coverage and the SymbiYosys proofs of the tag tracker and the Q-channel are not built.
-- The RAM macro tiling used by synthesis has been synthesized but never simulated.
+- The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
+- Every tiled two-port RAM carries the one-entry collision buffer, also where the unit never reads and writes one word in a cycle. In bgn_cmd the eight read pages gain about 9,300 flip-flops for it (124,661 to 197,500 cells in make synth-cmd). No assertion tells the RAMs that never collide apart from those that do, so the buffer was not made optional.
+- test-sch did not notice the collision fault of the earlier two-port wrapper: built with macros and that wrapper, odd_codes read random data 252 times in the posterior banks and still passed. Whether those reads are unused or the test cannot see a corrupted posterior was not found out.
+- The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
 - Of the 34 mutants in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 32 are killed by their tests. M01 (check-node unit) and M32 (scheduler) survive and are waived with their reasons in `dv/mutants/waivers.tsv`; neither is proved equivalent with eqy.
-- `.ci/run` took 28.6 minutes on 8 cores: lint (4.6), elab (7.5) and test (15.5) side by side, then the mutant table (13.0). Lint, test and elab together are above the ten-minute aim. It has not been timed on a two-core machine. The soft and random top-level groups dominate test, because the top model with the soft engine simulates at about 1,500 cycles a second.
+- `.ci/run` on a clean clone took 30.8 minutes on 8 cores while a whole-instance synthesis and other builds shared the machine: lint (5.2), elab (4.9) and test (19.0) side by side, then the mutant table (11.7). That is above the 30 minutes allowed on 8 cores, and lint, test and elab together are above the ten-minute aim. The run used 144 minutes of processor time and has not been timed on a two-core machine. The soft and random top-level groups dominate test, because the top model with the soft engine simulates at about 1,500 cycles a second.
