@@ -80,7 +80,13 @@ run_one() {
   fi
   echo "$id $unit: $verdict$where, $((SECONDS - start)) s" > "$dir/verdict"
 }
-export -f run_one
+# A copy's tree and build take most of a gigabyte, so only its logs and verdict are kept
+run_and_clean() {
+  run_one "$@"
+  local dir=$work/$1
+  rm -rf "$dir/build" "$dir/rtl" "$dir/dv" "$dir/syn" "$dir/Makefile"
+}
+export -f run_one run_and_clean
 export work table model lanes model_jobs
 
 # Rows on the top-level model go first, because they take longest.
@@ -88,7 +94,7 @@ tail -n +2 "$table" | awk -F'\t' '{ print ($9 ~ /^test-top/ ? 0 : 1) "\t" $0 }' 
 while IFS=$'\t' read -r id unit file line kind op old new test; do
   [ "$want" = "  " ] || [[ "$want" == *" $unit "* ]] || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$new" "$test" "$old"
-done | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$@"' _
+done | xargs -0 -n 7 -P "$parallel" bash -c 'run_and_clean "$@"' _
 
 killed=0 survived=0 waived=0 other=0
 for v in "$work"/*/verdict; do
