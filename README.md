@@ -148,4 +148,4 @@ The slack of a unit is that of the worst path ending in it. Synthesis is before 
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
 - Of the 34 mutants in `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 32 are killed by their tests. M01 (check-node unit) and M32 (scheduler) survive and are waived with their reasons in `dv/mutants/waivers.tsv`; neither is proved equivalent with eqy.
-- `.ci/run` on a clean clone took 30.8 minutes on 8 cores while a whole-instance synthesis and other builds shared the machine: lint (5.2), elab (4.9) and test (19.0) side by side, then the mutant table (11.7). That is above the 30 minutes allowed on 8 cores, and lint, test and elab together are above the ten-minute aim. The run used 144 minutes of processor time and has not been timed on a two-core machine. The soft and random top-level groups dominate test, because the top model with the soft engine simulates at about 1,500 cycles a second.
+- `.ci/run` on a clean clone took 31.3 minutes on an otherwise idle 8-core machine: lint (4.3), elab (4.3) and test (18.8) side by side, then the mutant table (12.5). That is above the 30 minutes allowed on 8 cores, and lint, test and elab together are above the ten-minute aim. The run used about 155 minutes of processor time and has not been timed on a two-core machine. The soft and random top-level groups dominate test, because the top model with the soft engine simulates at about 1,500 cycles a second. Each mutant copy now keeps only its logs, so a run leaves about 3 GB in the build folder instead of about 25 GB.
