@@ -73,6 +73,7 @@ $(foreach lane,$(LANE_MODULES),$(eval $(call lane_rule,$(lane))))
 
 # Each unit's fragment appends to these.
 TEST_TARGETS  :=
+REGRESS_TARGETS :=
 LINT_BUILDS   :=
 ELAB_TOPS     :=
 MUTANT_UNITS  :=
@@ -87,11 +88,15 @@ include $(filter-out dv/model/model.mk,$(sort $(wildcard dv/*/*.mk syn/*.mk)))
 MODEL_TARGETS := $(patsubst TEST_MODEL_%,model-%,$(filter TEST_MODEL_%,$(.VARIABLES)))
 $(foreach target,$(MODEL_TARGETS),$(eval $(target): $(TEST_MODEL_$(target:model-%=%))))
 
-.PHONY: all lint test elab mutants clean $(TEST_TARGETS) $(MODEL_TARGETS)
+.PHONY: all lint test elab mutants regress clean $(TEST_TARGETS) $(MODEL_TARGETS)
 all: lint test elab
 
 test: $(TEST_TARGETS)
 	@echo "test: $(words $(TEST_TARGETS)) test targets passed"
+
+# Long random runs, outside CI
+regress: $(REGRESS_TARGETS)
+	@echo "regress: $(words $(REGRESS_TARGETS)) targets passed"
 
 # LINT: every shipped build, as top:filelist pairs
 # Each pair is its own target, numbered, so that the pairs run in parallel under make -j.

@@ -44,9 +44,10 @@ test-sch: $(SCH_TB_BIN)
 	  || { echo "test-sch: no test named $$t"; exit 1; }; done
 	$(call sch_tb_run,$(call sch_tb_entries,$(SCH_TB_TESTS)),test-sch)
 
-# Random traffic on several seeds, outside CI
+# Random traffic on several seeds, in make regress
 test-sch-long: $(SCH_TB_BIN)
 	$(call sch_tb_run,$(call sch_tb_entries,random),test-sch-long)
 
 TEST_TARGETS += test-sch
+REGRESS_TARGETS += test-sch-long
 TEST_MODEL_test-sch := $(SCH_TB_BIN)

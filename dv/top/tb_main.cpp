@@ -29,7 +29,6 @@ int main(int argc, char** argv) {
 
   const std::string name = plusarg(argc, argv, "test");
   const std::string seed = plusarg(argc, argv, "seed");
-  const std::string soft = plusarg(argc, argv, "soft_engine");
   const tb::TestInfo* test = nullptr;
   for (const auto& t : tb::all_tests())
     if (name == t.name) test = &t;
@@ -45,8 +44,6 @@ int main(int argc, char** argv) {
   std::string reason;
   try {
     env.reset(new tb::Env(name, seed_name, argc, argv));
-    env->soft_engine = soft != "0";
-    env->encoder = plusarg(argc, argv, "encoder") != "0";
     env->trace = !plusarg(argc, argv, "trace").empty();
     test->run(*env);
 

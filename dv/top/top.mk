@@ -6,11 +6,8 @@ TOP_SIM      := $(TOP_SIM_DIR)/Vbgn_top
 TOP_SRCS     := $(sort $(wildcard $(TOP_DIR)/*.cpp))
 TOP_DEPS     := $(TOP_SRCS) $(wildcard $(TOP_DIR)/*.h) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh)
 
-# The soft-engine and encoder groups need those units in the top's file lists.
-TOP_SOFT     := $(if $(shell grep -s 'rtl/sch/' rtl/bgn_top.f),1,0)
-TOP_ENC      := $(if $(shell grep -s 'rtl/enc/' rtl/bgn_top.f),1,0)
 TOP_TIMEOUT  ?= 1800
-TOP_PLUSARGS := +verilator+rand+reset+2 +soft_engine=$(TOP_SOFT) +encoder=$(TOP_ENC)
+TOP_PLUSARGS := +verilator+rand+reset+2
 
 $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
 	@for f in $(TOP_FLISTS); do test -f $$f || { echo "top-level testbench: file list $$f not found"; exit 1; }; done
@@ -22,11 +19,18 @@ $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
 	  $(abspath $(TOP_SRCS)) > $(TOP_SIM_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(TOP_SIM_DIR)/build.log; exit 1; }
 
-# Runs every test:seed pair of a group, one process each, TOP_PAR at a time, and fails on any failure.
+# CI AND REGRESSION SPLIT
+# These test:seed entries run only in make regress. Every feature they exercise keeps
+# another seed or test in make test.
+TOP_REGRESS  ?= random_traffic:seed_mixed_codes random_traffic:seed_tag_churn random_traffic:seed_abort_rain \
+                random_reset:seed_reset_drizzle random_soft:seed_soft_churn random_soft_reset:seed_soft_reset_rain
+
+# Runs every test:seed pair that the command $(1) prints, one process each, TOP_PAR at a time,
+# and fails on any failure or on an empty list.
 TOP_PAR      ?= 4
-define top_group
+define top_run
 	@mkdir -p $(BUILD)/$(2) && rm -f $(BUILD)/$(2)/*.rc
-	@list=$$($(TOP_SIM) +list=$(1)) || { echo "$(2): no tests in group $(1)"; exit 1; }; \
+	@set -o pipefail; list=$$($(1)) && [ -n "$$list" ] || { echo "$(2): no tests to run"; exit 1; }; \
 	printf '%s\n' $$list | xargs -P $(TOP_PAR) -I{} sh -c \
 	  'entry={}; test=$${entry%%:*}; seed=$${entry#*:}; log=$(BUILD)/$(2)/$$test.$$seed; \
 	   timeout $(TOP_TIMEOUT) $(TOP_SIM) $(TOP_PLUSARGS) +test=$$test +seed=$$seed > $$log.log 2>&1; \
@@ -40,6 +44,10 @@ define top_group
 	[ $$fail -eq 0 ] || { echo "$(2): failures, logs in $(BUILD)/$(2)"; exit 1; }
 endef
 
+# Entries of a group less those kept for make regress
+top_skip = awk -v skip="$(TOP_REGRESS)" 'BEGIN { n = split(skip, entry, " "); for (i = 1; i <= n; i++) out[entry[i]] = 1 } !($$0 in out)'
+top_group = $(call top_run,$(TOP_SIM) +list=$(1) | $(top_skip),$(2))
+
 .PHONY: test-top test-top-random test-top-soft test-top-encode perf-fast perf-soft perf-power
 test-top: $(TOP_SIM)
 	$(call top_group,directed,test-top)
@@ -48,28 +56,31 @@ test-top-random: $(TOP_SIM)
 	$(call top_group,random,test-top-random)
 
 test-top-soft: $(TOP_SIM)
-	@[ $(TOP_SOFT) -eq 1 ] || { echo "test-top-soft: the soft engine is not in the top's file lists"; exit 1; }
 	$(call top_group,soft,test-top-soft)
 
 test-top-encode: $(TOP_SIM)
-	@[ $(TOP_ENC) -eq 1 ] || { echo "test-top-encode: the encoder is not in the top's file lists"; exit 1; }
 	$(call top_group,encode,test-top-encode)
 
 perf-power: $(TOP_SIM)
-	@[ $(TOP_SOFT) -eq 1 ] || { echo "perf-power: the soft engine is not in the top's file lists"; exit 1; }
 	$(call top_group,power,perf-power)
 
 perf-fast: $(TOP_SIM)
 	$(call top_group,perf,perf-fast)
 
 perf-soft: $(TOP_SIM)
-	@[ $(TOP_SOFT) -eq 1 ] || { echo "perf-soft: the soft engine is not in the top's file lists"; exit 1; }
 	$(call top_group,perf_soft,perf-soft)
 
-TEST_TARGETS += test-top test-top-random perf-fast
-ifeq ($(TOP_ENC),1)
-TEST_TARGETS += test-top-encode
-endif
-ifeq ($(TOP_SOFT),1)
-TEST_TARGETS += test-top-soft perf-soft perf-power
-endif
+# The top model is the longest build of make test, so its targets come first
+TEST_TARGETS := test-top test-top-random perf-fast test-top-encode test-top-soft perf-soft perf-power $(TEST_TARGETS)
+
+# REGRESSION
+# Fails on an entry that no group lists
+top_regress_list = listed=$$(for group in $(TOP_GROUPS); do $(TOP_SIM) +list=$$group; done); \
+  for entry in $(TOP_REGRESS); do printf '%s\n' $$listed | grep -qxF $$entry \
+    || { echo "regress-top: no group lists $$entry" >&2; exit 1; }; echo $$entry; done
+
+.PHONY: regress-top
+regress-top: $(TOP_SIM)
+	$(call top_run,$(top_regress_list),regress-top)
+
+REGRESS_TARGETS += regress-top

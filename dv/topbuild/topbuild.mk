@@ -26,7 +26,7 @@ endif
 # make test-top-named TOP_TESTS=registers,abort_stages runs those tests with every seed they list.
 # A name that no group lists fails the run.
 TOP_TESTS  ?=
-TOP_GROUPS := directed random perf $(if $(filter 1,$(TOP_ENC)),encode) $(if $(filter 1,$(TOP_SOFT)),soft perf_soft power)
+TOP_GROUPS := directed random perf encode soft perf_soft power
 comma      := ,
 
 .PHONY: test-top-named
