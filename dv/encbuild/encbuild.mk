@@ -1,3 +1,3 @@
-# Encoder and its read engine: lint and elaboration builds.
-LINT_BUILDS += bgn_enc:rtl/enc/enc_lint.f bgn_dma_rd:rtl/enc/enc_lint.f
-ELAB_TOPS   += bgn_enc:rtl/enc/enc_lint.f
+# Encoder lint build. The read engine is linted inside bgn_dma, and the top's elab
+# covers the encoder, which bgn_top holds without parameter overrides.
+LINT_BUILDS += bgn_enc:rtl/enc/enc_lint.f

@@ -1,19 +1,10 @@
 # SCHEDULER DATAPATH UNITS
-# sch_dp.f lists only these units, so the lint list that adds the shared
-# primitives is written into the build folder.
+# The three units are linted inside bgn_sch, which holds them without parameter overrides.
 SCHDP_DIR    := $(BUILD)/schdp
-SCHDP_LINT_F := $(SCHDP_DIR)/sch_dp_lint.f
 SCHDP_RTL    := rtl/sch/sch_dp.f rtl/sch/sch_dp_chk.f $(wildcard rtl/sch/bgn_sch_v2c*.v rtl/sch/bgn_sch_vnu*.v \
                 rtl/sch/bgn_sch_syn*.v rtl/sch/bgn_sch_v2c*.sv rtl/sch/bgn_sch_vnu*.sv rtl/sch/bgn_sch_syn*.sv \
                 rtl/common/*.v rtl/include/*.vh)
 SCHDP_TB_HDR := dv/schdp/tb_schdp.h dv/model/ems.h dv/model/gf64.h
-
-$(SCHDP_LINT_F): rtl/sch/sch_dp.f
-	@mkdir -p $(@D)
-	printf -- '-f rtl/common/common.f\n-f rtl/sch/sch_dp.f\n' > $@
-
-lint: $(SCHDP_LINT_F)
-LINT_BUILDS += bgn_sch_v2c:$(SCHDP_LINT_F) bgn_sch_vnu:$(SCHDP_LINT_F) bgn_sch_syn:$(SCHDP_LINT_F)
 
 # Build of one unit: top, testbench source, lanes
 define SCHDP_BUILD
