@@ -29,9 +29,13 @@ run_one() {
   if [ -f "$model/libbgnmodel.a" ]; then
     mkdir -p "$dir/build" && cp -a "$model" "$dir/build/"
   fi
-  # So do the lane libraries, which make rebuilds when the mutant touches their sources
+  # So do the lane libraries, which make rebuilds when the mutant touches their sources.
+  # Only the library and its stub are copied, because the rest of a lane folder (mostly
+  # precompiled headers) is some 140 MB that no build of the copy reads.
   for lane in "$lanes"/lane-*; do
-    [ -d "$lane" ] && mkdir -p "$dir/build" && cp -a "$lane" "$dir/build/"
+    [ -d "$lane" ] || continue
+    mkdir -p "$dir/build/${lane##*/}"
+    cp -a "$lane"/lib*.a "$lane"/*.sv "$dir/build/${lane##*/}/"
   done
 
   # LOCATE THE LINE
