@@ -19,7 +19,7 @@ Plan review
      - One hard job followed by silence. Its decisions reached an output slot only during the next job's initialization pass, so it never completed, its page stayed held and the fast path never went idle. A 36-column job followed by an 8-column job could not carry its output either.
      - high
      - The output pass starts as soon as a decode ends and merges with the next initialization pass only when a job is waiting. The fast path counts as idle only once its output is in a slot.
-     - Top-level directed tests (make test-top): single job then silence, 36-column job then 8-column job.
+     - Top-level directed tests single_job_idle (one job then silence) and wide_then_narrow (36-column and 8-column codes back to back), make test-top.
    * - 2
      - First-touch flags kept per column. Group 0's read of column j set the flag, so groups 1 to 11 read posterior memory that the codeword never wrote.
      - high
@@ -29,7 +29,7 @@ Plan review
      - An abort header for an active tag was dropped as a duplicate, and an abort for an idle tag was accepted as a job and took the tag.
      - high
      - An abort header is a command. It takes no tag check, tracker entry, page or completion.
-     - Top-level directed tests (make test-top): abort at every stage and for an idle tag, each followed by a job on the same tag.
+     - Top-level directed test abort_stages (make test-top): abort at every stage and for an idle tag, each followed by a job on the same tag.
    * - 4
      - The soft token was held while the soft queue was not empty, so two instances with steady fallbacks never released it.
      - high
@@ -39,7 +39,7 @@ Plan review
      - The power arithmetic divided by 864 cycles per codeword while a never-idle source delivers one every 289 cycles, which leaves less than one EMS iteration per fallback.
      - medium
      - The power test's stream is one default codeword every 819 cycles (2.0 GB/s of 4,096-byte sectors), and the full command-rate figure is reported beside it. The output pass runs under the output path's own enable.
-     - Not built yet (power test needs the soft engine).
+     - Top-level power test power_share (make perf-power): SOFT_CYCLES at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, and the same figure at the full command rate. output_share and output_enable_drop (make perf-power) check that the output pass runs under the output path's enable.
    * - 6
      - An abort of the next codeword while the previous one's write-backs were in flight cleared the whole soft engine, so the previous codeword was judged on stale syndromes.
      - high
@@ -49,27 +49,27 @@ Plan review
      - Reset with read bursts and write data outstanding. Old read beats arrived as a new job's data and new W beats paired with old AW addresses.
      - high
      - ``rst_n`` is also the interface reset of the stream and AXI ports, and the far side drops in-flight transfers with it.
-     - Top-level directed test (make test-top): reset with write bursts outstanding, then new jobs against the model. Resets with read bursts outstanding in the random group (make test-top-random) and in the encoder unit test (make test-enc).
+     - Top-level directed test reset_mid_traffic (make test-top): reset with write bursts outstanding, then new jobs against the model. Resets with read bursts outstanding in reset_encode (make test-top-encode), in random_reset (make test-top-random) and in the encoder unit test (make test-enc).
    * - 8
      - QREQn falls in the cycle a header is accepted. The accept logic saw an empty tracker and stopped the instance with a live tag.
      - high
      - The command port closes at the next header boundary and the accept is decided a cycle later on registered state, denied if a header was taken or TVALID is high.
-     - Bound checker of the power unit, top-level directed test of QREQn falling with a header offered (make test-top). SymbiYosys proof not built yet.
+     - Bound checker of the power unit and the top-level directed test qchannel_header (make test-top), which lets QREQn fall with a header offered. SymbiYosys proof not built yet.
    * - 9
      - User data is the 4,096-byte sector, so 250 MB/s needs 6,553 cycles per codeword, and an exposed layer turnaround gives 6,860.
      - high
      - Budgets use 4,096 bytes. A per-(column, group) scoreboard, alternating column direction and a default code whose first two groups of each layer do not depend on the last groups of the previous layer hide the turnaround.
-     - Model test of the default code's turnaround rule (make test-model). Soft throughput test (make perf-soft), failing above 6,553 cycles per codeword.
+     - Model test test_code checks the default code's turnaround rule (make test-model). Soft throughput test perf_soft (make perf-soft) fails above 6,553 cycles per codeword.
    * - 10
      - Column-parity banking on a degree-31 layer gives 32 accesses in 31 cycles to one half, so the write backlog grows without bound.
      - medium
      - The posterior and c2v memories are built on the two-port RAM wrapper (one read and one write port per bank), so a read and a write of one bank never compete and no padding, paired stalls or write buffer are needed. The cost is a larger macro count than the one-port split, which is listed as a known issue.
-     - Soft throughput test at one edge a cycle (make perf-soft, make test-sch throughput) and the soft tests on odd codes of odd layer degree (make test-top-soft soft_odd_codes, make test-sch odd_codes).
+     - Soft throughput at one edge a cycle in perf_soft (make perf-soft) and in the scheduler test throughput (make test-sch), and soft decodes on odd codes of odd layer degree in soft_odd_codes (make test-top-soft) and odd_codes (make test-sch).
    * - 11
      - c2v messages were stored with all 16 entries per edge (2.74 Mbit), not in the required compressed form.
      - medium
      - Per-check records of 16 symbols and 15 saturating 3-bit cost increments (141 bits). The model uses the same format bit for bit.
-     - Model tests of compression (make test-model) and the width study (make widths).
+     - Model test test_ems_check, compression round trips (make test-model). The width study (make widths) is run by hand, outside CI and make regress.
 
 Second review
 -------------
@@ -87,12 +87,12 @@ Second review
      - With a lower staircase the last parity column has weight 1. Any two symbols of a layer 0 check that cancel each other, plus the two private p1 symbols of their layer 1 checks, form a 4-symbol codeword, whatever the coefficients, and the default code has millions of them.
      - high
      - The parity block may be full (all four entries nonzero), solved by rotate, scale and add steps, with an invertibility check in the loader. The default code uses the full form, so every column has weight 2 and the code has 12,288 edges.
-     - Model tests of the default code's structure and of encoding in both forms (make test-model), and the galois check (make test-galois).
+     - Model tests test_code (the default code's structure) and test_encode (encoding in both forms), make test-model, and the galois checks (make test-galois and make test-galois-enc).
    * - 13
      - An aborted or timed-out encode job leaves read data outstanding on the shared read ID. The next encode job takes it as its own sector, and the aborted frame has no TLAST.
      - high
      - An aborted encode job accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job start.
-     - Rule in the interface specification (Encoder stream). Encoder unit test with aborts and timeouts before and after reads (make test-enc), and encode aborts in the top-level random group (make test-top-random).
+     - Rule in the interface specification (Encoder stream). Encoder unit test with aborts and timeouts before and after reads (make test-enc), and encode jobs aborted at random in random_traffic (make test-top-random).
    * - 14
      - The next layer's decision writes reach the output slot before the early-stop test of the previous layer returns, so a good codeword can fail its CRC, or a wrong one can pass with a nonzero syndrome.
      - high
@@ -102,4 +102,4 @@ Second review
      - The loader accepted only multiples of 16 for Z, 11 of the 161 sizes the requirements allow, and the soft engine's banking could not serve a wrapping window of any other size.
      - medium
      - Every Z from 32 to 192 is legal. The fast path, the command unit and the output path handle any Z. The soft engine will mask the unused lanes of the last group, split a wrapping window that hits a bank twice into two slots, and track three source groups in its scoreboard.
-     - Top-level tests with Z not a multiple of 16 (make test-top), and soft decodes on Z = 100 and Z = 37 with 4 to 36 columns (make test-top-soft, soft_odd_codes).
+     - Top-level directed test odd_z (make test-top), and soft decodes on Z = 100 and Z = 37 with 4 to 36 columns in soft_odd_codes (make test-top-soft).

@@ -70,23 +70,23 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
    * - ``make test-top-soft``
      - soft
      - the soft tests below: every soft and fallback outcome on the default code and on odd codes, first touch, aborts, timeout, withheld token, the layer 0 stop case, demapper ties, and random traffic with soft jobs
-     - built, needs the soft engine
+     - built
    * - ``make perf-soft``
      - perf_soft
      - soft jobs on the default code, early stop disabled (8 iterations every codeword), command source never idle, DRAM at random latency, token granted at once. It prints cycles per codeword and MB/s of 4,096-byte sectors at 400 MHz and fails above 6,553 cycles per codeword.
-     - built, needs the soft engine
+     - built
    * - ``make test-top-encode``
      - encode
      - encoder stream against the model, a read error marks the frame bad, loopback of encoded words through the fast path
-     - built, needs the encoder
+     - built
    * - ``make perf-power``
      - power
      - the power tests below: the idle drop of every clock enable, every enable off while stopped, and SOFT_CYCLES at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, with the same figure at the full command rate
-     - built, needs the soft engine
+     - built
 
 The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
 
-``test-top``, ``test-top-random`` and ``perf-fast`` are in ``make test``. The soft, encoder and power groups and ``perf-soft`` join it once those units are in ``rtl/bgn_top.f``, and until then their targets fail with a message saying so. Encode and soft headers are tested only in those groups, since the parser of a top without the unit reports them as unknown opcodes.
+Every group above is in ``make test``. The long random seeds named in ``TOP_REGRESS`` run only in ``make regress`` (see CI and regression below).
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -219,7 +219,7 @@ The testbench counts the cover points below and prints them at the end of each t
      - built
    * - read_error_response
      - an R response with an error
-     - built, needs the encoder
+     - built
    * - completion_stalled
      - a completion waiting for TREADY
      - built
@@ -252,7 +252,7 @@ The testbench counts the cover points below and prints them at the end of each t
      - built
    * - reset_with_reads_outstanding
      - reset with read bursts open
-     - built, needs the encoder
+     - built
    * - reset_with_frame_open
      - reset inside a command frame
      - built
@@ -264,7 +264,7 @@ The testbench counts the cover points below and prints them at the end of each t
      - built
    * - token_granted
      - a soft token granted
-     - built, needs the soft engine
+     - built
 
 Results
 -------
@@ -282,10 +282,33 @@ On the top with the command unit, register file, power unit, fast path, syndrome
 
 Building the simulator takes about 6 minutes with two compile jobs.
 
+CI and regression
+-----------------
+
+CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses, runs ``make lint``, ``make elab`` and ``make test`` side by side and then ``make mutants``, and ends with a line ``N passed, N failed`` over those four targets. A target that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test and the mutant copies use half the cores but never fewer than two make jobs, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
+
+The run must finish in under 100 minutes on two cores and under 30 minutes on eight.
+
+Long random runs are in ``make regress`` instead, which is not part of CI. Every random test keeps its first seed in ``make test``, and the seeds differ only in their random stream, so every feature of the random traffic stays in CI:
+
+=====================  ==================================================  ==============================================
+test                   seeds in ``make regress``                           kept in ``make test``
+=====================  ==================================================  ==============================================
+random_traffic         seed_mixed_codes, seed_tag_churn, seed_abort_rain   seed_busy_ports (``make test-top-random``)
+random_reset           seed_reset_drizzle                                  seed_reset_storm (``make test-top-random``)
+random_soft            seed_soft_churn                                     seed_soft_mix (``make test-top-soft``)
+random_soft_reset      seed_soft_reset_rain                                reset_soft (``make perf-power``) and first_touch (``make test-top-soft``) for resets around soft decodes, random_soft seed_soft_mix for soft traffic
+scheduler random       every seed of ``make test-sch-long``                the directed scheduler tests (``make test-sch``)
+=====================  ==================================================  ==============================================
+
+``make regress`` fails on a seed that no group lists.
+
+Lint and elab each check a module once at the parameters it has in bgn_top. The units that bgn_top holds without parameter overrides (bgn_reg, bgn_dma, bgn_enc, bgn_hdd and bgn_syn) have no elab run of their own, because the top's elab flattens them with the same checks. The lanes are black boxes in the top's elab and are elaborated alone. The lint builds of bgn_dma_rd, bgn_cnu_lane, bgn_sch_v2c, bgn_sch_vnu and bgn_sch_syn were dropped, because each module is linted unchanged inside bgn_dma, bgn_cnu or bgn_sch.
+
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows run in parallel (``MUTANT_JOBS``, half the cores by default), and the copies share one ccache, so a mutant recompiles only the generated files that its line changes. The reference model library is copied from the main build rather than rebuilt.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows run in parallel (``MUTANT_JOBS``, half the cores by default), and the copies share one ccache, so a mutant recompiles only the generated files that its line changes. The reference model library is copied from the main build rather than rebuilt, and so are the lane libraries with their stubs. A copy rebuilds a lane library only when its mutant touches the lane sources.
 
 The last column of a row names a make target, optionally followed by make variable settings. A top-level row can name single tests, for example ``test-top-named TOP_TESTS=registers,abort_stages``, which runs those tests with every seed that their groups list. A name that no group lists fails the run.
 
