@@ -132,6 +132,7 @@ class Env {
     clear_inputs();
     top_->eval();
   }
+  ~Env() { top_->final(); }
 
   Knobs knobs;
   Code codes[kCodes];

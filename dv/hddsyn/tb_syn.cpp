@@ -304,6 +304,7 @@ int main(int argc, char** argv) {
     std::printf("not every page and stream was answered, or too few erased or zero pages\n");
     ++errors;
   }
+  top->final();
   std::printf(errors ? "FAIL\n" : "PASS\n");
   return errors ? 1 : 0;
 }

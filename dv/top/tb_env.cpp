@@ -27,12 +27,14 @@ Env::Env(const std::string& test, const std::string& seed_name, int argc, char**
       token(*this),
       qchannel(*this),
       sb(*this),
+      coverage(*this),
       test_(test) {
   rng.seed(seed_of(seed_name));
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   context->randSeed(static_cast<int>(seed_of(seed_name) & 0x7FFFFFFF));
   top.reset(new Vbgn_top(context.get(), "top"));
+  coverage.attach(*context);
   reset_regs(regs);
   top->clk = 0;
   top->test_en = 0;
@@ -135,6 +137,7 @@ void Env::tick() {
   token.sample(*top);
   qchannel.sample(*top);
   for (auto& monitor : monitors) monitor();
+  coverage.sample(*top);
   if (rst_n_ && edges_since_release_ >= 2) check_levels();
 
   // EDGE
@@ -522,7 +525,7 @@ int Env::raw_header(int op, int tag, int code, int data_beats) {
 
 void Env::apb_abort(int target_tag) {
   write_reg(kRegAbort, target_tag);
-  sb.on_abort(target_tag);
+  sb.on_abort(target_tag, true);
 }
 
 Frame Env::build_frame(const Job& job, const Shape& shape) {

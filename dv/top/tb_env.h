@@ -12,6 +12,7 @@
 #include "code.h"
 #include "job.h"
 #include "tb_bus.h"
+#include "tb_cover.h"
 #include "tb_regs.h"
 #include "tb_score.h"
 #include "verilated.h"
@@ -127,9 +128,9 @@ class Env {
   // Per-cycle checks that tests add
   std::vector<std::function<void()>> monitors;
 
-  // Cover points, printed at the end of a test
-  std::map<std::string, uint64_t> covers;
-  void cover(const char* name) { ++covers[name]; }
+  // Cover bins, printed at the end of a test
+  Coverage coverage;
+  void cover(const char* name) { coverage.hit(name); }
 
  private:
   void check_reset_quiet();

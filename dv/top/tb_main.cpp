@@ -69,7 +69,7 @@ int main(int argc, char** argv) {
   std::printf("%s %s %s: %llu cycles, %llu completions, %.1f s%s%s\n", passed ? "PASS" : "FAIL", name.c_str(),
               seed_name.c_str(), cycles, completions, seconds, passed ? "" : "\n  ", reason.c_str());
   if (env)
-    for (const auto& cover : env->covers)
-      std::printf("  cover %s %llu\n", cover.first.c_str(), static_cast<unsigned long long>(cover.second));
+    for (const auto& bin : env->coverage.bins())
+      if (bin.second) std::printf("  cover %s %llu\n", bin.first.c_str(), static_cast<unsigned long long>(bin.second));
   return passed ? 0 : 1;
 }

@@ -96,8 +96,9 @@ void Scoreboard::on_header(int id, uint64_t cycle) {
     fail(job, "accepted as a well-formed job but the test gave no expected result");
 }
 
-void Scoreboard::on_abort(int tag) {
+void Scoreboard::on_abort(int tag, bool by_apb) {
   const int id = active_[tag];
+  env_.coverage.on_abort(id < 0 ? nullptr : &jobs_[id], by_apb);
   if (id < 0) {
     env_.cover("abort_idle_tag");
     ++abort_ign_min;
@@ -229,6 +230,7 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
   }
   if (job.aborts && !stopped) env_.cover("abort_lost_to_completion");
   if (dup_cycle_[tag] == cycle) env_.cover("duplicate_at_completion");
+  env_.coverage.on_completion(job, status, path, crc, iterations);
   last_done_[tag] = cycle;
   job.state = Job::kDone;
   job.done_cycle = cycle;

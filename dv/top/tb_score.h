@@ -52,6 +52,9 @@ struct Job {
   std::vector<uint8_t> written;
   bool enc_frame = false;
   bool enc_bad = false;
+  const char* abort_stage = nullptr;  // stage when the first abort landed
+  const char* limit_stage = nullptr;  // stage when the cycle limit ran out
+  bool abort_by_apb = false;
   uint64_t completion = 0;
   int status_seen = -1;
   int path_seen = -1;
@@ -74,7 +77,7 @@ class Scoreboard {
 
   // Events seen at a clock edge, in this order within one edge.
   void on_header(int id, uint64_t cycle);
-  void on_abort(int tag);
+  void on_abort(int tag, bool by_apb = false);
   void on_completion(uint64_t word, uint64_t cycle);
   void on_aw(uint64_t address, int beats);
   void on_write_byte(uint64_t address, uint8_t value);

@@ -1,0 +1,49 @@
+# COVERAGE
+# make coverage reruns the simulation test targets with every model rebuilt for line and user
+# coverage under build/cov, merges the data files and reports per unit. COVERAGE=1 is set only
+# inside that run.
+COV_BUILD   := $(BUILD)/cov
+COV_DATA    := $(COV_BUILD)/data
+COV_MERGED  := $(COV_BUILD)/merged.dat
+COV_PAR     ?= 2
+COV_FLAGS   := --coverage-line --coverage-user
+COV_TESTS    = $(filter-out test-model test-galois,$(TEST_TARGETS))
+
+ifeq ($(COVERAGE),1)
+VFLAGS_LIB += $(COV_FLAGS)
+VFLAGS     += $(COV_FLAGS) $(abspath dv/cov/cov_dump.sv dv/cov/cov_write.cpp)
+export BGN_COV_DIR := $(abspath $(BUILD))/data
+endif
+
+# Soft top-level tests run about twice as long with coverage, so the wall-clock limits are raised
+COV_RUN := $(MAKE) -k -j$(COV_PAR) BUILD=$(COV_BUILD) COVERAGE=1 TOP_PAR=2 SCH_TB_PAR=2 \
+           TOP_TIMEOUT=7200 SCH_TB_TIMEOUT=2700
+
+.PHONY: coverage coverage-models coverage-report
+coverage-models:
+	$(COV_RUN) $(COV_BUILD)/top-sim/Vbgn_top
+
+coverage:
+	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA)
+	@start=$$(date +%s); $(COV_RUN) $(COV_TESTS); status=$$?; \
+	echo "coverage: test targets took $$(( ($$(date +%s) - start) / 60 )) minutes, exit $$status"; \
+	$(MAKE) --no-print-directory coverage-report; report=$$?; \
+	[ $$status -eq 0 ] && [ $$report -eq 0 ] || { echo "coverage: failures above"; exit 1; }
+
+# Data files owed by the run: one per unit model, and one per test and seed of the top and
+# scheduler groups. A data file is named after its model, test, seed and bare plusargs.
+COV_UNIT_DATA := tb_common tb_enc tb_hdd tb_syn Vbgn_llr Vbgn_cnu Vbgn_sch_v2c Vbgn_sch_vnu Vbgn_sch_syn \
+                 tb_ramtile.$(RAMTILE_SEED) tb_ramtile.$(RAMTILE_SEED).ramtile_strict_collision
+COV_EXPECT    := $(COV_BUILD)/expected.txt
+
+coverage-report:
+	@printf '%s\n' $(COV_UNIT_DATA) > $(COV_EXPECT)
+	@for group in $(TOP_GROUPS); do \
+	  $(COV_BUILD)/top-sim/Vbgn_top +list=$$group | sed 's/^/Vbgn_top./; s/:/./' >> $(COV_EXPECT) \
+	  || { echo "coverage: cannot list top-level group $$group"; exit 1; }; done
+	@entries=$$($(COV_BUILD)/test-sch/Vtb_sch_top +list) || { echo "coverage: cannot list scheduler tests"; exit 1; }; \
+	for entry in $$entries; do case " $(SCH_TB_TESTS) " in *" $${entry%%:*} "*) \
+	  echo "Vtb_sch_top.$${entry%%:*}.$${entry#*:}" >> $(COV_EXPECT);; esac; done
+	verilator_coverage --write $(COV_MERGED) $(COV_DATA)/*.dat
+	$(PYTHON) dv/cov/cov_report.py --merged $(COV_MERGED) --data $(COV_DATA) --expect $(COV_EXPECT) \
+	  --test-plan doc/test_plan.rst
