@@ -115,6 +115,7 @@ qchannel_header        seed_qchannel_close           QREQn during a frame closes
 irq                    seed_irq_bits                 irq level follows the CPL bit and the enables, CPL is not cleared by a write, W1C of DUP and ABORT
 statistics             seed_counters                 every counter after a mix of outcomes, and cleared by a write
 dma_error              seed_bad_responses            SLVERR and DECERR each give DMA_ERROR, the next job is unaffected
+timeout_stages         seed_limit_walk               TIMEOUT in the fast path's output pass (a clean word timed to its first write burst, sent again with the limit two edges later, WREADY 3%), an encode job timed out while it waits behind a slow one and one while reading (read data 10%, latency up to 300), in the cover group
 =====================  ============================  ===========================================================================================
 
 Soft tests
@@ -136,6 +137,7 @@ token_withheld         seed_no_budget                  a fallback and a soft job
 early_stop_layer0      seed_layer_boundary             the stored case (``dv/tests/cases/early_stop_layer0.txt``) where layer 0 of iteration 3 ends on the codeword and layer 1 would change a decision, alone, behind another soft job and as a hard job
 demap_ties             seed_tied_levels                a table of two magnitudes (12 and 6) that ties at least half of the demapped vectors at the 16th and 17th entries, so the lower symbol value decides; soft jobs with it, and fallbacks on the default table, where every vector ties
 table_rewrite          seed_table_after_dispatch       a soft job that the graded table decodes waits for its grant while the die table is rewritten with every sign inverted; it must still decode with the table of its dispatch, and the next job takes the new table
+small_codes            seed_small_soft                 soft, fast and encode jobs on three-column codes at Z = 32 and Z = 48 (full parity); on the default code a fallback and a soft job stopped two edges after their first write burst (WREADY 3%), a failing fallback stopped 300 edges after its grant, and one stopped while its grant is withheld, each by TIMEOUT and by an APB abort except the fallback in its output pass. Each stopped word is first sent alone to time its stage, then again to be stopped, in the cover group
 random_soft            seed_soft_mix, seed_soft_churn  the random traffic below with soft jobs (30% of decodes, random graded table, 4% erased, DMA errors on 10% of OK jobs), EMS_ITER changes while drained, 120 frames
 random_soft_reset      seed_soft_reset_rain            the same with a reset every 15 frames, 90 frames
 =====================  ==============================  ===========================================================================================
@@ -193,78 +195,76 @@ target                     checks
 Cover points
 ------------
 
-The testbench counts the cover points below and prints them at the end of each test. They are counted, not yet gated: a run does not fail when one stays at zero.
+The top-level testbench counts its cover bins in C++ (``dv/top/tb_cover.cpp``), because Verilator ignores ``binsof`` and its ``get_coverage()`` returns 0. Every bin is declared when a test starts, so a bin that no test reaches still reads zero, and a hit on a bin that is not declared fails the test. A plain build prints the bins that a test hit at the end of its log. A coverage build also files each bin as a user point of the coverage data, and ``make coverage`` prints every bin with its count over all CI tests and marks a bin without hits as a hole.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 50 20
+The bins are plain crosses, declared only for the cells that the interface specification allows:
 
-   * - cover point
-     - meaning
-     - status
-   * - write_data_before_address
-     - a W beat accepted before its AW (the master may never do this)
-     - built
-   * - write_bursts_outstanding_16
-     - 16 write bursts open at once
-     - built
-   * - write_burst_cut_at_512
-     - a burst shorter than 16 beats ending on a 512-byte boundary
-     - built
-   * - write_strobe_partial
-     - a W beat with a partial strobe
-     - built
-   * - write_error_response
-     - a B response with SLVERR or DECERR
-     - built
-   * - read_error_response
-     - an R response with an error
-     - built, needs the encoder
-   * - completion_stalled
-     - a completion waiting for TREADY
-     - built
-   * - tag_reused_next_cycle
-     - a header accepted the cycle after its tag's completion
-     - built
-   * - duplicate_dropped
-     - a duplicate header dropped
-     - built
-   * - duplicate_at_completion
-     - a duplicate accepted in the cycle its tag completes
-     - built
-   * - abort_idle_tag
-     - an abort of a tag that is not active
-     - built
-   * - abort_path_parser, abort_path_fast, abort_path_soft, abort_path_encode
-     - ABORTED reported by each stage
-     - built (soft and encode need those units)
-   * - abort_after_writes
-     - ABORTED after some of the job's bytes were written
-     - built
-   * - abort_lost_to_completion
-     - an abort that reached the tag after its completion was queued
-     - built
-   * - timeout
-     - a TIMEOUT completion
-     - built
-   * - reset_with_writes_outstanding
-     - reset with write bursts open
-     - built
-   * - reset_with_reads_outstanding
-     - reset with read bursts open
-     - built, needs the encoder
-   * - reset_with_frame_open
-     - reset inside a command frame
-     - built
-   * - qchannel_accept, qchannel_deny
-     - each Q-channel answer
-     - built
-   * - stop_cut_an_enable, stop_cut_engine_enable
-     - a Q-channel accept that turned off an enable still in its idle delay
-     - built
-   * - token_granted
-     - a soft token granted
-     - built, needs the soft engine
+==============================================  ==========================================================================================
+bins                                            counted when
+==============================================  ==========================================================================================
+``outcome.<kind>.<status>.<path>``              a completion is accepted, with kind hard, soft, encode or other (unknown opcode); 37 legal cells, UNCORRECTABLE split into UNCORRECTABLE (crc 0, soft jobs only) and UNCORRECTABLE_CRC
+``zero_iterations.<kind>.<status>.<path>``      the same with an iteration count of 0, for OK_FAST and UNCORRECTABLE_CRC on the fast path and OK_SOFT and UNCORRECTABLE_CRC on the soft path
+``stop.<abort|timeout>.<path>.<stage>``         an ABORTED or TIMEOUT completion, with the stage taken at the edge where the abort reached the tag or the cycle limit ran out (stages below)
+``abort.<header|apb>.<result>``                 an abort of an idle tag (idle_tag), one that stopped its job (stopped), and one whose job completed anyway (lost_to_completion)
+``code.<fast|soft|encode>.<shape>``             a completion of that path that is not ABORTED or TIMEOUT, by the code's Z (z32, z192, z_multiple_16 for the other multiples of 16, z_not_multiple_16) and Nb (nb3, nb36)
+``token.<grant>``                               a grant seen one edge after the request (at_once), later (late), or a request left waiting while the arbiter model withholds the grant (withheld)
+``qchannel.<state>``                            the Q-channel enters run, request, stopped, exit, denied or continue, decoded from QREQn, QACCEPTn and QDENY
+``dram_error.<read|write>.<slverr|decerr>``     an R or B response with that code is accepted
+``backpressure.<port>``                         a cycle with VALID high and READY low on cmd, cpl, enc, aw, w, b, ar or r, or PREADY low in an APB access phase
+``event.<name>``                                the single events below
+==============================================  ==========================================================================================
+
+The stages of the stop cross are seen at the ports:
+
+- parser.loading: the frame's last beat was not yet accepted. parser.queued: it was, and the parser still reported the stop.
+- fast.decoding and soft.decoding: loaded, and no write burst accepted yet. soft.token_wait: as decoding, while ``tok_req`` is high without ``tok_gnt`` and no other loaded job is bound for the soft engine. A job that waits in the soft queue behind another one therefore counts as decoding.
+- fast.writing and soft.writing: at least one write burst accepted.
+- encode.before_read and encode.reading: whether a read burst was accepted.
+
+The single events are kept from the first cover list:
+
+=================================================  ==========================================================================
+event                                              meaning
+=================================================  ==========================================================================
+write_data_before_address                          a W beat accepted before its AW (the master may never do this)
+write_bursts_outstanding_16                        16 write bursts open at once
+write_burst_cut_at_512                             a burst shorter than 16 beats ending on a 512-byte boundary
+write_strobe_partial                               a W beat with a partial strobe
+write_error_response, read_error_response          a B or R response with SLVERR or DECERR
+completion_stalled                                 a completion waiting for TREADY
+tag_reused_next_cycle                              a header accepted the cycle after its tag's completion
+duplicate_dropped, duplicate_at_completion         a duplicate header dropped, and one accepted in the cycle its tag completes
+abort_idle_tag                                     an abort of a tag that is not active
+abort_path_parser, _fast, _soft, _encode           ABORTED reported by each stage
+abort_after_writes                                 ABORTED or TIMEOUT after some of the job's bytes were written
+abort_lost_to_completion                           an abort that reached the tag after its completion was queued
+timeout                                            a TIMEOUT completion
+reset_with_writes_outstanding, _reads_outstanding  reset with write or read bursts open
+reset_with_frame_open                              reset inside a command frame
+qchannel_accept, qchannel_deny                     each Q-channel answer
+stop_cut_an_enable, stop_cut_engine_enable         a Q-channel accept that turned off an enable still in its idle delay
+token_granted                                      a soft token granted
+=================================================  ==========================================================================
+
+Two top-level tests were written for bins that no CI test aims at: ``timeout_stages`` (TIMEOUT in the fast path's output pass and in the encoder before and during its reads) and ``small_codes`` (three-column codes at Z = 32 and Z = 48 on every path, and soft and fallback words stopped at each soft stage), both described with the directed and soft tests. They form their own group, ``cover``, which ``make test-top-cover`` and ``make coverage`` run and ``make test`` does not, until they have passed against the model.
+
+The bins have not been counted over a complete coverage run yet (see Code coverage), so the holes and their reasons are still to be listed here.
+
+Code coverage
+-------------
+
+``make coverage`` rebuilds every simulation model under ``build/cov`` with Verilator line coverage (``--coverage-line``, which also gives the branch points of every if, else and case item) and user coverage (``--coverage-user``), runs the simulation targets of ``make test`` there (all but ``test-model`` and ``test-galois``, which simulate no RTL), merges the data files with ``verilator_coverage`` and prints the figures with ``dv/cov/cov_report.py``. It stays outside CI. Every model writes its data from a final block that ``dv/cov/cov_dump.sv`` binds to each testbench top, into a file named after the model, test and seed.
+
+A line of ``rtl/<unit>`` counts when it lies in a line or branch point of Verilator, and it is hit when any point that holds it was hit in any instance by any test. Bound checkers (``*_chk.sv``) and the RAM macro mappings (``bgn_ram_1p_macro.v`` and ``bgn_ram_1r1w_macro.v``, which only synthesis and ``test-ramtile`` read) are left out. Toggle and expression coverage are not measured. The branch column counts the branch points that were taken.
+
+The report fails when a test or seed of the run has no data file, when a line of the merged data cannot be parsed, when a unit is below 90% of its lines, and when an uncovered line is not listed in the tables below. Each row of the tables gives a file, its uncovered lines and the reason they are not reached.
+
+Results
+~~~~~~~
+
+``make coverage`` has not completed a run. On the shared build machine, under a load of about 50 on 8 cores, the coverage build of the top model had not linked after 70 minutes with two compile jobs: one generated file of 5.4 MB, which registers 27,052 coverage points, was still compiling after 42 minutes. The figures per unit, the cover bin counts and the tables of uncovered lines are therefore not available yet, and the report fails until they are.
+
+The report and the data path were tried on ``test-common`` alone. Its coverage model wrote its data file, and the report merged it and printed line and branch figures for ``rtl/common`` (69.5% of lines, which that testbench alone does not aim at).
 
 Results
 -------

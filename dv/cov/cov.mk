@@ -5,9 +5,14 @@
 COV_BUILD   := $(BUILD)/cov
 COV_DATA    := $(COV_BUILD)/data
 COV_MERGED  := $(COV_BUILD)/merged.dat
-COV_PAR     ?= 2
+COV_PAR     ?= 3
 COV_FLAGS   := --coverage-line --coverage-user
-COV_TESTS    = $(filter-out test-model test-galois,$(TEST_TARGETS))
+
+# The long runs start first: the soft and random top-level groups, then the scheduler testbench.
+# The cover group holds the top-level tests written for cover holes, which have not yet joined make test.
+COV_FIRST := test-top-soft test-top-random test-sch
+COV_TESTS  = $(foreach target,$(COV_FIRST),$(filter $(target),$(TEST_TARGETS))) \
+             $(filter-out $(COV_FIRST) test-model test-galois,$(TEST_TARGETS)) test-top-cover
 
 ifeq ($(COVERAGE),1)
 VFLAGS_LIB += $(COV_FLAGS)
@@ -15,11 +20,17 @@ VFLAGS     += $(COV_FLAGS) $(abspath dv/cov/cov_dump.sv dv/cov/cov_write.cpp)
 export BGN_COV_DIR := $(abspath $(BUILD))/data
 endif
 
-# Soft top-level tests run about twice as long with coverage, so the wall-clock limits are raised
+# Coverage counting slows every model, so the wall-clock limits of the top-level and scheduler runs are raised
 COV_RUN := $(MAKE) -k -j$(COV_PAR) BUILD=$(COV_BUILD) COVERAGE=1 TOP_PAR=2 SCH_TB_PAR=2 \
            TOP_TIMEOUT=7200 SCH_TB_TIMEOUT=2700
 
-.PHONY: coverage coverage-models coverage-report
+.PHONY: coverage coverage-models coverage-report test-top-cover
+
+# Top-level tests written for cover holes, outside make test until they have passed
+test-top-cover: $(BUILD)/top-sim/Vbgn_top
+	$(call top_group,cover,test-top-cover)
+
+# The top model alone, to build it ahead of a run
 coverage-models:
 	$(COV_RUN) $(COV_BUILD)/top-sim/Vbgn_top
 
@@ -38,7 +49,7 @@ COV_EXPECT    := $(COV_BUILD)/expected.txt
 
 coverage-report:
 	@printf '%s\n' $(COV_UNIT_DATA) > $(COV_EXPECT)
-	@for group in $(TOP_GROUPS); do \
+	@for group in $(TOP_GROUPS) cover; do \
 	  $(COV_BUILD)/top-sim/Vbgn_top +list=$$group | sed 's/^/Vbgn_top./; s/:/./' >> $(COV_EXPECT) \
 	  || { echo "coverage: cannot list top-level group $$group"; exit 1; }; done
 	@entries=$$($(COV_BUILD)/test-sch/Vtb_sch_top +list) || { echo "coverage: cannot list scheduler tests"; exit 1; }; \

@@ -490,6 +490,54 @@ static void test_timeout(Env& env) {
   env.check_statistics();
 }
 
+// TIMEOUT IN THE OUTPUT PASS AND THE ENCODER
+// A clean word is timed once to its first write burst and sent again with the limit two edges
+// later, while write data crawls. An encode job behind a slow one times out before its reads,
+// and one with slow read data while reading.
+static void test_timeout_stages(Env& env) {
+  setup_default(env, false);
+  env.dram.config.w_ready = 0.03;
+  const auto sector = env.random_sector(0);
+  const auto plane = env.codeword_plane(0, sector);
+  int id = env.decode_job_from(0, env.take_tag(), false, plane, {}, {}, 0, ~0ull, Shape());
+  env.run_until([&] { return env.sb.job(id).state == Job::kActive && env.sb.job(id).bursts_issued > 0; }, 400000,
+                "the first write burst");
+  const uint64_t offset = env.cycle() - env.sb.job(id).accept_cycle;
+  env.finish();
+  env.set_cycle_limit(static_cast<uint32_t>(offset + 2));
+  id = env.decode_job_from(0, env.take_tag(), false, plane, {}, {}, 0, ~0ull, Shape());
+  env.sb.job(id).must_timeout = true;
+  env.wait_job(id);
+  env.set_cycle_limit(0);
+  env.dram.config.w_ready = 1.0;
+  env.finish();
+  if (env.sb.job(id).path_seen != bgn::kPathFast) env.fail("TIMEOUT in the output pass not on the fast path");
+  if (!env.encoder) {
+    env.check_statistics();
+    return;
+  }
+
+  // Read data at 10% after up to 300 cycles of latency, so an encode job reads for over 1,000 cycles
+  env.dram.config.r_latency_max = 300;
+  env.dram.config.r_gap = 0.9;
+  const int slow = env.encode_job(0, env.take_tag());
+  env.run_until([&] { return env.sb.job(slow).state == Job::kActive; }, 20000, "the first encode header");
+  env.set_cycle_limit(200);
+  id = env.encode_job(0, env.take_tag());
+  env.sb.job(id).must_timeout = true;
+  env.wait_job(id);
+  env.wait_job(slow);
+  env.set_cycle_limit(400);
+  id = env.encode_job(0, env.take_tag());
+  env.sb.job(id).must_timeout = true;
+  env.wait_job(id);
+  env.set_cycle_limit(0);
+  env.dram.config.r_latency_max = 0;
+  env.dram.config.r_gap = 0.0;
+  env.finish();
+  env.check_statistics();
+}
+
 // CODE TABLE IN USE
 static void test_code_reload(Env& env) {
   setup_default(env, true);
@@ -790,6 +838,7 @@ void register_directed(std::vector<TestInfo>& tests) {
   tests.push_back({"irq", "directed", {"seed_irq_bits"}, test_irq});
   tests.push_back({"statistics", "directed", {"seed_counters"}, test_statistics});
   tests.push_back({"dma_error", "directed", {"seed_bad_responses"}, test_dma_error});
+  tests.push_back({"timeout_stages", "cover", {"seed_limit_walk"}, test_timeout_stages});
 }
 
 }  // namespace tb

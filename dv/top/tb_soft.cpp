@@ -638,6 +638,118 @@ static void test_table_rewrite(Env& env) {
   env.check_statistics();
 }
 
+// KEPT WORDS
+// A word drawn for an outcome is kept, so that it can be sent once to time a stage and again to be
+// stopped in that stage. An idle instance with the grant given at once runs both copies alike.
+struct Kept {
+  int code = 0;
+  int die = 0;
+  Draw frame;
+  bgn::Result expect;
+};
+
+static Kept keep_word(Env& env, int code, int die, int outcome) {
+  const Recipe recipe = recipe_for(outcome);
+  for (int attempt = 0; attempt < 400; ++attempt) {
+    Kept word{code, die, draw(env, code, recipe), {}};
+    word.expect = model_of(env, code, word.frame, die);
+    if (outcome_of(word.frame.soft, word.expect) == outcome) return word;
+  }
+  env.fail(std::string("no word found for the outcome ") + kOutcomeNames[outcome]);
+}
+
+static int send_kept(Env& env, const Kept& word) {
+  return env.decode_job_known(word.code, env.take_tag(), word.frame.soft, word.frame.hard, word.frame.soft_a,
+                              word.frame.soft_b, word.die, word.expect);
+}
+
+// Edges from header acceptance to the first edge at which the stage has begun
+static uint64_t stage_offset(Env& env, const Kept& word, const std::function<bool(const Job&)>& begun) {
+  const int id = send_kept(env, word);
+  env.run_until([&] { return env.sb.job(id).state == Job::kActive && begun(env.sb.job(id)); }, 400000,
+                "the stage to begin");
+  const uint64_t offset = env.cycle() - env.sb.job(id).accept_cycle;
+  env.finish();
+  return offset;
+}
+
+// The same word again, stopped by its cycle limit or an APB abort at the given offset
+static void stop_kept(Env& env, const Kept& word, uint64_t offset, bool abort) {
+  env.set_cycle_limit(abort ? 0 : static_cast<uint32_t>(offset));
+  const int id = send_kept(env, word);
+  if (abort) {
+    env.sb.job(id).must_abort = true;
+    env.run_until([&] { return env.sb.job(id).state == Job::kActive && env.cycle() >= env.sb.job(id).accept_cycle + offset; },
+                  400000, "the abort point");
+    env.apb_abort(env.sb.job(id).tag);
+  } else {
+    env.sb.job(id).must_timeout = true;
+  }
+  env.wait_job(id);
+  env.set_cycle_limit(0);
+  env.finish();
+  if (env.sb.job(id).path_seen != bgn::kPathSoft) env.fail("the stop was not reported by the soft path");
+}
+
+// SMALL CODES AND SOFT STAGES
+// Soft, fallback and encode jobs on three-column codes at Z = 32 and Z = 48, then soft and
+// fallback words on the default code stopped while waiting for the token, while decoding and
+// after their first write burst.
+static void test_small_codes(Env& env) {
+  soft_setup(env);
+  env.load_code(1, random_code(env, 3, 32, false));
+  env.load_code(2, random_code(env, 3, 48, true));
+  const std::vector<int> outcomes = {kSoftClean, kSoftOk, kFastOk};
+  for (int c = 1; c <= 2; ++c) {
+    outcome_sweep(env, c, kGradedDie, outcomes, 2, 0.5);
+    if (env.encoder) env.encode_job(c, env.take_tag());
+  }
+  env.finish();
+  for (int c = 1; c <= 2; ++c) expect_outcomes(env, c, outcomes);
+
+  // Write data at 3% keeps the 135 beats of a default codeword going long after the first burst
+  env.dram.config.w_ready = 0.03;
+  const auto writing = [](const Job& job) { return job.bursts_issued > 0; };
+  const Kept fallback = keep_word(env, 0, kGradedDie, kFallbackOk);
+  uint64_t offset = stage_offset(env, fallback, writing);
+  stop_kept(env, fallback, offset + 2, false);
+  const Kept soft = keep_word(env, 0, kGradedDie, kSoftOk);
+  offset = stage_offset(env, soft, writing);
+  stop_kept(env, soft, offset + 2, false);
+  stop_kept(env, soft, offset + 2, true);
+  env.dram.config.w_ready = 1.0;
+
+  // Decoding, some hundred edges after the grant
+  const auto granted = [&env](const Job&) { return env.top->tok_gnt != 0; };
+  const Kept failing = keep_word(env, 0, kGradedDie, kFallbackFail);
+  offset = stage_offset(env, failing, granted);
+  stop_kept(env, failing, offset + 300, false);
+  stop_kept(env, failing, offset + 300, true);
+
+  // Waiting for a withheld grant
+  env.token.withhold = true;
+  const auto requested = [&env](const Job&) { return env.top->tok_req != 0; };
+  env.set_cycle_limit(0);
+  const int first = send_kept(env, failing);
+  env.run_until([&] { return env.sb.job(first).state == Job::kActive && requested(env.sb.job(first)); }, 400000,
+                "the token request");
+  offset = env.cycle() - env.sb.job(first).accept_cycle;
+  env.sb.job(first).must_abort = true;
+  env.apb_abort(env.sb.job(first).tag);
+  env.wait_job(first);
+  env.token.withhold = false;
+  env.finish();
+  env.token.withhold = true;
+  env.set_cycle_limit(static_cast<uint32_t>(offset + 100));
+  const int second = send_kept(env, failing);
+  env.sb.job(second).must_timeout = true;
+  env.wait_job(second);
+  env.set_cycle_limit(0);
+  env.token.withhold = false;
+  env.finish();
+  env.check_statistics();
+}
+
 void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"power_share", "power", {"seed_rated_stream"}, test_power_share});
   tests.push_back({"encode", "encode", {"seed_encode_stream"}, test_encode});
@@ -652,6 +764,7 @@ void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"early_stop_layer0", "soft", {"seed_layer_boundary"}, test_early_stop_layer0});
   tests.push_back({"demap_ties", "soft", {"seed_tied_levels"}, test_demap_ties});
   tests.push_back({"table_rewrite", "soft", {"seed_table_after_dispatch"}, test_table_rewrite});
+  tests.push_back({"small_codes", "cover", {"seed_small_soft"}, test_small_codes});
   tests.push_back({"perf_soft", "perf_soft", {"seed_soft_stream"}, perf_soft});
 }
 
