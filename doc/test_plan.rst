@@ -115,7 +115,7 @@ qchannel_header        seed_qchannel_close           QREQn during a frame closes
 irq                    seed_irq_bits                 irq level follows the CPL bit and the enables, CPL is not cleared by a write, W1C of DUP and ABORT
 statistics             seed_counters                 every counter after a mix of outcomes, and cleared by a write
 dma_error              seed_bad_responses            SLVERR and DECERR each give DMA_ERROR, the next job is unaffected
-timeout_stages         seed_limit_walk               TIMEOUT in the fast path's output pass (a clean word timed to its first write burst, sent again with the limit two edges later, WREADY 3%), an encode job timed out while it waits behind a slow one and one while reading (read data 10%, latency up to 300), in the cover group
+timeout_stages         seed_limit_walk               TIMEOUT in the fast path's output pass (a clean word timed to its first write burst, sent again with the limit two edges later, WREADY 3%), an encode job timed out while it waits behind a slow one and one while reading (read data 10%, latency up to 300)
 =====================  ============================  ===========================================================================================
 
 Soft tests
@@ -137,7 +137,7 @@ token_withheld         seed_no_budget                  a fallback and a soft job
 early_stop_layer0      seed_layer_boundary             the stored case (``dv/tests/cases/early_stop_layer0.txt``) where layer 0 of iteration 3 ends on the codeword and layer 1 would change a decision, alone, behind another soft job and as a hard job
 demap_ties             seed_tied_levels                a table of two magnitudes (12 and 6) that ties at least half of the demapped vectors at the 16th and 17th entries, so the lower symbol value decides; soft jobs with it, and fallbacks on the default table, where every vector ties
 table_rewrite          seed_table_after_dispatch       a soft job that the graded table decodes waits for its grant while the die table is rewritten with every sign inverted; it must still decode with the table of its dispatch, and the next job takes the new table
-small_codes            seed_small_soft                 soft, fast and encode jobs on three-column codes at Z = 32 and Z = 48 (full parity); on the default code a fallback and a soft job stopped two edges after their first write burst (WREADY 3%), a failing fallback stopped 300 edges after its grant, and one stopped while its grant is withheld, each by TIMEOUT and by an APB abort except the fallback in its output pass. Each stopped word is first sent alone to time its stage, then again to be stopped, in the cover group
+small_codes            seed_small_soft                 soft, fast and encode jobs on three-column codes at Z = 32 and Z = 48 (full parity); on the default code a fallback and a soft job stopped two edges after their first write burst (WREADY 3%), a failing fallback stopped 300 edges after its grant, and one stopped while its grant is withheld, each by TIMEOUT and by an APB abort except the fallback in its output pass. Each stopped word is first sent alone to time its stage, then again to be stopped
 random_soft            seed_soft_mix, seed_soft_churn  the random traffic below with soft jobs (30% of decodes, random graded table, 4% erased, DMA errors on 10% of OK jobs), EMS_ITER changes while drained, 120 frames
 random_soft_reset      seed_soft_reset_rain            the same with a reset every 15 frames, 90 frames
 =====================  ==============================  ===========================================================================================
@@ -246,7 +246,7 @@ stop_cut_an_enable, stop_cut_engine_enable         a Q-channel accept that turne
 token_granted                                      a soft token granted
 =================================================  ==========================================================================
 
-Two top-level tests were written for bins that no CI test aims at: ``timeout_stages`` (TIMEOUT in the fast path's output pass and in the encoder before and during its reads) and ``small_codes`` (three-column codes at Z = 32 and Z = 48 on every path, and soft and fallback words stopped at each soft stage), both described with the directed and soft tests. They form their own group, ``cover``, which ``make test-top-cover`` and ``make coverage`` run and ``make test`` does not, until they have passed against the model.
+Two top-level tests were written for bins that no CI test aims at: ``timeout_stages`` (TIMEOUT in the fast path's output pass and in the encoder before and during its reads) and ``small_codes`` (three-column codes at Z = 32 and Z = 48 on every path, and soft and fallback words stopped at each soft stage), both described with the directed and soft tests. Both pass against the model on the coverage build (``timeout_stages`` in 15,596 cycles, ``small_codes`` in 57,524), so they are in the directed and soft groups of ``make test``. ``timeout_stages`` reached stop.timeout.fast.writing and stop.timeout.encode.reading, but its encode job queued behind a slow one was also reading when its limit ran out, so encode.before_read is still open.
 
 The bins have not been counted over a complete coverage run yet (see Code coverage), so the holes and their reasons are still to be listed here.
 

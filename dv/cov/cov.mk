@@ -8,11 +8,10 @@ COV_MERGED  := $(COV_BUILD)/merged.dat
 COV_PAR     ?= 3
 COV_FLAGS   := --coverage-line --coverage-user
 
-# The long runs start first: the soft and random top-level groups, then the scheduler testbench.
-# The cover group holds the top-level tests written for cover holes, which have not yet joined make test.
+# The long runs start first: the soft and random top-level groups, then the scheduler testbench
 COV_FIRST := test-top-soft test-top-random test-sch
 COV_TESTS  = $(foreach target,$(COV_FIRST),$(filter $(target),$(TEST_TARGETS))) \
-             $(filter-out $(COV_FIRST) test-model test-galois,$(TEST_TARGETS)) test-top-cover
+             $(filter-out $(COV_FIRST) test-model test-galois,$(TEST_TARGETS))
 
 ifeq ($(COVERAGE),1)
 VFLAGS_LIB += $(COV_FLAGS)
@@ -24,11 +23,7 @@ endif
 COV_RUN := $(MAKE) -k -j$(COV_PAR) BUILD=$(COV_BUILD) COVERAGE=1 TOP_PAR=2 SCH_TB_PAR=2 \
            TOP_TIMEOUT=7200 SCH_TB_TIMEOUT=2700
 
-.PHONY: coverage coverage-models coverage-report test-top-cover
-
-# Top-level tests written for cover holes, outside make test until they have passed
-test-top-cover: $(BUILD)/top-sim/Vbgn_top
-	$(call top_group,cover,test-top-cover)
+.PHONY: coverage coverage-models coverage-report
 
 # The top model alone, to build it ahead of a run
 coverage-models:
@@ -49,7 +44,7 @@ COV_EXPECT    := $(COV_BUILD)/expected.txt
 
 coverage-report:
 	@printf '%s\n' $(COV_UNIT_DATA) > $(COV_EXPECT)
-	@for group in $(TOP_GROUPS) cover; do \
+	@for group in $(TOP_GROUPS); do \
 	  $(COV_BUILD)/top-sim/Vbgn_top +list=$$group | sed 's/^/Vbgn_top./; s/:/./' >> $(COV_EXPECT) \
 	  || { echo "coverage: cannot list top-level group $$group"; exit 1; }; done
 	@entries=$$($(COV_BUILD)/test-sch/Vtb_sch_top +list) || { echo "coverage: cannot list scheduler tests"; exit 1; }; \

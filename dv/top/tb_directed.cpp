@@ -838,7 +838,7 @@ void register_directed(std::vector<TestInfo>& tests) {
   tests.push_back({"irq", "directed", {"seed_irq_bits"}, test_irq});
   tests.push_back({"statistics", "directed", {"seed_counters"}, test_statistics});
   tests.push_back({"dma_error", "directed", {"seed_bad_responses"}, test_dma_error});
-  tests.push_back({"timeout_stages", "cover", {"seed_limit_walk"}, test_timeout_stages});
+  tests.push_back({"timeout_stages", "directed", {"seed_limit_walk"}, test_timeout_stages});
 }
 
 }  // namespace tb

@@ -764,7 +764,7 @@ void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"early_stop_layer0", "soft", {"seed_layer_boundary"}, test_early_stop_layer0});
   tests.push_back({"demap_ties", "soft", {"seed_tied_levels"}, test_demap_ties});
   tests.push_back({"table_rewrite", "soft", {"seed_table_after_dispatch"}, test_table_rewrite});
-  tests.push_back({"small_codes", "cover", {"seed_small_soft"}, test_small_codes});
+  tests.push_back({"small_codes", "soft", {"seed_small_soft"}, test_small_codes});
   tests.push_back({"perf_soft", "perf_soft", {"seed_soft_stream"}, perf_soft});
 }
 
