@@ -202,7 +202,7 @@ void Coverage::on_completion(const Job& job, int status, int path, bool crc, int
   if (stopped) {
     const char* at = status == bgn::kStAborted ? job.abort_stage : job.limit_stage;
     std::string stage_name = at ? at : "decoding";
-    if (path == bgn::kPathParser) stage_name = job.loaded ? "queued" : "loading";
+    if (path == bgn::kPathParser) stage_name = stage_name == "loading" ? "loading" : "queued";
     const std::string bin =
         std::string("stop.") + (status == bgn::kStAborted ? "abort." : "timeout.") + where + "." + stage_name;
     if (bins_.count(bin)) hit(bin);
