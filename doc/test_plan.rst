@@ -262,9 +262,84 @@ The report fails when a test or seed of the run has no data file, when a line of
 Results
 ~~~~~~~
 
-``make coverage`` has not completed a run. On the shared build machine, under a load of about 50 on 8 cores, the coverage build of the top model had not linked after 70 minutes with two compile jobs: one generated file of 5.4 MB, which registers 27,052 coverage points, was still compiling after 42 minutes. The figures per unit, the cover bin counts and the tables of uncovered lines are therefore not available yet, and the report fails until they are.
+``make coverage`` has not completed a run. The coverage build of the top model took about 70 minutes on the shared machine (load about 50 on 8 cores, two compile jobs), and one generated file of 5.4 MB, which registers 27,052 coverage points in a single function, was still compiling at ``-O1`` after 42 minutes. It was compiled at ``-O0`` by hand in under a minute and the model linked from it. The make target itself still compiles that file at ``-O1``.
 
-The report and the data path were tried on ``test-common`` alone. Its coverage model wrote its data file, and the report merged it and printed line and branch figures for ``rtl/common`` (69.5% of lines, which that testbench alone does not aim at).
+On that build we ran, with the make targets of the run (``BUILD=build/cov COVERAGE=1 TOP_PAR=2``), the groups of ``test-top`` (with ``timeout_stages``), ``test-top-encode``, ``perf-fast`` and ``perf-power``, and ``small_codes``, all of which passed. ``test-top-random`` had not finished a seed after 18 minutes, and ``test-top-soft``, ``perf-soft`` and every unit testbench except ``test-common`` were not run, so ``make coverage-report`` fails on their missing data files. Over the 40 data files that were written, ``cov_report.py`` gives:
+
+=======  ===========  ======  ==============  ===========
+unit     lines hit    line %  listed unhit    branches %
+=======  ===========  ======  ==============  ===========
+cmd      323 of 325   99.4    2               98.1
+cnu      210 of 210   100.0   0               100.0
+common   89 of 128    69.5    39              92.5
+dma      322 of 322   100.0   0               99.3
+enc      466 of 480   97.1    14              98.2
+hdd      339 of 341   99.4    2               99.2
+llr      89 of 139    64.0    50              58.3
+pwr      43 of 43     100.0   0               100.0
+reg      362 of 362   100.0   0               99.2
+sch      691 of 700   98.7    9               98.8
+syn      90 of 90     100.0   0               100.0
+=======  ===========  ======  ==============  ===========
+
+Every unhit line is listed below with its reason. Only common and llr are below 90% of their lines, because Verilator gives line points to constant functions, which run only at elaboration. Without those lines common is at 100% (89 of 89) and llr at 97.8% (89 of 91).
+
+``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 132 testbench bins, 105 were hit. The five cover properties of the check-node lane checker were counted too: c_seed_from_store and c_held_back were not hit.
+
+These figures come from a build whose testbench took the stop stage of a parser stop at the completion, so an abort that landed while a frame was loading was counted as parser.queued. The testbench now takes it at the edge where the abort or limit landed.
+
+Uncovered lines
+~~~~~~~~~~~~~~~
+
+Every line that the partial run left uncovered is listed below. Elaboration-only and default lines are unreachable in simulation. The others are reachable and wait for a test or for the groups that were not run.
+
+=============================  ==========================================  =====================================================================================
+file                           lines                                       reason
+=============================  ==========================================  =====================================================================================
+rtl/cmd/bgn_cmd_pool.v         184-185                                     a page freed by the parser while its syndrome result is still pending; no test times a frame error or abort to that window
+rtl/common/bgn_crc32c_256.v    17,19-31,34-35                              constant function beat_matrix, evaluated only at elaboration
+rtl/common/bgn_gf_inv.v        12,15-23,25-27,30,34,36-43                  constant functions field_mul and inverse_table, evaluated only at elaboration
+rtl/enc/bgn_enc_disp.v         350-352,402-404                             a full-parity code whose loop shift d is 0 (L = 1); no test builds one, and whether the loader accepts it was not checked
+rtl/enc/bgn_enc_disp.v         377                                         default arm of a case that names every state
+rtl/enc/bgn_enc_front.v        252-254                                     a column whose leftover bits do not fit the next beat, which depends on Z; none of the encoded codes of the partial run produced it, and the random group and the encoder testbench did not run
+rtl/enc/bgn_enc_pack.v         78-80                                       a parity beat that starts exactly on a full data word, which depends on Z; as for bgn_enc_front.v
+rtl/enc/bgn_enc_solve.v        375                                         default arm of a case that names every state
+rtl/hdd/bgn_hdd.v              375                                         default arm of a case that names every state
+rtl/hdd/bgn_hdd_out.v          188                                         default arm of a case that names every state
+rtl/llr/bgn_llr.v              45-46                                       a die table entry of -32 used by a soft decode; the registers test writes -32 but no soft job reads it
+rtl/llr/bgn_llr_sym.v          26,28-35,43,46-56,58,66,68-76,171,173-187   constant functions cand_count, cand_pos, cand_table and incomparable_mask, evaluated only at elaboration
+rtl/sch/bgn_sch_ctl.v          137-138,144-145,198-201                     a kill in the cycle of dispatch, during the column copy or while waiting for an output slot; the soft group, which aborts at random points, did not run
+rtl/sch/bgn_sch_ctl.v          177                                         default arm of a case that names every state
+=============================  ==========================================  =====================================================================================
+
+Cover holes
+~~~~~~~~~~~
+
+The bins that the partial run left at zero, and why:
+
+=============================================  ===========================================================================================
+bin                                            reason
+=============================================  ===========================================================================================
+backpressure.b                                 unreachable: the output path holds BREADY high outside reset, and the DRAM model drops its responses in reset
+event.write_data_before_address                the output path never sent W data ahead of its address in these tests; the port allows it, so the bin is kept
+stop.abort.parser.loading                      counted as parser.queued by the build that ran (see Results); abort_stages stops a job while it loads
+stop.timeout.parser.loading                    as above, for the loading case of the timeout test
+stop.timeout.encode.before_read                the encode job that timeout_stages queues behind a slow one had begun reading when its limit of 200 ran out; a limit of a few cycles is needed
+outcome.encode.TIMEOUT.parser                  as above
+abort.apb.lost_to_completion                   only the random group sends APB aborts at jobs near completion, and it did not finish
+code.encode.nb36, dram_error.read.decerr       encode jobs on the 36-column code and read errors with DECERR come from the random group, which did not finish
+event.abort_path_encode                        encode jobs are aborted only by the random group, which did not finish
+outcome.encode.ABORTED.encode, .parser         as above
+stop.abort.encode.before_read, .reading        as above
+event.duplicate_at_completion                  a duplicate in the cycle its tag completes comes from the random group's tag churn, which did not finish
+event.write_bursts_outstanding_16              16 open write bursts need a long B latency under steady writes, which only the random group gives
+outcome.soft.* (five cells)                    the soft group did not run: soft_decode gives CODE_ERROR, LENGTH_ERROR, ERASED and UNCORRECTABLE_CRC, random_soft gives DMA_ERROR
+outcome.hard.DMA_ERROR.soft                    DMA errors on fallbacks come from random_soft, which did not run
+outcome.hard.UNCORRECTABLE_CRC.soft            the fallback test, which did not run
+zero_iterations.*.UNCORRECTABLE_CRC.soft       soft_decode and fallback send wrong codewords read clean; the soft group did not run
+outcome.soft.ABORTED.parser, .TIMEOUT.parser   no test stops a soft job while its frame loads; random_soft may, and it did not run
+c_seed_from_store, c_held_back (RTL)           cover properties of the check-node lane checker; the check-node testbench and the soft group did not run
+=============================================  ===========================================================================================
 
 Results
 -------

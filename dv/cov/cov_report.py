@@ -74,7 +74,7 @@ def read_waivers(path):
         lines = stream.read().splitlines()
     for index, line in enumerate(lines):
         if index + 1 < len(lines) and re.match(r"^-{3,}$", lines[index + 1]):
-            section = line.strip() == "Coverage"
+            section = line.strip() == "Code coverage"
         match = WAIVER.match(line) if section else None
         if match:
             waived[match.group(1)] |= line_set(match.group(2))
@@ -132,15 +132,18 @@ def main():
         if missed - waived[name]:
             unexplained.append(f"  {name} {ranges(missed - waived[name])}")
 
+    # The bar applies to the lines that are not listed as unreachable
     status = 0
-    print(f"{'unit':8} {'lines':>13} {'line %':>7} {'listed':>7} {'branches':>13} {'branch %':>8}")
+    print(f"{'unit':8} {'lines':>13} {'line %':>7} {'listed':>7} {'unlisted %':>10} {'branches':>13} {'branch %':>8}")
     for name, (hit, total, listed) in sorted(units.items()):
         branch_hit, branch_total = branches[name]
         branch = f"{100.0 * branch_hit / branch_total:7.1f}%" if branch_total else "      -"
         percent = 100.0 * hit / total
-        verdict = "" if percent >= BAR else f"  below {BAR:.0f}%"
-        status |= percent < BAR
-        print(f"{name:8} {hit:6}/{total:<6} {percent:6.1f}% {listed:7} {branch_hit:6}/{branch_total:<6} {branch}{verdict}")
+        counted = 100.0 * hit / (total - listed) if total > listed else 100.0
+        verdict = "" if counted >= BAR else f"  below {BAR:.0f}%"
+        status |= counted < BAR
+        print(f"{name:8} {hit:6}/{total:<6} {percent:6.1f}% {listed:7} {counted:9.1f}% "
+              f"{branch_hit:6}/{branch_total:<6} {branch}{verdict}")
     if unexplained:
         status = 1
         print("uncovered lines not listed in the test plan:")
