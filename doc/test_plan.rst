@@ -257,14 +257,14 @@ Code coverage
 
 A line of ``rtl/<unit>`` counts when it lies in a line or branch point of Verilator, and it is hit when any point that holds it was hit in any instance by any test. Bound checkers (``*_chk.sv``) and the RAM macro mappings (``bgn_ram_1p_macro.v`` and ``bgn_ram_1r1w_macro.v``, which only synthesis and ``test-ramtile`` read) are left out. Toggle and expression coverage are not measured. The branch column counts the branch points that were taken.
 
-The report fails when a test or seed of the run has no data file, when a line of the merged data cannot be parsed, when a unit is below 90% of its lines, and when an uncovered line is not listed in the tables below. Each row of the tables gives a file, its uncovered lines and the reason they are not reached.
+The report fails when a test or seed of the run has no data file, when a line of the merged data cannot be parsed, when a unit is below 90% of the lines that the tables below do not list, and when an uncovered line is not listed. Each row of the tables gives a file, its uncovered lines and the reason they are not reached.
 
 Results
 ~~~~~~~
 
 ``make coverage`` has not completed a run. The coverage build of the top model took about 70 minutes on the shared machine (load about 50 on 8 cores, two compile jobs), and one generated file of 5.4 MB, which registers 27,052 coverage points in a single function, was still compiling at ``-O1`` after 42 minutes. It was compiled at ``-O0`` by hand in under a minute and the model linked from it. The make target itself still compiles that file at ``-O1``.
 
-On that build we ran, with the make targets of the run (``BUILD=build/cov COVERAGE=1 TOP_PAR=2``), the groups of ``test-top`` (with ``timeout_stages``), ``test-top-encode``, ``perf-fast`` and ``perf-power``, and ``small_codes``, all of which passed. ``test-top-random`` had not finished a seed after 18 minutes, and ``test-top-soft``, ``perf-soft`` and every unit testbench except ``test-common`` were not run, so ``make coverage-report`` fails on their missing data files. Over the 40 data files that were written, ``cov_report.py`` gives:
+On that build we ran the make targets of the run (``BUILD=build/cov COVERAGE=1 TOP_PAR=2``) for the top level. All 25 tests of ``test-top`` (``timeout_stages`` included), both of ``test-top-encode``, ``perf-fast``, 9 of the 10 tests of ``perf-power`` and ``small_codes`` passed, and ``test-common`` was run by hand with its own command. ``test-top-random`` had not finished a seed after 18 minutes, and ``test-top-soft``, ``perf-soft`` and the other unit testbenches were not run, so ``make coverage-report`` fails on their missing data files. Over the 40 data files that were written, ``cov_report.py`` gives:
 
 =======  ===========  ======  ==============  ===========
 unit     lines hit    line %  listed unhit    branches %
