@@ -38,7 +38,7 @@ coverage:
 
 # Data files owed by the run: one per unit model, and one per test and seed of the top and
 # scheduler groups. A data file is named after its model, test, seed and bare plusargs.
-COV_UNIT_DATA := tb_common tb_enc tb_hdd tb_syn Vbgn_llr Vbgn_cnu Vbgn_sch_v2c Vbgn_sch_vnu Vbgn_sch_syn \
+COV_UNIT_DATA  = tb_common tb_enc tb_hdd tb_syn Vbgn_llr Vbgn_cnu Vbgn_sch_v2c Vbgn_sch_vnu Vbgn_sch_syn \
                  tb_ramtile.$(RAMTILE_SEED) tb_ramtile.$(RAMTILE_SEED).ramtile_strict_collision
 COV_EXPECT    := $(COV_BUILD)/expected.txt
 
