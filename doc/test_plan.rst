@@ -115,6 +115,7 @@ qchannel_header        seed_qchannel_close           QREQn during a frame closes
 irq                    seed_irq_bits                 irq level follows the CPL bit and the enables, CPL is not cleared by a write, W1C of DUP and ABORT
 statistics             seed_counters                 every counter after a mix of outcomes, and cleared by a write
 dma_error              seed_bad_responses            SLVERR and DECERR each give DMA_ERROR, the next job is unaffected
+timeout_stages         seed_limit_walk               TIMEOUT in the fast path's output pass (a clean word timed to its first write burst, sent again with the limit two edges later, WREADY 3%), an encode job timed out while it waits behind a slow one and one while reading (read data 10%, latency up to 300)
 =====================  ============================  ===========================================================================================
 
 Soft tests
@@ -136,6 +137,7 @@ token_withheld         seed_no_budget                  a fallback and a soft job
 early_stop_layer0      seed_layer_boundary             the stored case (``dv/tests/cases/early_stop_layer0.txt``) where layer 0 of iteration 3 ends on the codeword and layer 1 would change a decision, alone, behind another soft job and as a hard job
 demap_ties             seed_tied_levels                a table of two magnitudes (12 and 6) that ties at least half of the demapped vectors at the 16th and 17th entries, so the lower symbol value decides; soft jobs with it, and fallbacks on the default table, where every vector ties
 table_rewrite          seed_table_after_dispatch       a soft job that the graded table decodes waits for its grant while the die table is rewritten with every sign inverted; it must still decode with the table of its dispatch, and the next job takes the new table
+small_codes            seed_small_soft                 soft, fast and encode jobs on three-column codes at Z = 32 and Z = 48 (full parity); on the default code a fallback and a soft job stopped two edges after their first write burst (WREADY 3%), a failing fallback stopped 300 edges after its grant, and one stopped while its grant is withheld, each by TIMEOUT and by an APB abort except the fallback in its output pass. Each stopped word is first sent alone to time its stage, then again to be stopped
 random_soft            seed_soft_mix, seed_soft_churn  the random traffic below with soft jobs (30% of decodes, random graded table, 4% erased, DMA errors on 10% of OK jobs), EMS_ITER changes while drained, 120 frames
 random_soft_reset      seed_soft_reset_rain            the same with a reset every 15 frames, 90 frames
 =====================  ==============================  ===========================================================================================
@@ -193,78 +195,151 @@ target                     checks
 Cover points
 ------------
 
-The testbench counts the cover points below and prints them at the end of each test. They are counted, not yet gated: a run does not fail when one stays at zero.
+The top-level testbench counts its cover bins in C++ (``dv/top/tb_cover.cpp``), because Verilator ignores ``binsof`` and its ``get_coverage()`` returns 0. Every bin is declared when a test starts, so a bin that no test reaches still reads zero, and a hit on a bin that is not declared fails the test. A plain build prints the bins that a test hit at the end of its log. A coverage build also files each bin as a user point of the coverage data, and ``make coverage`` prints every bin with its count over all CI tests and marks a bin without hits as a hole.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 50 20
+The bins are plain crosses, declared only for the cells that the interface specification allows:
 
-   * - cover point
-     - meaning
-     - status
-   * - write_data_before_address
-     - a W beat accepted before its AW (the master may never do this)
-     - built
-   * - write_bursts_outstanding_16
-     - 16 write bursts open at once
-     - built
-   * - write_burst_cut_at_512
-     - a burst shorter than 16 beats ending on a 512-byte boundary
-     - built
-   * - write_strobe_partial
-     - a W beat with a partial strobe
-     - built
-   * - write_error_response
-     - a B response with SLVERR or DECERR
-     - built
-   * - read_error_response
-     - an R response with an error
-     - built
-   * - completion_stalled
-     - a completion waiting for TREADY
-     - built
-   * - tag_reused_next_cycle
-     - a header accepted the cycle after its tag's completion
-     - built
-   * - duplicate_dropped
-     - a duplicate header dropped
-     - built
-   * - duplicate_at_completion
-     - a duplicate accepted in the cycle its tag completes
-     - built
-   * - abort_idle_tag
-     - an abort of a tag that is not active
-     - built
-   * - abort_path_parser, abort_path_fast, abort_path_soft, abort_path_encode
-     - ABORTED reported by each stage
-     - built (soft and encode need those units)
-   * - abort_after_writes
-     - ABORTED after some of the job's bytes were written
-     - built
-   * - abort_lost_to_completion
-     - an abort that reached the tag after its completion was queued
-     - built
-   * - timeout
-     - a TIMEOUT completion
-     - built
-   * - reset_with_writes_outstanding
-     - reset with write bursts open
-     - built
-   * - reset_with_reads_outstanding
-     - reset with read bursts open
-     - built
-   * - reset_with_frame_open
-     - reset inside a command frame
-     - built
-   * - qchannel_accept, qchannel_deny
-     - each Q-channel answer
-     - built
-   * - stop_cut_an_enable, stop_cut_engine_enable
-     - a Q-channel accept that turned off an enable still in its idle delay
-     - built
-   * - token_granted
-     - a soft token granted
-     - built
+==============================================  ==========================================================================================
+bins                                            counted when
+==============================================  ==========================================================================================
+``outcome.<kind>.<status>.<path>``              a completion is accepted, with kind hard, soft, encode or other (unknown opcode); 37 legal cells, UNCORRECTABLE split into UNCORRECTABLE (crc 0, soft jobs only) and UNCORRECTABLE_CRC
+``zero_iterations.<kind>.<status>.<path>``      the same with an iteration count of 0, for OK_FAST and UNCORRECTABLE_CRC on the fast path and OK_SOFT and UNCORRECTABLE_CRC on the soft path
+``stop.<abort|timeout>.<path>.<stage>``         an ABORTED or TIMEOUT completion, with the stage taken at the edge where the abort reached the tag or the cycle limit ran out (stages below)
+``abort.<header|apb>.<result>``                 an abort of an idle tag (idle_tag), one that stopped its job (stopped), and one whose job completed anyway (lost_to_completion)
+``code.<fast|soft|encode>.<shape>``             a completion of that path that is not ABORTED or TIMEOUT, by the code's Z (z32, z192, z_multiple_16 for the other multiples of 16, z_not_multiple_16) and Nb (nb3, nb36)
+``token.<grant>``                               a grant seen one edge after the request (at_once), later (late), or a request left waiting while the arbiter model withholds the grant (withheld)
+``qchannel.<state>``                            the Q-channel enters run, request, stopped, exit, denied or continue, decoded from QREQn, QACCEPTn and QDENY
+``dram_error.<read|write>.<slverr|decerr>``     an R or B response with that code is accepted
+``backpressure.<port>``                         a cycle with VALID high and READY low on cmd, cpl, enc, aw, w, b, ar or r, or PREADY low in an APB access phase
+``event.<name>``                                the single events below
+==============================================  ==========================================================================================
+
+The stages of the stop cross are seen at the ports:
+
+- parser.loading: the frame's last beat was not yet accepted. parser.queued: it was, and the parser still reported the stop.
+- fast.decoding and soft.decoding: loaded, and no write burst accepted yet. soft.token_wait: as decoding, while ``tok_req`` is high without ``tok_gnt`` and no other loaded job is bound for the soft engine. A job that waits in the soft queue behind another one therefore counts as decoding.
+- fast.writing and soft.writing: at least one write burst accepted.
+- encode.before_read and encode.reading: whether a read burst was accepted.
+
+The single events are kept from the first cover list:
+
+=================================================  ==========================================================================
+event                                              meaning
+=================================================  ==========================================================================
+write_data_before_address                          a W beat accepted before its AW (the master may never do this)
+write_bursts_outstanding_16                        16 write bursts open at once
+write_burst_cut_at_512                             a burst shorter than 16 beats ending on a 512-byte boundary
+write_strobe_partial                               a W beat with a partial strobe
+write_error_response, read_error_response          a B or R response with SLVERR or DECERR
+completion_stalled                                 a completion waiting for TREADY
+tag_reused_next_cycle                              a header accepted the cycle after its tag's completion
+duplicate_dropped, duplicate_at_completion         a duplicate header dropped, and one accepted in the cycle its tag completes
+abort_idle_tag                                     an abort of a tag that is not active
+abort_path_parser, _fast, _soft, _encode           ABORTED reported by each stage
+abort_after_writes                                 ABORTED or TIMEOUT after some of the job's bytes were written
+abort_lost_to_completion                           an abort that reached the tag after its completion was queued
+timeout                                            a TIMEOUT completion
+reset_with_writes_outstanding, _reads_outstanding  reset with write or read bursts open
+reset_with_frame_open                              reset inside a command frame
+qchannel_accept, qchannel_deny                     each Q-channel answer
+stop_cut_an_enable, stop_cut_engine_enable         a Q-channel accept that turned off an enable still in its idle delay
+token_granted                                      a soft token granted
+=================================================  ==========================================================================
+
+Two top-level tests were written for bins that no CI test aims at: ``timeout_stages`` (TIMEOUT in the fast path's output pass and in the encoder before and during its reads) and ``small_codes`` (three-column codes at Z = 32 and Z = 48 on every path, and soft and fallback words stopped at each soft stage), both described with the directed and soft tests. Both pass against the model on the coverage build (``timeout_stages`` in 15,596 cycles, ``small_codes`` in 57,524), so they are in the directed and soft groups of ``make test``. ``timeout_stages`` reached stop.timeout.fast.writing and stop.timeout.encode.reading, but its encode job queued behind a slow one was also reading when its limit ran out, so encode.before_read is still open.
+
+The bins have not been counted over a complete coverage run yet (see Code coverage), so the holes and their reasons are still to be listed here.
+
+Code coverage
+-------------
+
+``make coverage`` rebuilds every simulation model under ``build/cov`` with Verilator line coverage (``--coverage-line``, which also gives the branch points of every if, else and case item) and user coverage (``--coverage-user``), runs the simulation targets of ``make test`` there (all but ``test-model`` and ``test-galois``, which simulate no RTL), merges the data files with ``verilator_coverage`` and prints the figures with ``dv/cov/cov_report.py``. It stays outside CI. Every model writes its data from a final block that ``dv/cov/cov_dump.sv`` binds to each testbench top, into a file named after the model, test and seed.
+
+A line of ``rtl/<unit>`` counts when it lies in a line or branch point of Verilator, and it is hit when any point that holds it was hit in any instance by any test. Bound checkers (``*_chk.sv``) and the RAM macro mappings (``bgn_ram_1p_macro.v`` and ``bgn_ram_1r1w_macro.v``, which only synthesis and ``test-ramtile`` read) are left out. Toggle and expression coverage are not measured. The branch column counts the branch points that were taken.
+
+The report fails when a test or seed of the run has no data file, when a line of the merged data cannot be parsed, when a unit is below 90% of the lines that the tables below do not list, and when an uncovered line is not listed. Each row of the tables gives a file, its uncovered lines and the reason they are not reached.
+
+Results
+~~~~~~~
+
+``make coverage`` has not completed a run. The coverage build of the top model took about 70 minutes on the shared machine (load about 50 on 8 cores, two compile jobs), and one generated file of 5.4 MB, which registers 27,052 coverage points in a single function, was still compiling at ``-O1`` after 42 minutes. It was compiled at ``-O0`` by hand in under a minute and the model linked from it. The make target itself still compiles that file at ``-O1``.
+
+On that build we ran the make targets of the run (``BUILD=build/cov COVERAGE=1 TOP_PAR=2``) for the top level. All 25 tests of ``test-top`` (``timeout_stages`` included), both of ``test-top-encode``, ``perf-fast``, 9 of the 10 tests of ``perf-power`` and ``small_codes`` passed, and ``test-common`` was run by hand with its own command. ``test-top-random`` had not finished a seed after 18 minutes, and ``test-top-soft``, ``perf-soft`` and the other unit testbenches were not run, so ``make coverage-report`` fails on their missing data files. Over the 40 data files that were written, ``cov_report.py`` gives:
+
+=======  ===========  ======  ==============  ===========
+unit     lines hit    line %  listed unhit    branches %
+=======  ===========  ======  ==============  ===========
+cmd      323 of 325   99.4    2               98.1
+cnu      210 of 210   100.0   0               100.0
+common   89 of 128    69.5    39              92.5
+dma      322 of 322   100.0   0               99.3
+enc      466 of 480   97.1    14              98.2
+hdd      339 of 341   99.4    2               99.2
+llr      89 of 139    64.0    50              58.3
+pwr      43 of 43     100.0   0               100.0
+reg      362 of 362   100.0   0               99.2
+sch      691 of 700   98.7    9               98.8
+syn      90 of 90     100.0   0               100.0
+=======  ===========  ======  ==============  ===========
+
+Every unhit line is listed below with its reason. Only common and llr are below 90% of their lines, because Verilator gives line points to constant functions, which run only at elaboration. Without those lines common is at 100% (89 of 89) and llr at 97.8% (89 of 91).
+
+``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 132 testbench bins, 105 were hit. The five cover properties of the check-node lane checker were counted too: c_seed_from_store and c_held_back were not hit.
+
+These figures come from a build whose testbench took the stop stage of a parser stop at the completion, so an abort that landed while a frame was loading was counted as parser.queued. The testbench now takes it at the edge where the abort or limit landed.
+
+Uncovered lines
+~~~~~~~~~~~~~~~
+
+Every line that the partial run left uncovered is listed below. Elaboration-only and default lines are unreachable in simulation. The others are reachable and wait for a test or for the groups that were not run.
+
+=============================  ==========================================  =====================================================================================
+file                           lines                                       reason
+=============================  ==========================================  =====================================================================================
+rtl/cmd/bgn_cmd_pool.v         184-185                                     a page freed by the parser while its syndrome result is still pending; no test times a frame error or abort to that window
+rtl/common/bgn_crc32c_256.v    17,19-31,34-35                              constant function beat_matrix, evaluated only at elaboration
+rtl/common/bgn_gf_inv.v        12,15-23,25-27,30,34,36-43                  constant functions field_mul and inverse_table, evaluated only at elaboration
+rtl/enc/bgn_enc_disp.v         350-352,402-404                             a full-parity code whose loop shift d is 0 (L = 1); no test builds one, and whether the loader accepts it was not checked
+rtl/enc/bgn_enc_disp.v         377                                         default arm of a case that names every state
+rtl/enc/bgn_enc_front.v        252-254                                     a column whose leftover bits do not fit the next beat, which depends on Z; none of the encoded codes of the partial run produced it, and the random group and the encoder testbench did not run
+rtl/enc/bgn_enc_pack.v         78-80                                       a parity beat that starts exactly on a full data word, which depends on Z; as for bgn_enc_front.v
+rtl/enc/bgn_enc_solve.v        375                                         default arm of a case that names every state
+rtl/hdd/bgn_hdd.v              375                                         default arm of a case that names every state
+rtl/hdd/bgn_hdd_out.v          188                                         default arm of a case that names every state
+rtl/llr/bgn_llr.v              45-46                                       a die table entry of -32 used by a soft decode; the registers test writes -32 but no soft job reads it
+rtl/llr/bgn_llr_sym.v          26,28-35,43,46-56,58,66,68-76,171,173-187   constant functions cand_count, cand_pos, cand_table and incomparable_mask, evaluated only at elaboration
+rtl/sch/bgn_sch_ctl.v          137-138,144-145,198-201                     a kill in the cycle of dispatch, during the column copy or while waiting for an output slot; the soft group, which aborts at random points, did not run
+rtl/sch/bgn_sch_ctl.v          177                                         default arm of a case that names every state
+=============================  ==========================================  =====================================================================================
+
+Cover holes
+~~~~~~~~~~~
+
+The bins that the partial run left at zero, and why:
+
+=============================================  ===========================================================================================
+bin                                            reason
+=============================================  ===========================================================================================
+backpressure.b                                 unreachable: the output path holds BREADY high outside reset, and the DRAM model drops its responses in reset
+event.write_data_before_address                the output path never sent W data ahead of its address in these tests; the port allows it, so the bin is kept
+stop.abort.parser.loading                      counted as parser.queued by the build that ran (see Results); abort_stages stops a job while it loads
+stop.timeout.parser.loading                    as above, for the loading case of the timeout test
+stop.timeout.encode.before_read                the encode job that timeout_stages queues behind a slow one had begun reading when its limit of 200 ran out; a limit of a few cycles is needed
+outcome.encode.TIMEOUT.parser                  as above
+abort.apb.lost_to_completion                   only the random group sends APB aborts at jobs near completion, and it did not finish
+code.encode.nb36, dram_error.read.decerr       encode jobs on the 36-column code and read errors with DECERR come from the random group, which did not finish
+event.abort_path_encode                        encode jobs are aborted only by the random group, which did not finish
+outcome.encode.ABORTED.encode, .parser         as above
+stop.abort.encode.before_read, .reading        as above
+event.duplicate_at_completion                  a duplicate in the cycle its tag completes comes from the random group's tag churn, which did not finish
+event.write_bursts_outstanding_16              16 open write bursts need a long B latency under steady writes, which only the random group gives
+outcome.soft.* (five cells)                    the soft group did not run: soft_decode gives CODE_ERROR, LENGTH_ERROR, ERASED and UNCORRECTABLE_CRC, random_soft gives DMA_ERROR
+outcome.hard.DMA_ERROR.soft                    DMA errors on fallbacks come from random_soft, which did not run
+outcome.hard.UNCORRECTABLE_CRC.soft            the fallback test, which did not run
+zero_iterations.*.UNCORRECTABLE_CRC.soft       soft_decode and fallback send wrong codewords read clean; the soft group did not run
+outcome.soft.ABORTED.parser, .TIMEOUT.parser   no test stops a soft job while its frame loads; random_soft may, and it did not run
+c_seed_from_store, c_held_back (RTL)           cover properties of the check-node lane checker; the check-node testbench and the soft group did not run
+=============================================  ===========================================================================================
 
 Results
 -------
