@@ -1,0 +1,76 @@
+UNIT ?= bgn_pwr
+
+BGN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# UNIT SOURCES
+PNR_LISTS_bgn_reg          = rtl/common/common.f rtl/reg/reg.f
+PNR_LISTS_bgn_cmd          = rtl/common/common.f rtl/cmd/cmd.f
+PNR_LISTS_bgn_enc          = rtl/common/common.f rtl/enc/enc.f
+PNR_LISTS_bgn_llr          = rtl/llr/llr.f
+PNR_LISTS_bgn_hdd          = rtl/common/common.f rtl/hdd/hdd.f
+PNR_LISTS_bgn_cnu          = rtl/common/common.f rtl/cnu/cnu.f
+PNR_LISTS_bgn_sch          = rtl/common/common.f rtl/sch/sch.f
+PNR_LISTS_bgn_syn          = rtl/common/common.f rtl/syn/syn.f
+PNR_LISTS_bgn_dma          = rtl/dma/dma_lint.f
+PNR_LISTS_bgn_pwr          = rtl/common/common.f rtl/pwr/pwr.f
+PNR_LISTS_bgn_cnu_lane     = rtl/common/common.f rtl/cnu/cnu.f
+PNR_LISTS_bgn_sch_v2c_lane = rtl/common/common.f rtl/sch/sch_dp.f
+PNR_LISTS_bgn_sch_vnu_lane = rtl/common/common.f rtl/sch/sch_dp.f
+
+ifeq ($(PNR_LISTS_$(UNIT)),)
+  $(error no unit $(UNIT) in syn/pnr/config.mk)
+endif
+
+# Nested file lists are walked here because the flow takes a flat list of absolute paths
+PNR_FILES := $(shell cd $(BGN_ROOT) && awk 'function walk(file, line, word) { \
+  while ((getline line < file) > 0) { \
+    if (split(line, word) == 0) continue; \
+    if (word[1] == "-f") walk(word[2]); else if (!seen[word[1]]++) print word[1] } \
+  close(file) } \
+  BEGIN { for (i = 1; i < ARGC; i++) walk(ARGV[i]) }' rtl/common/ram_macros.f $(PNR_LISTS_$(UNIT)))
+
+export VERILOG_FILES        = $(addprefix $(BGN_ROOT)/,$(PNR_FILES))
+export VERILOG_INCLUDE_DIRS = $(BGN_ROOT)/rtl/include
+export VERILOG_DEFINES      = -DBGN_ICG_CELL -DBGN_RAM_MACROS
+export SDC_FILE             = $(BGN_ROOT)/syn/pnr/constraint.sdc
+export BGN_PORT_BUDGETS     = $(BGN_ROOT)/syn/port_budgets.tcl
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc
+export ADDER_MAP_FILE        =
+export ABC_CLOCK_PERIOD_IN_PS = 2500
+
+# RAM MACROS
+PNR_PLATFORM := $(FLOW_HOME)/platforms/asap7
+PNR_MACROS   := $(sort $(basename $(notdir $(wildcard $(PNR_PLATFORM)/lef/fakeram7_*.lef $(PNR_PLATFORM)/lef/fakeregfile_*.lef))))
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PNR_PLATFORM)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_PLATFORM)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# The macro libraries have one corner only, so the same files are read at both
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+PNR_UTIL_bgn_pwr = 5
+PNR_UTIL_bgn_reg = 35
+PNR_UTIL_bgn_cmd = 35
+PNR_UTIL_bgn_sch = 35
+PNR_UTIL_bgn_hdd = 40
+PNR_UTIL_bgn_dma = 40
+PNR_UTIL_bgn_cnu_lane = 45
+export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),50)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+export NUM_CORES ?= $(shell nproc)

@@ -1,0 +1,51 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(PNR_STAGE)
+load_design $stage.odb $stage.sdc
+set sta_recovery_removal_checks_enabled 1
+
+# PARASITICS
+# The routed design is read with the extracted SPEF of the finish stage. Before routing the
+# clock is ideal until CTS and the wires are estimated from placement.
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {$stage eq "6_final" && [file exists $spef]} {
+  set_propagated_clock [all_clocks]
+  read_spef $spef
+  set parasitics extracted
+} else {
+  if {[string index $stage 0] >= 4} {
+    set_propagated_clock [all_clocks]
+  }
+  estimate_parasitics -placement
+  set parasitics placement
+}
+
+# SLACK PER CORNER
+set out [open $::env(REPORTS_DIR)/bgn_corners.txt w]
+puts $out "stage $stage"
+puts $out "parasitics $parasitics"
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup -max hold -min} {
+    set slack [sta::worst_slack -corner $corner $delay]
+    puts $out [format "%s %s %.1f" $corner $check $slack]
+  }
+
+  # Register to register alone, because a path through the unit from port to port gets no budget
+  set paths [find_timing_paths -from [all_registers] -to [all_registers] -path_delay max \
+    -corner $corner -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts $out "$corner internal none"
+  } else {
+    puts $out [format "%s internal %.1f" $corner [get_property [lindex $paths 0] slack]]
+  }
+}
+close $out
+
+# WORST PATHS
+set paths $::env(REPORTS_DIR)/bgn_paths.txt
+file delete $paths
+foreach corner $::env(CORNERS) {
+  report_checks -corner $corner -path_delay max -group_path_count 3 -fields {fanout cap slew} \
+    -digits 1 >> $paths
+  report_checks -corner $corner -path_delay min -group_path_count 3 -digits 1 >> $paths
+}
