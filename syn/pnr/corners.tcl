@@ -1,7 +1,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage $::env(PNR_STAGE)
-load_design $stage.odb $stage.sdc
+load_design $stage.odb $::env(PNR_SDC).sdc
 set sta_recovery_removal_checks_enabled 1
 
 # PARASITICS

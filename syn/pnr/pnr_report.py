@@ -7,6 +7,8 @@ import sys
 # Last result of each stage and the metrics file that describes the design there
 STAGES = [
     ("routed", "6_final.odb", "6_report.json", "finish"),
+    ("placed, timing repaired", "3_6_place_repair_timing.odb", "3_6_place_repair_timing.json",
+     "place_repair_timing"),
     ("placed", "3_place.odb", "3_5_place_dp.json", "detailedplace"),
 ]
 UNITS = ["bgn_reg", "bgn_cmd", "bgn_enc", "bgn_llr", "bgn_hdd", "bgn_cnu", "bgn_sch",
