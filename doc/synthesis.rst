@@ -79,3 +79,38 @@ The first run found two kinds of failing path. In bgn_sch a register of the writ
 The second run misses by -791.3 ps. Its worst path starts at the fast path's page read address, which bgn_hdd forms with an adder after its last register, runs through the page decode of bgn_cmd and the collision compare, and ends at the write address of a page macro. The worst path of bgn_sch runs from a read-column register with 68 loads through the posterior body address adders and the collision compare into a body macro. Three nets on each path drive 16 to 68 loads unbuffered and take 500 to 600 ps apiece. We expect both to close with a register after the page decode and after the body address adders, and buffering at placement would recover most of the rest. Neither has been run.
 
 The per-unit figures of the second run are in the README. Every other unit meets 400 MHz in it, with the least margin in bgn_reg (+418.0 ps) and bgn_hdd (+501.2 ps).
+
+Layout
+======
+
+Every unit and lane can be taken through the OpenROAD flow scripts on ASAP7 with one configuration, and the unit is chosen on the command line:
+
+.. code-block:: sh
+
+   make pnr UNIT=bgn_sch_v2c_lane
+   make pnr UNIT=bgn_cmd PNR_TARGET=place_repair_timing
+   make pnr-report
+
+UNIT is any of the ten units of the instance (bgn_reg, bgn_cmd, bgn_enc, bgn_llr, bgn_hdd, bgn_cnu, bgn_sch, bgn_syn, bgn_dma, bgn_pwr) or the three lanes (bgn_cnu_lane, bgn_sch_v2c_lane, bgn_sch_vnu_lane). PNR_TARGET is the last flow stage. It is finish by default, which gives a routed design with its final reports. place_repair_timing stops after detailed placement and a timing repair on the placed design, and is meant for units too large to route on our machines. NUM_CORES defaults to the processor count and can be lowered on the command line. The flow keeps its logs, reports and results in $(BUILD)/pnr, and runs.txt there records the unit, the target and the commit of every run. make pnr is not part of CI.
+
+Flow settings
+-------------
+
+syn/pnr/config.mk reads the unit's file lists, the same ones the unit synthesis uses, with BGN_ICG_CELL and BGN_RAM_MACROS defined (the flow defines SYNTHESIS itself). The flow's own Yosys script synthesizes the design with the slang frontend, with -noabc on the generic pass and without the adder map. The fakeram7 and fakeregfile macros of the platform are added as LEF and library files, so the slang frontend reads them as black boxes. Their layouts are not in the platform, so GDS_ALLOW_EMPTY lets the merge pass over them. Macros get a 2 um halo.
+
+Timing is signed off at the slow corner (WC) and also reported at the fast corner (BC). The macro libraries exist for one corner only, so they are read at both. The floorplan is sized from CORE_UTILIZATION, 50% unless the unit sets its own (35% to 45% for units with many macros, 5% for bgn_pwr so that the power grid fits), with a placement density of 0.60.
+
+Yosys runs with TMPDIR=/tmp because ABC hangs in a long temporary path.
+
+Constraints
+-----------
+
+syn/pnr/constraint.sdc reads the port budgets of syn/port_budgets.tcl and applies:
+
+* a 2,500 ps clock on ``clk``, ideal until CTS and propagated after it,
+* on every input, ``rst_n`` included, a maximum delay of the driving side's share (1,250 ps) and a minimum delay of 0 ps,
+* on every output, a maximum delay of the receiving side's share (1,250 ps) and a minimum delay of 0 ps.
+
+The units receive the reset already synchronized in bgn_top, so ``rst_n`` is an ordinary budgeted input here. It is buffered by the placement repair, and the recovery and removal checks of every asynchronous set and reset pin are part of the setup and hold figures. The SDC has no timing exception.
+
+syn/pnr/corners.tcl runs after the last stage. It loads the result, reads the extracted parasitics of a routed design (placement estimates otherwise) and writes the worst setup and hold slack at each corner to bgn_corners.txt, with the worst register-to-register setup slack on its own line. The worst paths at both corners go to bgn_paths.txt. syn/pnr/pnr_report.py reads these and the flow's metrics and prints one line per unit. It fails when a unit has no placed result or when a figure is missing.

@@ -7,6 +7,7 @@ import sys
 # Last result of each stage and the metrics file that describes the design there
 STAGES = [
     ("routed", "6_final.odb", "6_report.json", "finish"),
+    ("clock tree", "4_cts.odb", "4_1_cts.json", "cts"),
     ("placed, timing repaired", "3_6_place_repair_timing.odb", "3_6_place_repair_timing.json",
      "place_repair_timing"),
     ("placed", "3_place.odb", "3_5_place_dp.json", "detailedplace"),
@@ -32,13 +33,17 @@ def metric(metrics, key, path):
     return float(metrics[key])
 
 
-def read_corners(path):
+def read_corners(path, stage):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     slacks = {}
     for line in path.read_text().splitlines():
         words = line.split()
-        if words[0] in ("stage", "parasitics"):
+        if words[0] == "stage":
+            if words[1:] != [stage]:
+                raise ReportError(f"{path} is from {' '.join(words[1:])}, the last result is {stage}")
+            continue
+        if words[0] == "parasitics":
             continue
         if len(words) != 3 or words[1] not in ("setup", "hold", "internal"):
             raise ReportError(f"unparsed line in {path}: {line}")
@@ -73,7 +78,7 @@ def unit_figures(work, unit):
         "macros": metric(metrics, design + "count__macros", metrics_path),
         "area": metric(metrics, design + "area", metrics_path),
         "utilization": metric(metrics, design + "utilization", metrics_path),
-        "slack": read_corners(reports / "bgn_corners.txt"),
+        "slack": read_corners(reports / "bgn_corners.txt", odb[:-len(".odb")]),
     }
     if stage == "routed":
         route_path = logs / "5_2_route.json"
