@@ -98,7 +98,7 @@ Flow settings
 
 syn/pnr/config.mk reads the unit's file lists, the same ones the unit synthesis uses, with BGN_ICG_CELL and BGN_RAM_MACROS defined (the flow defines SYNTHESIS itself). The flow's own Yosys script synthesizes the design with the slang frontend, with -noabc on the generic pass and without the adder map. The fakeram7 and fakeregfile macros of the platform are added as LEF and library files, so the slang frontend reads them as black boxes. Their layouts are not in the platform, so GDS_ALLOW_EMPTY lets the merge pass over them. Macros get a 2 um halo.
 
-Timing is signed off at the slow corner (WC) and also reported at the fast corner (BC). The macro libraries exist for one corner only, so they are read at both. The floorplan is sized from CORE_UTILIZATION, 50% unless the unit sets its own (35% to 45% for units with many macros, 5% for bgn_pwr so that the power grid fits), with a placement density of 0.60.
+Timing is signed off at the slow corner (WC) and also reported at the fast corner (BC). The macro libraries exist for one corner only, so they are read at both. The floorplan is sized from CORE_UTILIZATION, 50% unless the unit sets its own (35% to 45% for units with many macros, 5% for bgn_pwr so that the power grid fits), with a placement density of 0.60. The figures for the units that have not been run are first estimates from their synthesis areas.
 
 Yosys runs with TMPDIR=/tmp because ABC hangs in a long temporary path.
 
@@ -114,3 +114,34 @@ syn/pnr/constraint.sdc reads the port budgets of syn/port_budgets.tcl and applie
 The units receive the reset already synchronized in bgn_top, so ``rst_n`` is an ordinary budgeted input here. It is buffered by the placement repair, and the recovery and removal checks of every asynchronous set and reset pin are part of the setup and hold figures. The SDC has no timing exception.
 
 syn/pnr/corners.tcl runs after the last stage. It loads the result, reads the extracted parasitics of a routed design (placement estimates otherwise) and writes the worst setup and hold slack at each corner to bgn_corners.txt, with the worst register-to-register setup slack on its own line. The worst paths at both corners go to bgn_paths.txt. syn/pnr/pnr_report.py reads these and the flow's metrics and prints one line per unit. It fails when a unit has no placed result or when a figure is missing.
+
+Layout results
+--------------
+
+The figures below were produced by make pnr on commit 8eacf37 of the RTL and printed by make pnr-report. Cells count the standard cells of the layout, tap cells and the buffers of the repair steps included. Area is the instance area (cells and macros) in um2. The slack is the worst over every path group, recovery and removal included. The register-to-register column leaves out the paths that start or end at a port. The figures hold for that commit only, and the RTL of bgn_cmd and bgn_sch changes after it.
+
+================  ==========  ======  ======  =========  ======  ========  ========  ========  ========  ===========  ===
+unit              stage       cells   macros  area       util    WC setup  WC hold   BC setup  BC hold   WC register  DRC
+                                              (um2)      (%)     (ps)      (ps)      (ps)      (ps)      to register
+================  ==========  ======  ======  =========  ======  ========  ========  ========  ========  ===========  ===
+bgn_pwr           routed      350     0       29.2       8.6     -234.9    +8.8      -105.3    +1.6      +2,163.5     0
+bgn_sch_v2c_lane  clock tree  15,490  0       1,863.5    54.2    -1.1      +44.3     +675.3    -1.2      +618.2       none
+================  ==========  ======  ======  =========  ======  ========  ========  ========  ========  ===========  ===
+
+bgn_pwr ran to the end of the flow (make pnr UNIT=bgn_pwr) and is DRC clean. bgn_sch_v2c_lane (make pnr UNIT=bgn_sch_v2c_lane) was stopped early in detailed routing, after 100 minutes in the flow, so its figures are those of the clock-tree stage with wires estimated from placement. After global routing and the flow's repair the flow reported a worst setup slack of -33.6 ps and a worst hold slack of +7.7 ps over both corners. The hold slack of -1.2 ps at the fast corner is left after the clock-tree hold repair.
+
+Both units fail setup at the slow corner, and both failures are at the ports:
+
+* In bgn_pwr the clock enables (``pwr_out_en``, ``pwr_hdd_en``, ``pwr_enc_en``) are combinational from unit inputs (``sch_res_valid``, ``cmd_hdd_valid``, ``enc_idle``). A path from port to port gets the driver's 1,250 ps as input delay and the receiver's 1,250 ps as output delay, so it has no time left inside the unit and fails by the delay of its gates (-234.9 ps). Every path between registers has more than 2 ns of slack. This cannot be fixed by the flow. Either the enables are registered in the RTL or the port budgets give these feed-through paths a share of their own.
+* In bgn_sch_v2c_lane the worst paths start at ``lane_c2v`` and end at the ``diff_s1`` registers after about 20 levels of XOR and majority logic. They need more than the 1,250 ps that the receiving side gets. A change of placement density would not shorten this logic, so we did not try one. The fix belongs in the RTL (a register on ``lane_c2v``) or in the budget of that port.
+
+Units not taken through the flow
+--------------------------------
+
+The machine we ran on has 8 cores and 23 GB shared with other work, and a 60,000-cell ASAP7 layout takes about 18 GB, so layouts ran one at a time. Under the load of the other work a stage took many times its usual run time (global routing of bgn_sch_v2c_lane alone took 54 minutes), and the remaining units could not be run in the time we had:
+
+* bgn_reg (about 23,000 cells and 15 macros) and bgn_sch_vnu_lane (about 28,000 cells) are small enough to route. Neither was started, because a new layout waited for the previous one to end and for 12 GB of free memory, and bgn_sch_v2c_lane was still routing at the end of the time we had for layout.
+* bgn_cnu_lane (about 216,000 cells), bgn_cmd (125,000 to 200,000 cells), bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells) are meant to stop after placement with ``PNR_TARGET=place_repair_timing``. None was run.
+* bgn_cnu (sixteen CNU lanes, about 3.5 million cells) and bgn_sch with its lanes (over a million cells and 659 macros) are beyond a flat layout on this machine. Neither has a parameter that reduces the lane count, and the lanes have no abstract that the flow could place as a hard macro, so neither was run.
+
+The layout of bgn_cmd and bgn_sch, the two units that miss 400 MHz in synthesis, therefore remains open, and so does the question whether placement buffering recovers their unbuffered macro nets.
