@@ -125,10 +125,10 @@ unit              stage       cells   macros  area       util    WC setup  WC ho
                                               (um2)      (%)     (ps)      (ps)      (ps)      (ps)      to register
 ================  ==========  ======  ======  =========  ======  ========  ========  ========  ========  ===========  ===
 bgn_pwr           routed      350     0       29.2       8.6     -234.9    +8.8      -105.3    +1.6      +2,163.5     0
-bgn_sch_v2c_lane  clock tree  15,490  0       1,863.5    54.2    -1.1      +44.3     +675.3    -1.2      +618.2       none
+bgn_sch_v2c_lane  clock tree  15,490  0       1,863.5    54.2    -1.1      +44.3     +675.3    -1.2      +618.2       not routed
 ================  ==========  ======  ======  =========  ======  ========  ========  ========  ========  ===========  ===
 
-bgn_pwr ran to the end of the flow (make pnr UNIT=bgn_pwr) and is DRC clean. bgn_sch_v2c_lane (make pnr UNIT=bgn_sch_v2c_lane) was stopped early in detailed routing, after 100 minutes in the flow, so its figures are those of the clock-tree stage with wires estimated from placement. After global routing and the flow's repair the flow reported a worst setup slack of -33.6 ps and a worst hold slack of +7.7 ps over both corners. The hold slack of -1.2 ps at the fast corner is left after the clock-tree hold repair.
+bgn_pwr ran to the end of the flow (make pnr UNIT=bgn_pwr) and is DRC clean. bgn_sch_v2c_lane (make pnr UNIT=bgn_sch_v2c_lane) was stopped early in detailed routing, after about 95 minutes in the flow, so its figures are those of the clock-tree stage with wires estimated from placement. After global routing and the flow's repair the flow reported a worst setup slack of -33.6 ps and a worst hold slack of +7.7 ps over both corners. The hold slack of -1.2 ps at the fast corner is left after the clock-tree hold repair.
 
 Both units fail setup at the slow corner, and both failures are at the ports:
 
