@@ -36,6 +36,16 @@ module bgn_cmd_chk (
     input wire [ 31:0] trk_active,
     input wire         prs_alloc_valid,
     input wire [  4:0] prs_alloc_tag,
+    input wire [  2:0] prs_alloc_code,
+    input wire         prs_abort_valid,
+    input wire [  4:0] prs_abort_tag,
+    input wire         reg_abort_valid,
+    input wire [  4:0] reg_abort_tag,
+    input wire [ 31:0] cmd_kill_timeout,
+    input wire [  7:0] cmd_code_busy,
+    input wire         cmd_abort_ignored,
+    input wire [ 31:0] trk_queued_q,
+    input wire [  5:0] trk_ignored_q,
     input wire         prs_cpl_commit,
     input wire         prs_cpl_valid,
     input wire [  4:0] prs_cpl_commit_tag,
@@ -66,6 +76,9 @@ module bgn_cmd_chk (
   localparam [1:0] PATH_ENCODE = 2'd3;
   localparam [1:0] KIND_SOFT = 2'd1;
   localparam [1:0] KIND_FALLBACK = 2'd2;
+  localparam [3:0] ST_ABORTED = 4'd6;
+  localparam [3:0] ST_TIMEOUT = 4'd7;
+  localparam [6:0] BACKLOG_MAX = 7'd63;
 
   // STREAM PORTS
   a_cmd_in_hold :
@@ -191,6 +204,106 @@ module bgn_cmd_chk (
   a_kill_only_active :
   assert property (@(posedge clk) disable iff (!rst_n) (cmd_kill_mask & ~trk_active) == {TAGS{1'b0}});
 
+  // NEIGHBOUR RULES
+  // The formal proof of the tracker assumes these of the parser, the output path and the encoder
+  wire [TAGS-1:0] chk_dma_offer = {{(TAGS - 1) {1'b0}}, dma_cpl_valid} << dma_cpl_data[4:0];
+  wire [TAGS-1:0] chk_enc_offer = {{(TAGS - 1) {1'b0}}, enc_cpl_valid} << enc_cpl_data[4:0];
+
+  a_offer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((chk_dma_offer | chk_enc_offer) & ~chk_owed_q) == {TAGS{1'b0}}
+      && (chk_dma_offer & chk_enc_offer) == {TAGS{1'b0}});
+
+  a_prs_commit_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chk_prs_commit & (chk_dma_offer | chk_enc_offer)) == {TAGS{1'b0}});
+
+  a_prs_commit_with_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_cpl_commit && prs_alloc_valid |-> prs_cpl_commit_tag == prs_alloc_tag);
+
+  // KILL MARKS
+  // A completion committed or offered this cycle settles its tag against aborts and timeouts
+  wire [TAGS-1:0] chk_settled = chk_prs_commit | chk_dma_commit | chk_enc_commit | chk_dma_offer
+      | chk_enc_offer;
+  wire [TAGS-1:0] chk_open = chk_owed_q & ~chk_settled;
+  wire [TAGS-1:0] chk_abort = ({{(TAGS - 1) {1'b0}}, prs_abort_valid} << prs_abort_tag)
+      | ({{(TAGS - 1) {1'b0}}, reg_abort_valid} << reg_abort_tag);
+
+  a_kill_rises_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> (cmd_kill_mask & ~$past(cmd_kill_mask) & ~$past(chk_open)) == {TAGS{1'b0}});
+
+  a_abort_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> ($past(chk_abort & chk_open) & ~cmd_kill_mask) == {TAGS{1'b0}});
+
+  // A kill stays visible until the tag's completion leaves, so the job still completes once
+  a_kill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> ($past(cmd_kill_mask & ~chk_free) & ~cmd_kill_mask) == {TAGS{1'b0}});
+
+  a_timeout_is_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_kill_timeout & ~cmd_kill_mask) == {TAGS{1'b0}});
+
+  a_kill_kind_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> ($past(cmd_kill_mask & ~chk_free) & (cmd_kill_timeout ^ $past(cmd_kill_timeout)))
+      == {TAGS{1'b0}});
+
+  // IGNORED ABORTS
+  // Misses beyond one a cycle wait in a backlog that saturates at 63
+  wire chk_prs_miss = prs_abort_valid && !chk_open[prs_abort_tag];
+  wire chk_reg_miss = reg_abort_valid && !chk_open[reg_abort_tag];
+  wire [3:0] chk_enc_status = enc_cpl_data[11:8];
+  wire chk_enc_lost = cpq_enc_commit && cmd_kill_mask[enc_cpl_data[4:0]]
+      && chk_enc_status != ST_ABORTED && chk_enc_status != ST_TIMEOUT;
+  wire [7:0] chk_backlog_sum;
+  reg [6:0] chk_backlog_q;
+
+  assign chk_backlog_sum = {1'b0, chk_backlog_q} + {7'd0, chk_prs_miss} + {7'd0, chk_reg_miss}
+      + {7'd0, chk_enc_lost} - {7'd0, chk_backlog_q != 7'd0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_backlog_q <= 7'd0;
+    end else begin
+      chk_backlog_q <= (chk_backlog_sum > {1'b0, BACKLOG_MAX}) ? BACKLOG_MAX : chk_backlog_sum[6:0];
+    end
+  end
+
+  a_ignored_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_abort_ignored == (chk_backlog_q != 7'd0));
+
+  // The tracker's own copies of the shadow
+  a_queued_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_queued_q == chk_queued_q);
+
+  a_backlog_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, trk_ignored_q} == chk_backlog_q);
+
+  // CODES IN USE
+  reg [2:0] chk_code_q[0:TAGS-1];
+  reg [7:0] chk_code_busy;
+
+  always @(posedge clk) begin
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (chk_alloc[tag]) chk_code_q[tag] <= prs_alloc_code;
+    end
+  end
+
+  always_comb begin
+    chk_code_busy = 8'd0;
+    for (int tag = 0; tag < TAGS; tag++) begin
+      if (trk_active[tag]) chk_code_busy[chk_code_q[tag]] = 1'b1;
+    end
+    if (prs_alloc_valid) chk_code_busy[prs_alloc_code] = 1'b1;
+  end
+
+  a_code_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_code_busy == chk_code_busy);
+
   a_active_count :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_active_tags == $countones(trk_active));
 
@@ -314,6 +427,16 @@ bind bgn_cmd bgn_cmd_chk u_bgn_cmd_chk (
     .trk_active        (trk_active),
     .prs_alloc_valid   (prs_alloc_valid),
     .prs_alloc_tag     (prs_alloc_tag),
+    .prs_alloc_code    (prs_alloc_code),
+    .prs_abort_valid   (prs_abort_valid),
+    .prs_abort_tag     (prs_abort_tag),
+    .reg_abort_valid   (reg_abort_valid),
+    .reg_abort_tag     (reg_abort_tag),
+    .cmd_kill_timeout  (cmd_kill_timeout),
+    .cmd_code_busy     (cmd_code_busy),
+    .cmd_abort_ignored (cmd_abort_ignored),
+    .trk_queued_q      (u_tracker.trk_queued_q),
+    .trk_ignored_q     (u_tracker.trk_ignored_q),
     .prs_cpl_commit    (prs_cpl_commit),
     .prs_cpl_valid     (prs_cpl_valid),
     .prs_cpl_commit_tag(prs_cpl_commit_tag),

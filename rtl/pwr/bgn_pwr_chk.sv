@@ -5,8 +5,10 @@ module bgn_pwr_chk (
     input wire qreq_n,
     input wire qaccept_n,
     input wire qdeny,
+    input wire qactive,
     input wire s_cmd_tvalid,
     input wire cmd_hdr_fire,
+    input wire cmd_hdr_idle,
     input wire cmd_busy,
     input wire cmd_cpl_pending,
     input wire dma_idle,
@@ -34,6 +36,19 @@ module bgn_pwr_chk (
   localparam integer ENGINES = 4;
   localparam [4:0] IDLE_LIMIT = 5'd16;  // cycles an enable may stay on without work
 
+  // A header taken in the closing cycle must end in a deny
+  reg chk_close_hdr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_close_hdr_q <= 1'b0;
+    end else if (qreq_n) begin
+      chk_close_hdr_q <= 1'b0;
+    end else if (!pwr_cmd_close && cmd_hdr_fire) begin
+      chk_close_hdr_q <= 1'b1;
+    end
+  end
+
   // CONTROLLER SIDE
   a_req_falls_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -59,6 +74,21 @@ module bgn_pwr_chk (
   a_accept_release :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(qaccept_n) |-> $past(qreq_n));
 
+  // An answer is held until QREQn rises, and the port opens again with it
+  a_accept_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !qaccept_n && !qreq_n |=> !qaccept_n);
+
+  a_deny_held :
+  assert property (@(posedge clk) disable iff (!rst_n) qdeny && !qreq_n |=> qdeny);
+
+  a_accept_returns_to_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !qaccept_n && qreq_n |=> qaccept_n && !qdeny && !pwr_cmd_close);
+
+  a_deny_returns_to_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qdeny && qreq_n |=> qaccept_n && !qdeny && !pwr_cmd_close);
+
   a_deny_on_request :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(qdeny) |-> $past(!qreq_n));
 
@@ -72,6 +102,60 @@ module bgn_pwr_chk (
   ) |-> $past(
       !cmd_busy && !cmd_cpl_pending && dma_idle
   ));
+
+  // NEIGHBOUR RULES
+  // The formal proof of the Q-channel assumes these of the parser, the tracker and the engines
+  wire chk_engine_work = !hdd_idle || !enc_idle || !sch_idle || cmd_hdd_valid || cmd_enc_valid
+      || cmd_sch_valid || hdd_res_valid || sch_res_valid || enc_rd_req_valid
+      || (hdd_slot_claim != 2'b00) || hdd_slot_wr_en || (sch_soft_slot_claim != 2'b00);
+
+  a_fire_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_hdr_fire |-> cmd_hdr_idle && s_cmd_tvalid);
+
+  a_boundary_held_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_cmd_close && cmd_hdr_idle |=> cmd_hdr_idle);
+
+  a_busy_needs_header :
+  assert property (@(posedge clk) disable iff (!rst_n) !cmd_busy && !cmd_hdr_fire |=> !cmd_busy);
+
+  a_pending_active :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_cpl_pending |-> cmd_busy);
+
+  a_engine_work_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_engine_work |-> cmd_busy || cmd_cpl_pending || !dma_idle || tok_req || tok_gnt);
+
+  a_grant_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !tok_req && !tok_gnt |=> !tok_gnt);
+
+  a_soft_starts_with_job :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_idle && !cmd_sch_valid |=> sch_idle);
+
+  a_token_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_req |-> !sch_idle);
+
+  a_gated_token_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwr_soft_en |=> tok_req == $past(tok_req));
+
+  a_accept_engines_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(qaccept_n) |-> $past(!chk_engine_work));
+
+  // A deny needs a header taken while closing or a command waiting
+  a_deny_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      qdeny
+  ) |-> $past(
+      chk_close_hdr_q || s_cmd_tvalid
+  ));
+
+  // QACTIVE
+  wire chk_pending = cmd_busy || cmd_cpl_pending || !dma_idle || tok_req || tok_gnt;
+
+  a_active_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_pending || s_cmd_tvalid |=> qactive);
+
+  a_idle_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n) !chk_pending && !s_cmd_tvalid |=> !qactive);
 
   // SOFT TOKEN
   a_accept_no_token :
@@ -91,19 +175,6 @@ module bgn_pwr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !qaccept_n |-> pwr_cmd_close && !cmd_busy && !cmd_hdr_fire
       && !pwr_hdd_en && !pwr_out_en && !pwr_soft_en && !pwr_enc_en);
-
-  // A header taken in the closing cycle must end in a deny
-  reg chk_close_hdr_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_close_hdr_q <= 1'b0;
-    end else if (qreq_n) begin
-      chk_close_hdr_q <= 1'b0;
-    end else if (!pwr_cmd_close && cmd_hdr_fire) begin
-      chk_close_hdr_q <= 1'b1;
-    end
-  end
 
   a_closing_header_denied :
   assert property (@(posedge clk) disable iff (!rst_n) chk_close_hdr_q |-> qaccept_n);
@@ -176,8 +247,10 @@ bind bgn_pwr bgn_pwr_chk u_bgn_pwr_chk (
     .qreq_n             (qreq_n),
     .qaccept_n          (qaccept_n),
     .qdeny              (qdeny),
+    .qactive            (qactive),
     .s_cmd_tvalid       (s_cmd_tvalid),
     .cmd_hdr_fire       (cmd_hdr_fire),
+    .cmd_hdr_idle       (cmd_hdr_idle),
     .cmd_busy           (cmd_busy),
     .cmd_cpl_pending    (cmd_cpl_pending),
     .dma_idle           (dma_idle),

@@ -1,0 +1,20 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang bgn_pwr.v bgn_pwr_fv.sv --top bgn_pwr_fv
+prep -top bgn_pwr_fv
+
+[files]
+../../rtl/pwr/bgn_pwr.v
+bgn_pwr_fv.sv

@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -I. bgn_ram_1r1w.v bgn_cmd_tracker.v bgn_cmd_tracker_fv.sv --top bgn_cmd_tracker_fv
+prep -top bgn_cmd_tracker_fv
+
+[files]
+../../rtl/include/bgn_defs.vh
+../../rtl/common/bgn_ram_1r1w.v
+../../rtl/cmd/bgn_cmd_tracker.v
+bgn_cmd_tracker_fv.sv
