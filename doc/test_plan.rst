@@ -190,6 +190,149 @@ target                     checks
 
 ``make test-syn`` passes with 388 pages answered, 12 lost to the 17 resets and 200 CRC streams answered. The same stimulus also passed with random initial state seeds 1 to 5, 8 and 9. The answers are checked for value, count and order, not for latency, which the unit contract does not fix.
 
+Formal
+------
+
+The tag tracker (``bgn_cmd_tracker``) and the power unit (``bgn_pwr``) are proved with SymbiYosys by ``make prove``. Each sits in a wrapper in ``dv/formal`` that drives its inputs freely, apart from the assumptions below, and keeps its own shadow of the state under proof. The tracker is proved at its full size of 32 tags, and the power unit has no size parameter.
+
+Every assumption stands for a rule of a real neighbour, and the same rule is a concurrent assertion in the bound checker of ``bgn_cmd`` or ``bgn_pwr``, so the top-level tests check it on the real units. Every property is written twice under one name: as an immediate assertion in the wrapper, because the Yosys front end takes no temporal SVA, and as a concurrent assertion in the bound checker. Each wrapper also has cover statements, and the cover task fails unless every one is reached, so we know the assumptions leave the proved cases reachable.
+
+=============  ===========================  ======================  ================================  ========
+run            wrapper                      engine                  depth                             result
+=============  ===========================  ======================  ================================  ========
+tracker-prove  ``bgn_cmd_tracker_fv``       smtbmc, bitwuzla        k-induction, 3                    proved
+tracker-cover  ``bgn_cmd_tracker_fv``       smtbmc, yices           up to 40, all reached by step 5   reached
+pwr-prove      ``bgn_pwr_fv``               abc pdr                 unbounded                         proved
+pwr-cover      ``bgn_pwr_fv``               smtbmc, yices           up to 24, all reached by step 6   reached
+=============  ===========================  ======================  ================================  ========
+
+The target fails unless every run ends in a pass, so a counterexample, an undecided induction or an unreached cover fails it. Logs go to ``build/formal/``. ``make prove`` takes about 40 s of wall time, most of it the tracker's base case, and 36 s with ``-j2``.
+
+As a check that the proofs can fail, the mutant rows of the two units were applied to copies by hand and run through the proofs. M13 and M16 of the tracker fail ``a_kill_only_active`` and ``a_kill_rises_owed`` in the base case, M29 fails ``a_stopped_quiet`` and ``a_stopped_no_token``, and M30 fails ``a_active_follows``. M15, which breaks the deadline arithmetic, passes the tracker proof, as expected from what that proof leaves out (see below).
+
+Tag tracker
+~~~~~~~~~~~
+
+The wrapper keeps two counters per tag: accepts less completions sent on the port, and commits less completions sent. A tag is owed while the two differ and queued while the second is not zero. Both are three bits wide, so a second accept or commit shows as 2 instead of wrapping into a legal value. The wrapper also keeps each tag's code and a backlog of ignored aborts.
+
+The neighbours are modelled by these assumptions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - assumption
+     - why it holds
+     - checker assertion
+   * - a header is accepted only for a tag that is not active
+     - the parser drops a header whose tag is active as a duplicate
+     - ``a_alloc_free_tag``
+   * - a parser commit names the tag accepted in that cycle or an owed tag
+     - the parser completes a header-only error frame at its header, otherwise the frame it owns
+     - ``a_prs_commit_once``, ``a_prs_commit_with_alloc``
+   * - the output path and the encoder offer completions only for owed tags
+     - they hold a job only after the parser has handed it over, and a job is in one place
+     - ``a_offer_owed``, ``a_prs_commit_not_offered``
+   * - an engine commit is a taken offer, at most one a cycle
+     - the completion queue takes one engine offer a cycle
+     - ``a_one_push``
+   * - an offer keeps its tag and status until it is taken
+     - stream rule of both completion inputs
+     - ``a_dma_cpl_hold``, ``a_enc_cpl_hold``
+   * - a completion sent on the port is a committed one
+     - the completion queue holds only committed completions
+     - ``a_cpl_only_queued``
+
+Aborts of either source, the cycle limit and the encoder's completion status are left free. Note that the parser's rule is assumed on the tracker's own active bits, while ``a_alloc_free_tag`` below is proved on the shadow, so it holds only if the tracker keeps every accepted tag active until its completion is sent. The properties are:
+
+================================  ================================================================================================
+property                          meaning
+================================  ================================================================================================
+``a_alloc_free_tag``              an accepted tag is free in the shadow
+``a_active_is_owed_or_queued``    every tag has at most one open job and one commit, and its active bit equals the shadow
+``a_cpl_only_queued``             a completion sent on the port belongs to an active tag
+``a_kill_only_active``            only active tags are marked killed
+``a_kill_rises_owed``             an abort or timeout marks only an owed tag whose completion is neither committed nor offered
+``a_abort_marks``                 an abort of such a tag, from a header or from APB, marks it in the next cycle
+``a_kill_held``                   a mark stays until the tag's completion is sent
+``a_timeout_is_kill``             the timeout flag is set only with a mark
+``a_kill_kind_held``              the timeout flag does not change while the tag is marked
+``a_active_count``                the active count equals the number of active tags
+``a_code_busy``                   a code is busy exactly while an active tag or a header accepted in the cycle uses it
+``a_ignored_count``               the ignored-abort pulse follows the backlog of aborts that missed and of marks an encoder frame did not honour
+================================  ================================================================================================
+
+Together they give the tracker's half of one completion per accepted tag. A tag stays active from its accept until its completion is sent, so no second job can take it and no completion finds it free. Accept, commit, send, abort and timeout can meet in any combination in one cycle. A mark set by an abort or a timeout stays visible to the stage holding the job until that job's one completion leaves. Three more assertions tie the tracker's queued bits, code words and ignored backlog to the shadow, so that the induction closes (``a_queued_matches``, ``a_code_matches`` and ``a_backlog_matches``, the first and last also in the checker).
+
+Not proved here: the deadline arithmetic and the sweep bound (a timeout within 32 cycles of the limit), which the directed test timeout covers, and the rules of the parser, the engines and the completion queue, which are assumed.
+
+Q-channel
+~~~~~~~~~
+
+The wrapper drives ``bgn_pwr`` with these assumptions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - assumption
+     - why it holds
+     - checker assertion
+   * - QREQn falls only in run and rises only after an accept or a deny
+     - four-phase rule of the controller
+     - ``a_req_falls_in_run``, ``a_req_rises_after_answer``
+   * - a header is taken only with TVALID, at a frame boundary, on an open port
+     - the parser's header ready is gated by ``pwr_cmd_close``
+     - ``a_fire_at_boundary``, ``a_no_header_closed``
+   * - a closed port stays at the frame boundary
+     - the parser leaves its header state only by taking a header
+     - ``a_boundary_held_closed``
+   * - a tag turns active only after a header is taken
+     - the tracker allocates only for an accepted header
+     - ``a_busy_needs_header``
+   * - a queued completion keeps its tag active
+     - a tag is freed when its completion leaves the queue
+     - ``a_pending_active``
+   * - the soft engine leaves idle only for a job and is not idle while it requests
+     - it accepts a job only in its idle state, and its idle flag includes ``tok_req``
+     - ``a_soft_starts_with_job``, ``a_token_not_idle``
+   * - the soft engine holds ``tok_req`` while its clock enable is off
+     - ``tok_req`` is a flop behind the soft engine's clock gate
+     - ``a_gated_token_held``
+
+The properties are:
+
+==============================  ========================================================================================================
+property                        meaning
+==============================  ========================================================================================================
+``a_accept_or_deny``            QACCEPTn and QDENY are never asserted together
+``a_accept_on_request``         QACCEPTn falls only while QREQn is low
+``a_accept_release``            QACCEPTn rises only after QREQn has risen
+``a_deny_on_request``           QDENY rises only while QREQn is low
+``a_deny_release``              QDENY falls only after QREQn has risen
+``a_accept_held``               an accept is held while QREQn stays low
+``a_deny_held``                 a deny is held while QREQn stays low
+``a_accept_returns_to_run``     QREQn rising after an accept reopens the command port
+``a_deny_returns_to_run``       QREQn rising after a deny drops QDENY and reopens the command port
+``a_accept_idle``               an accept follows a cycle with no active tag, no queued completion, no DRAM work and no token
+``a_accept_no_token``           an accept follows a cycle with ``tok_req`` and ``tok_gnt`` low
+``a_accept_engines_idle``       an accept follows a cycle in which every engine is idle and no job or result is offered to any engine
+``a_deny_has_cause``            a deny follows a header taken while closing or TVALID high while waiting
+``a_closing_header_denied``     a header taken while closing is never answered with an accept
+``a_stopped_quiet``             while stopped the port is closed, no header is taken, no tag is active and every enable is off
+``a_stopped_no_token``          while stopped the soft token is not requested
+``a_token_clocked``             the soft engine is clocked while it requests or holds the token, unless stopped
+``a_active_follows``            QACTIVE is high in the cycle after pending work or an offered command
+``a_idle_inactive``             QACTIVE is low in the cycle after a cycle with neither
+``a_enable_when_busy``          each engine's enable is on while it has work, unless stopped
+``a_enable_drops``              each engine's enable is off by the 16th cycle without work
+``a_out_clocked_after_reset``   the output path is clocked in the first cycle after reset
+==============================  ========================================================================================================
+
+The engines' idle flags and work terms are left free. A first version of the proof assumed instead that an engine has work only while a tag is active, a completion is queued, the output path is busy or the token is held, because the power unit then read the engines only through those terms. The top-level tests showed that the neighbours do not keep that rule: the encoder's idle flag is low in the first cycle after reset with no job. So the power unit now counts every engine's work term in its accept decision and in QACTIVE, and the proof needs no rule about the engines.
+
+Not proved here: that a request is answered at all, because that depends on the instance draining, which the directed tests single_job_idle and qchannel_header and the power tests cover.
+
 Cover points
 ------------
 

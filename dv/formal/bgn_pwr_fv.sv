@@ -116,7 +116,7 @@ module bgn_pwr_fv (
   wire fv_engine_work = !hdd_idle || !enc_idle || !sch_idle || cmd_hdd_valid || cmd_enc_valid
       || cmd_sch_valid || hdd_res_valid || sch_res_valid || enc_rd_req_valid
       || (hdd_slot_claim != 2'b00) || hdd_slot_wr_en || (sch_soft_slot_claim != 2'b00);
-  wire fv_pending = cmd_busy || cmd_cpl_pending || !dma_idle || fv_token;
+  wire fv_pending = cmd_busy || cmd_cpl_pending || !dma_idle || fv_token || fv_engine_work;
 
   always @(posedge clk) begin
     fv_qreq_n_q    <= qreq_n;
@@ -168,13 +168,8 @@ module bgn_pwr_fv (
       if (!fv_busy_q && !fv_hdr_fire_q) assume (!cmd_busy);
       if (cmd_cpl_pending) assume (cmd_busy);
 
-      // engines: work belongs to a tag, a completion, a DRAM transfer or the token (a_engine_work_owned)
-      if (fv_engine_work) assume (fv_pending);
-
-      // arbiter and soft engine: no grant unasked (a_grant_needs_request), a gated soft engine
-      // holds its request (a_gated_token_held), it leaves idle only for a job
-      // (a_soft_starts_with_job), and its request counts as work (a_token_not_idle)
-      if (!fv_token_q) assume (!tok_gnt);
+      // soft engine: a gated engine holds its request (a_gated_token_held), it leaves idle only
+      // for a job (a_soft_starts_with_job), and its request counts as work (a_token_not_idle)
       if (!fv_soft_en_q) assume (tok_req == fv_tok_req_q);
       if (fv_soft_idle_q) assume (sch_idle);
       if (tok_req) assume (!sch_idle);

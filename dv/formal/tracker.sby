@@ -4,12 +4,12 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 3
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -50,14 +50,18 @@ module bgn_pwr (
   localparam [3:0] IDLE_CYCLES = 4'd12;  // enable stays on this long after busy drops
 
   // Q-CHANNEL
-  reg  [2:0] pwr_state_q;
-  reg        pwr_accept_n_q;
-  reg        pwr_deny_q;
-  reg        pwr_active_q;
-  reg        pwr_hdr_taken_q;  // header accepted in the closing cycle
+  reg  [        2:0] pwr_state_q;
+  reg                pwr_accept_n_q;
+  reg                pwr_deny_q;
+  reg                pwr_active_q;
+  reg                pwr_hdr_taken_q;  // header accepted in the closing cycle
 
-  wire       pwr_token_held = tok_req || tok_gnt;
-  wire       pwr_drained = !cmd_busy && !cmd_cpl_pending && dma_idle && !pwr_token_held;
+  wire               pwr_token_held = tok_req || tok_gnt;
+  wire [ENGINES-1:0] pwr_busy;
+
+  // Every engine's work term is checked, not only the tags, because an engine can be busy
+  // with no tag active, as the encoder is in the first cycle after reset
+  wire               pwr_drained = !cmd_busy && !cmd_cpl_pending && (pwr_busy == {ENGINES{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +124,6 @@ module bgn_pwr (
   // CLOCK ENABLES
   // Busy terms are combinational into the gates, so an engine is clocked in
   // the very cycle a request reaches it and no handshake edge is missed.
-  wire [ENGINES-1:0] pwr_busy;
   reg  [        3:0] pwr_idle_q[0:ENGINES-1];
   wire [ENGINES-1:0] pwr_en;
 

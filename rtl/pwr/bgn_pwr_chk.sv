@@ -104,7 +104,7 @@ module bgn_pwr_chk (
   ));
 
   // NEIGHBOUR RULES
-  // The formal proof of the Q-channel assumes these of the parser, the tracker and the engines
+  // The formal proof of the Q-channel assumes these of the parser, the tracker and the soft engine
   wire chk_engine_work = !hdd_idle || !enc_idle || !sch_idle || cmd_hdd_valid || cmd_enc_valid
       || cmd_sch_valid || hdd_res_valid || sch_res_valid || enc_rd_req_valid
       || (hdd_slot_claim != 2'b00) || hdd_slot_wr_en || (sch_soft_slot_claim != 2'b00);
@@ -120,13 +120,6 @@ module bgn_pwr_chk (
 
   a_pending_active :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_cpl_pending |-> cmd_busy);
-
-  a_engine_work_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chk_engine_work |-> cmd_busy || cmd_cpl_pending || !dma_idle || tok_req || tok_gnt);
-
-  a_grant_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n) !tok_req && !tok_gnt |=> !tok_gnt);
 
   a_soft_starts_with_job :
   assert property (@(posedge clk) disable iff (!rst_n) sch_idle && !cmd_sch_valid |=> sch_idle);
@@ -149,7 +142,7 @@ module bgn_pwr_chk (
   ));
 
   // QACTIVE
-  wire chk_pending = cmd_busy || cmd_cpl_pending || !dma_idle || tok_req || tok_gnt;
+  wire chk_pending = cmd_busy || cmd_cpl_pending || !dma_idle || tok_req || tok_gnt || chk_engine_work;
 
   a_active_follows :
   assert property (@(posedge clk) disable iff (!rst_n) chk_pending || s_cmd_tvalid |=> qactive);
