@@ -58,7 +58,7 @@ void ecn_steps(const MsgEntry* p, int rows, const MsgEntry* q, int cols, int ste
     require(row[best] <= step, "ECN step took a row of P beyond its step");
 
     out[step].sym = static_cast<uint8_t>(p[row[best]].sym ^ q[col[best]].sym);
-    out[step].cost = static_cast<uint8_t>(best_cost);
+    out[step].cost = static_cast<uint16_t>(best_cost);
     if (picks) picks->push_back({best, row[best], col[best]});
 
     if (kAlongRow[best])
@@ -93,7 +93,7 @@ Message compact_entries(const MsgEntry* entries, int count, int cost_max) {
   require(kept > 0, "compaction of an empty message");
   for (int k = kept; k < kMsgLen; ++k) {
     out[k].sym = out[kept - 1].sym;
-    out[k].cost = static_cast<uint8_t>(cost_max);
+    out[k].cost = static_cast<uint16_t>(cost_max);
   }
   return out;
 }
@@ -139,7 +139,11 @@ C2vWord compress(const Message& c2v, const EmsConfig& config) {
   for (int k = 1; k < kMsgLen; ++k) {
     const int step = c2v[k].cost - c2v[k - 1].cost;
     require(step >= 0, "c2v costs decrease");
-    word.inc[k - 1] = static_cast<uint8_t>(std::min(step, step_max));
+
+    // A repeated symbol is compaction fill, which keeps the cost of the last kept entry
+    // instead of its 127 so that the c2v floor follows the scale of the message.
+    const bool fill = c2v[k].sym == c2v[k - 1].sym;
+    word.inc[k - 1] = static_cast<uint8_t>(fill ? 0 : std::min(step, step_max));
   }
   return word;
 }
@@ -150,7 +154,7 @@ Message decompress(const C2vWord& word, const EmsConfig& config) {
   for (int k = 0; k < kMsgLen; ++k) {
     if (k > 0) cost = saturate(cost + word.inc[k - 1], config.cost_max);
     msg[k].sym = word.sym[k];
-    msg[k].cost = static_cast<uint8_t>(cost);
+    msg[k].cost = static_cast<uint16_t>(cost);
   }
   return msg;
 }
@@ -184,7 +188,7 @@ Message vn_v2c(const Message& posterior, const Message& c2v_old, const EmsConfig
   Message v2c{};
   for (int k = 0; k < kMsgLen; ++k) {
     v2c[k].sym = posterior[k].sym;
-    v2c[k].cost = static_cast<uint8_t>(saturate(diff[k] - lowest, config.cost_max));
+    v2c[k].cost = static_cast<uint16_t>(saturate(diff[k] - lowest, config.cost_max));
   }
   stable_insertion_sort(v2c.data(), kMsgLen, [](const MsgEntry& entry) { return entry.cost; });
   return v2c;
@@ -219,11 +223,11 @@ Posterior vn_update(const Message& v2c, const Message& c2v_new, const EmsConfig&
   Posterior post;
   for (int k = 0; k < kMsgLen; ++k) {
     post.msg[k].sym = candidates[k].sym;
-    post.msg[k].cost = static_cast<uint8_t>(saturate(candidates[k].sum - lowest, config.cost_max));
+    post.msg[k].cost = static_cast<uint16_t>(saturate(candidates[k].sum - lowest, config.post_max));
   }
   int floor = v2c_floor + c2v_floor - lowest;
   if (count > kMsgLen) floor = std::min(floor, candidates[kMsgLen].sum - lowest);
-  post.floor = static_cast<uint8_t>(saturate(floor, config.cost_max));
+  post.floor = static_cast<uint16_t>(saturate(floor, config.post_max));
   return post;
 }
 
@@ -239,7 +243,7 @@ Posterior ems_demap(const std::array<int8_t, 6>& llr, const EmsConfig& config) {
     for (int b = 0; b < 6; ++b)
       if (((x ^ hard) >> b) & 1) cost += std::abs(static_cast<int>(llr[b]));
     all[x].sym = static_cast<uint8_t>(x);
-    all[x].cost = static_cast<uint8_t>(saturate(cost, config.cost_max));
+    all[x].cost = static_cast<uint16_t>(saturate(cost, config.cost_max));
   }
   stable_insertion_sort(all.data(), 64, [](const MsgEntry& entry) { return entry.cost; });
 
@@ -286,10 +290,6 @@ EmsResult ems_decode(const Code& code, const std::vector<std::array<int8_t, 6>>&
   for (int s = 0; s < n; ++s) {
     posterior[s] = ems_demap(bit_llrs[s], config);
     result.decisions[s] = posterior[s].msg[0].sym;
-  }
-  if (early_stop && ems_is_codeword(code, result.decisions)) {
-    result.converged = true;
-    return result;
   }
 
   // Stored c2v, one record per edge, zero until first written

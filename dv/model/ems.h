@@ -10,20 +10,21 @@ namespace bgn {
 // MESSAGE FORMAT
 constexpr int kMsgLen = 16;
 constexpr int kMsgCostMax = 127;
-constexpr int kIncBits = 3;
+constexpr int kPostCostMax = 127;
+constexpr int kIncBits = 4;
 constexpr int kMergeSteps = 20;
 constexpr int kDegreeMax = 36;
 
 struct MsgEntry {
   uint8_t sym = 0;
-  uint8_t cost = 0;
+  uint16_t cost = 0;
 };
 
 using Message = std::array<MsgEntry, kMsgLen>;
 
 struct Posterior {
   Message msg{};
-  uint8_t floor = 0;
+  uint16_t floor = 0;
 };
 
 // Stored c2v: symbols in the variable domain and the cost steps between neighbours.
@@ -34,7 +35,8 @@ struct C2vWord {
 
 // Widths that the width study varies; the defaults are the hardware's.
 struct EmsConfig {
-  int cost_max = kMsgCostMax;
+  int cost_max = kMsgCostMax;  // messages and the demapper
+  int post_max = kPostCostMax;  // posterior costs and floor
   int inc_bits = kIncBits;
 };
 
@@ -77,6 +79,8 @@ struct EmsResult {
   std::vector<uint8_t> decisions;
 };
 
+// The first stop test is at the end of iteration 1. A hard plane that is already a codeword
+// ends with 0 iterations before the decode, which the caller tests.
 EmsResult ems_decode(const Code& code, const std::vector<std::array<int8_t, 6>>& bit_llrs, int max_iter,
                      bool early_stop);
 EmsResult ems_decode(const Code& code, const std::vector<std::array<int8_t, 6>>& bit_llrs, int max_iter,

@@ -171,10 +171,6 @@ EmsResult ems_decode_float(const Code& code, const std::vector<std::array<double
     posterior[s] = ems_demap_float(bit_llrs[s]);
     result.decisions[s] = posterior[s].msg[0].sym;
   }
-  if (early_stop && ems_is_codeword(code, result.decisions)) {
-    result.converged = true;
-    return result;
-  }
 
   std::vector<int> columns[kLayers];
   std::vector<FloatMessage> stored[kLayers];

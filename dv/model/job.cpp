@@ -75,14 +75,7 @@ Decode run_ems(const Code& code, const Regs& regs, int die, bool soft, const std
 #if BGN_MODEL_HAS_EMS
   const auto llrs = job_bit_llrs(code, regs, die, soft, hard_bits, soft_a, soft_b);
   const EmsResult ems = ems_decode(code, llrs, regs.ems_max_iter, !regs.early_stop_disable);
-  if (!(ems.converged && ems.iterations == 0)) return Decode{ems.converged, ems.iterations, ems.decisions};
-
-  // ems_decode also stops before iteration 1 when the demapped decisions form a codeword. The job
-  // flow knows only the hard plane's syndrome, which the caller has found nonzero, so the first stop
-  // test is at the end of iteration 1. A table whose sign disagrees with the hard bit gets here.
-  const EmsResult first = ems_decode(code, llrs, 1, false);
-  if (first.converged || regs.ems_max_iter == 1) return Decode{first.converged, 1, first.decisions};
-  throw std::logic_error("EMS stop after iteration 1 that the model cannot reproduce");
+  return Decode{ems.converged, ems.iterations, ems.decisions};
 #else
   (void)code, (void)regs, (void)die, (void)soft, (void)hard_bits, (void)soft_a, (void)soft_b;
   throw std::logic_error("the model was built without the EMS decoder");

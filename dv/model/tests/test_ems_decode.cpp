@@ -28,9 +28,9 @@ void clean_codeword() {
       llrs[s][b] = static_cast<int8_t>(((word[s] >> b) & 1) ? -std::max(magnitude, 1) : magnitude);
     }
 
-  // Already a codeword: 0 iterations with early stop
+  // Already a codeword: the decode itself first tests at the end of iteration 1
   const EmsResult stopped = ems_decode(code, llrs, 8, true);
-  EXPECT(stopped.converged && stopped.iterations == 0 && stopped.decisions == word,
+  EXPECT(stopped.converged && stopped.iterations == 1 && stopped.decisions == word,
          "clean codeword: converged %d after %d iterations", stopped.converged, stopped.iterations);
 
   // Without early stop the full budget runs and the codeword stays

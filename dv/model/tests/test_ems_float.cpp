@@ -74,7 +74,7 @@ void decodes() {
     EXPECT(other.iterations == result.iterations && other.decisions == result.decisions, "float frame %d scale", frame);
 
     const EmsResult zero = ems_decode_float(code, clean, 8, true);
-    EXPECT(zero.converged && zero.iterations == 0 && zero.decisions == word, "float clean codeword");
+    EXPECT(zero.converged && zero.iterations == 1 && zero.decisions == word, "float clean codeword");
   }
 }
 
