@@ -2,9 +2,10 @@
 EMS_TOOL_DIR    := $(BUILD)/ems
 WIDTH_FRAMES    ?= 30
 FER_FRAMES      ?= 5000
-FER_THREADS     ?= 2
-FER_AWGN_POINTS ?= 4.6 4.7 4.8 4.9 5.0
-FER_NAND_POINTS ?= 0.072 0.074 0.076 0.078
+FER_SEARCH      ?= 300
+FER_THREADS     ?= $(shell nproc)
+FER_AWGN_POINTS ?= 4.5 4.55 4.6 4.65 4.7 4.75 4.8
+FER_NAND_POINTS ?= 0.078 0.077 0.076 0.075 0.074 0.073 0.072
 
 $(EMS_TOOL_DIR)/%: dv/model/tools/%.cpp $(MODEL_LIB)
 	@mkdir -p $(@D)
@@ -15,5 +16,5 @@ widths: $(EMS_TOOL_DIR)/widths
 	set -o pipefail; nice -n 10 $(EMS_TOOL_DIR)/widths $(WIDTH_FRAMES) 2 | tee $(EMS_TOOL_DIR)/widths.txt
 
 fer: $(EMS_TOOL_DIR)/fer
-	set -o pipefail; nice -n 10 $(EMS_TOOL_DIR)/fer awgn $(FER_FRAMES) $(FER_THREADS) $(FER_AWGN_POINTS) | tee $(EMS_TOOL_DIR)/fer_awgn.txt
-	set -o pipefail; nice -n 10 $(EMS_TOOL_DIR)/fer nand $(FER_FRAMES) $(FER_THREADS) $(FER_NAND_POINTS) | tee $(EMS_TOOL_DIR)/fer_nand.txt
+	set -o pipefail; nice -n 10 $(EMS_TOOL_DIR)/fer awgn $(FER_FRAMES) $(FER_THREADS) $(FER_SEARCH) $(FER_AWGN_POINTS) | tee $(EMS_TOOL_DIR)/fer_awgn.txt
+	set -o pipefail; nice -n 10 $(EMS_TOOL_DIR)/fer nand $(FER_FRAMES) $(FER_THREADS) $(FER_SEARCH) $(FER_NAND_POINTS) | tee $(EMS_TOOL_DIR)/fer_nand.txt

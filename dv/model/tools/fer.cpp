@@ -1,4 +1,5 @@
-// Usage: fer awgn|nand frames threads point...  (Eb/N0 in dB for awgn, cell sigma for nand)
+// Usage: fer awgn|nand frames threads search_frames point...  (Eb/N0 in dB for awgn, cell sigma for nand)
+#include <algorithm>
 #include <atomic>
 #include <cmath>
 #include <cstdio>
@@ -92,13 +93,16 @@ Point run_point(const Code& code, bool nand, double x, int frames, int threads) 
   return point;
 }
 
+double rate(const Point& point, bool exact) {
+  return static_cast<double>(exact ? point.errors_exact : point.errors_float) / point.frames;
+}
+
 // Where log FER crosses the target, interpolated between neighbouring points.
-// FER falls along the points for AWGN (rising Eb/N0) and rises for NAND (rising sigma).
+// The points are ordered from the worst channel to the best.
 bool crossing(const std::vector<Point>& points, bool exact, double& where) {
   for (size_t k = 0; k + 1 < points.size(); ++k) {
-    const double f0 = static_cast<double>(exact ? points[k].errors_exact : points[k].errors_float) / points[k].frames;
-    const double f1 =
-        static_cast<double>(exact ? points[k + 1].errors_exact : points[k + 1].errors_float) / points[k + 1].frames;
+    const double f0 = rate(points[k], exact);
+    const double f1 = rate(points[k + 1], exact);
     if (f0 <= 0.0 || f1 <= 0.0 || f0 == f1 || (f0 - kTargetFer) * (f1 - kTargetFer) > 0.0) continue;
     const double t = (std::log(f0) - std::log(kTargetFer)) / (std::log(f0) - std::log(f1));
     where = points[k].x + t * (points[k + 1].x - points[k].x);
@@ -107,40 +111,86 @@ bool crossing(const std::vector<Point>& points, bool exact, double& where) {
   return false;
 }
 
+void print_point(const Point& point) {
+  std::printf("%-9.4f  %5d / %-5d (%.1e)  %5d / %-5d (%.1e)  %.2f, %.2f\n", point.x, point.errors_exact, point.frames,
+              rate(point, true), point.errors_float, point.frames, rate(point, false), point.iterations_exact,
+              point.iterations_float);
+  std::fflush(stdout);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
-  if (argc < 5 || (std::strcmp(argv[1], "awgn") != 0 && std::strcmp(argv[1], "nand") != 0)) {
-    std::fprintf(stderr, "usage: fer awgn|nand frames threads point...\n");
+  if (argc < 7 || (std::strcmp(argv[1], "awgn") != 0 && std::strcmp(argv[1], "nand") != 0)) {
+    std::fprintf(stderr, "usage: fer awgn|nand frames threads search_frames point point...\n");
     return 2;
   }
   const bool nand = std::strcmp(argv[1], "nand") == 0;
   const int frames = std::atoi(argv[2]);
-  const int threads = std::atoi(argv[3]);
+  const int threads = std::max(1, std::atoi(argv[3]));
+  const int search_frames = std::atoi(argv[4]);
   const Code& code = default_code();
   const char* unit = nand ? "sigma" : "Eb/N0 dB";
 
-  std::vector<Point> points;
-  std::printf("%s channel, %d frames per point, EMS with %d iterations\n", nand ? "NAND soft-read" : "BPSK/AWGN", frames,
-              kMaxIter);
-  std::printf("%-9s  %-18s  %-18s  %s\n", unit, "bit-exact FER", "float FER", "iterations (exact, float)");
-  for (int a = 4; a < argc; ++a) {
-    const Point point = run_point(code, nand, std::atof(argv[a]), frames, threads);
-    points.push_back(point);
-    std::printf("%-9.4f  %5d / %-5d (%.1e)  %5d / %-5d (%.1e)  %.2f, %.2f\n", point.x, point.errors_exact, frames,
-                static_cast<double>(point.errors_exact) / frames, point.errors_float, frames,
-                static_cast<double>(point.errors_float) / frames, point.iterations_exact, point.iterations_float);
-    std::fflush(stdout);
+  // Grid from the worst channel to the best: rising Eb/N0, falling sigma
+  std::vector<double> grid;
+  for (int a = 5; a < argc; ++a) grid.push_back(std::atof(argv[a]));
+  std::sort(grid.begin(), grid.end());
+  if (nand) std::reverse(grid.begin(), grid.end());
+  const int count = static_cast<int>(grid.size());
+
+  std::printf("%s channel, EMS with %d iterations, %d threads\n", nand ? "NAND soft-read" : "BPSK/AWGN", kMaxIter,
+              threads);
+  std::printf("%-9s  %-20s  %-20s  %s\n", unit, "bit-exact FER", "float FER", "iterations (exact, float)");
+
+  // SEARCH
+  // Both decoders are run on the grid with few frames. The bracket runs from the last point where
+  // both lie above the target to the first point after it where both lie below.
+  int low = 0;
+  int high = count - 1;
+  if (search_frames > 0) {
+    std::printf("search, %d frames per point\n", search_frames);
+    std::vector<Point> coarse;
+    for (double x : grid) {
+      coarse.push_back(run_point(code, nand, x, search_frames, threads));
+      print_point(coarse.back());
+      if (rate(coarse.back(), true) < kTargetFer && rate(coarse.back(), false) < kTargetFer) break;
+    }
+    high = static_cast<int>(coarse.size()) - 1;
+    low = 0;
+    for (int k = 0; k < high; ++k)
+      if (rate(coarse[k], true) > kTargetFer && rate(coarse[k], false) > kTargetFer) low = k;
   }
 
+  // BRACKET
+  // A crossing that the full runs do not bracket widens the bracket by one grid point on its side.
+  std::printf("bracket, %d frames per point\n", frames);
+  std::vector<Point> points;
+  for (int k = low; k <= high; ++k) {
+    points.push_back(run_point(code, nand, grid[k], frames, threads));
+    print_point(points.back());
+  }
   double exact_x = 0.0;
   double float_x = 0.0;
-  if (!crossing(points, true, exact_x) || !crossing(points, false, float_x)) {
-    std::printf("FER %.0e is not bracketed by the points for both decoders: no gap measured\n", kTargetFer);
-    return 1;
+  for (;;) {
+    const bool found = crossing(points, true, exact_x) && crossing(points, false, float_x);
+    if (found) break;
+    const bool above = rate(points.front(), true) > kTargetFer && rate(points.front(), false) > kTargetFer;
+    if (!above && low > 0) {
+      points.insert(points.begin(), run_point(code, nand, grid[--low], frames, threads));
+      print_point(points.front());
+    } else if (high + 1 < count) {
+      points.push_back(run_point(code, nand, grid[++high], frames, threads));
+      print_point(points.back());
+    } else {
+      std::printf("FER %.0e is not bracketed by the grid for both decoders: no gap measured\n", kTargetFer);
+      return 1;
+    }
   }
+
   // For the NAND model a larger sigma is the worse channel, so the gap is in dB of sigma
   const double gap = nand ? 20.0 * std::log10(float_x / exact_x) : exact_x - float_x;
-  std::printf("FER %.0e at %s %.3f (bit-exact) and %.3f (float): gap %.3f dB\n", kTargetFer, unit, exact_x, float_x, gap);
+  std::printf("FER %.0e at %s %.4f (bit-exact) and %.4f (float): gap %.3f dB\n", kTargetFer, unit, exact_x, float_x,
+              gap);
   return 0;
 }
