@@ -16,5 +16,5 @@ widths: $(EMS_TOOL_DIR)/widths
 	set -o pipefail; nice -n 10 $(EMS_TOOL_DIR)/widths $(WIDTH_FRAMES) 2 | tee $(EMS_TOOL_DIR)/widths.txt
 
 fer: $(EMS_TOOL_DIR)/fer
-	set -o pipefail; nice -n 10 $(EMS_TOOL_DIR)/fer awgn $(FER_FRAMES) $(FER_THREADS) $(FER_SEARCH) $(FER_AWGN_POINTS) | tee $(EMS_TOOL_DIR)/fer_awgn.txt
-	set -o pipefail; nice -n 10 $(EMS_TOOL_DIR)/fer nand $(FER_FRAMES) $(FER_THREADS) $(FER_SEARCH) $(FER_NAND_POINTS) | tee $(EMS_TOOL_DIR)/fer_nand.txt
+	set -o pipefail; $(EMS_TOOL_DIR)/fer awgn $(FER_FRAMES) $(FER_THREADS) $(FER_SEARCH) $(FER_AWGN_POINTS) | tee $(EMS_TOOL_DIR)/fer_awgn.txt
+	set -o pipefail; $(EMS_TOOL_DIR)/fer nand $(FER_FRAMES) $(FER_THREADS) $(FER_SEARCH) $(FER_NAND_POINTS) | tee $(EMS_TOOL_DIR)/fer_nand.txt

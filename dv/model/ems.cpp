@@ -32,39 +32,36 @@ void ecn_steps(const MsgEntry* p, int rows, const MsgEntry* q, int cols, int ste
   static const int kStartRow[4] = {0, 1, 2, 2};
   static const int kStartCol[4] = {0, 0, 0, 1};
   static const bool kAlongRow[4] = {true, true, false, false};
+  constexpr int kSpent = 1 << 30;
 
   int row[4];
   int col[4];
+  int cost[4];
   for (int b = 0; b < 4; ++b) {
     row[b] = kStartRow[b];
     col[b] = kStartCol[b];
+    cost[b] = row[b] < rows && col[b] < cols ? saturate(p[row[b]].cost + q[col[b]].cost, cost_max) : kSpent;
   }
 
   for (int step = 0; step < steps; ++step) {
-    int best = -1;
-    int best_cost = 0;
-    for (int b = 0; b < 4; ++b) {
-      if (row[b] >= rows || col[b] >= cols) continue;
-      const int cost = saturate(p[row[b]].cost + q[col[b]].cost, cost_max);
-      if (best < 0 || cost < best_cost) {
-        best = b;
-        best_cost = cost;
-      }
-    }
-    require(best >= 0, "ECN ran out of live bubbles");
+    int best = 0;
+    for (int b = 1; b < 4; ++b)
+      if (cost[b] < cost[best]) best = b;
+    require(cost[best] != kSpent, "ECN ran out of live bubbles");
 
     // The RTL starts a chain ECN one cycle after the ECN that feeds its rows,
     // so an entry taken from a row that has not yet arrived would be a mismatch.
     require(row[best] <= step, "ECN step took a row of P beyond its step");
 
     out[step].sym = static_cast<uint8_t>(p[row[best]].sym ^ q[col[best]].sym);
-    out[step].cost = static_cast<uint16_t>(best_cost);
+    out[step].cost = static_cast<uint16_t>(cost[best]);
     if (picks) picks->push_back({best, row[best], col[best]});
 
     if (kAlongRow[best])
       ++col[best];
     else
       ++row[best];
+    cost[best] = row[best] < rows && col[best] < cols ? saturate(p[row[best]].cost + q[col[best]].cost, cost_max) : kSpent;
   }
 }
 
@@ -142,7 +139,7 @@ C2vWord compress(const Message& c2v, const EmsConfig& config) {
 
     // A repeated symbol is compaction fill, which keeps the cost of the last kept entry
     // instead of its 127 so that the c2v floor follows the scale of the message.
-    const bool fill = c2v[k].sym == c2v[k - 1].sym;
+    const bool fill = !config.fill_at_top && c2v[k].sym == c2v[k - 1].sym;
     word.inc[k - 1] = static_cast<uint8_t>(fill ? 0 : std::min(step, step_max));
   }
   return word;
@@ -245,7 +242,16 @@ Posterior ems_demap(const std::array<int8_t, 6>& llr, const EmsConfig& config) {
     all[x].sym = static_cast<uint8_t>(x);
     all[x].cost = static_cast<uint16_t>(saturate(cost, config.cost_max));
   }
-  stable_insertion_sort(all.data(), 64, [](const MsgEntry& entry) { return entry.cost; });
+  // Counting sort, stable, so ties keep the symbol order
+  constexpr int kSortCostMax = 1023;
+  require(config.cost_max <= kSortCostMax, "demapper cost range too wide");
+  std::array<MsgEntry, 64> sorted;
+  int start[kSortCostMax + 2];
+  std::fill(start, start + config.cost_max + 2, 0);
+  for (const MsgEntry& entry : all) ++start[entry.cost + 1];
+  for (int c = 1; c <= config.cost_max + 1; ++c) start[c] += start[c - 1];
+  for (const MsgEntry& entry : all) sorted[start[entry.cost]++] = entry;
+  all = sorted;
 
   Posterior post;
   for (int k = 0; k < kMsgLen; ++k) post.msg[k] = all[k];

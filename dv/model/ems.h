@@ -38,6 +38,7 @@ struct EmsConfig {
   int cost_max = kMsgCostMax;  // messages and the demapper
   int post_max = kPostCostMax;  // posterior costs and floor
   int inc_bits = kIncBits;
+  bool fill_at_top = false;  // earlier rule: compaction fill reads back from cost_max
 };
 
 // Bubble that produced one ECN output entry.

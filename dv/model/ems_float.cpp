@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <limits>
 #include <stdexcept>
 
 #include "ems_util.h"
@@ -20,63 +21,65 @@ FloatMessage scale(const FloatMessage& msg, uint8_t coef) {
   return out;
 }
 
-FloatMessage first_entries(const std::vector<FloatEntry>& entries) {
+}  // namespace
+
+// CHECK NODE
+namespace {
+
+void ecn_float_steps(const FloatMessage& p, const FloatMessage& q, int steps, FloatEntry* out) {
+  static const int kStartRow[4] = {0, 1, 2, 2};
+  static const int kStartCol[4] = {0, 0, 0, 1};
+  static const bool kAlongRow[4] = {true, true, false, false};
+  const double spent = std::numeric_limits<double>::infinity();
+
+  int row[4];
+  int col[4];
+  double cost[4];
+  for (int b = 0; b < 4; ++b) {
+    row[b] = kStartRow[b];
+    col[b] = kStartCol[b];
+    cost[b] = p[row[b]].cost + q[col[b]].cost;
+  }
+  for (int step = 0; step < steps; ++step) {
+    int best = 0;
+    for (int b = 1; b < 4; ++b)
+      if (cost[b] < cost[best]) best = b;
+    out[step].sym = static_cast<uint8_t>(p[row[best]].sym ^ q[col[best]].sym);
+    out[step].cost = cost[best];
+    if (kAlongRow[best])
+      ++col[best];
+    else
+      ++row[best];
+    cost[best] = row[best] < kMsgLen && col[best] < kMsgLen ? p[row[best]].cost + q[col[best]].cost : spent;
+  }
+}
+
+FloatMessage compact_float_entries(const FloatEntry* entries, int count) {
   FloatMessage out{};
-  std::copy(entries.begin(), entries.begin() + kMsgLen, out.begin());
+  bool seen[64] = {};
+  int kept = 0;
+  for (int k = 0; k < count && kept < kMsgLen; ++k) {
+    if (seen[entries[k].sym & 63]) continue;
+    seen[entries[k].sym & 63] = true;
+    out[kept++] = entries[k];
+  }
+  for (int k = kept; k < kMsgLen; ++k) {
+    out[k].sym = out[kept - 1].sym;
+    out[k].cost = entries[count - 1].cost;
+  }
   return out;
 }
 
 }  // namespace
 
-// CHECK NODE
 std::vector<FloatEntry> ecn_float(const FloatMessage& p, const FloatMessage& q, int steps) {
-  static const int kStartRow[4] = {0, 1, 2, 2};
-  static const int kStartCol[4] = {0, 0, 0, 1};
-  static const bool kAlongRow[4] = {true, true, false, false};
-
-  int row[4];
-  int col[4];
-  for (int b = 0; b < 4; ++b) {
-    row[b] = kStartRow[b];
-    col[b] = kStartCol[b];
-  }
   std::vector<FloatEntry> out(steps);
-  for (int step = 0; step < steps; ++step) {
-    int best = -1;
-    double best_cost = 0.0;
-    for (int b = 0; b < 4; ++b) {
-      if (row[b] >= kMsgLen || col[b] >= kMsgLen) continue;
-      const double cost = p[row[b]].cost + q[col[b]].cost;
-      if (best < 0 || cost < best_cost) {
-        best = b;
-        best_cost = cost;
-      }
-    }
-    out[step].sym = static_cast<uint8_t>(p[row[best]].sym ^ q[col[best]].sym);
-    out[step].cost = best_cost;
-    if (kAlongRow[best])
-      ++col[best];
-    else
-      ++row[best];
-  }
+  ecn_float_steps(p, q, steps, out.data());
   return out;
 }
 
 FloatMessage compact_float(const std::vector<FloatEntry>& entries) {
-  FloatMessage out{};
-  bool seen[64] = {};
-  int kept = 0;
-  for (const FloatEntry& entry : entries) {
-    if (kept == kMsgLen) break;
-    if (seen[entry.sym & 63]) continue;
-    seen[entry.sym & 63] = true;
-    out[kept++] = entry;
-  }
-  for (int k = kept; k < kMsgLen; ++k) {
-    out[k].sym = out[kept - 1].sym;
-    out[k].cost = entries.back().cost;
-  }
-  return out;
+  return compact_float_entries(entries.data(), static_cast<int>(entries.size()));
 }
 
 std::vector<FloatMessage> cnu_check_float(const std::vector<FloatMessage>& v2c) {
@@ -85,14 +88,18 @@ std::vector<FloatMessage> cnu_check_float(const std::vector<FloatMessage>& v2c) 
   std::vector<FloatMessage> forward(degree);
   std::vector<FloatMessage> backward(degree);
   forward[0] = v2c[0];
-  for (int k = 1; k <= degree - 2; ++k) forward[k] = first_entries(ecn_float(forward[k - 1], v2c[k], kMsgLen));
+  for (int k = 1; k <= degree - 2; ++k) ecn_float_steps(forward[k - 1], v2c[k], kMsgLen, forward[k].data());
   backward[degree - 1] = v2c[degree - 1];
-  for (int k = degree - 2; k >= 1; --k) backward[k] = first_entries(ecn_float(backward[k + 1], v2c[k], kMsgLen));
+  for (int k = degree - 2; k >= 1; --k) ecn_float_steps(backward[k + 1], v2c[k], kMsgLen, backward[k].data());
 
   std::vector<FloatMessage> c2v(degree);
-  c2v[0] = compact_float(std::vector<FloatEntry>(backward[1].begin(), backward[1].end()));
-  c2v[degree - 1] = compact_float(std::vector<FloatEntry>(forward[degree - 2].begin(), forward[degree - 2].end()));
-  for (int k = 1; k < degree - 1; ++k) c2v[k] = compact_float(ecn_float(backward[k + 1], forward[k - 1], kMergeSteps));
+  c2v[0] = compact_float_entries(backward[1].data(), kMsgLen);
+  c2v[degree - 1] = compact_float_entries(forward[degree - 2].data(), kMsgLen);
+  FloatEntry merged[kMergeSteps];
+  for (int k = 1; k < degree - 1; ++k) {
+    ecn_float_steps(backward[k + 1], forward[k - 1], kMergeSteps, merged);
+    c2v[k] = compact_float_entries(merged, kMergeSteps);
+  }
   return c2v;
 }
 
