@@ -1,6 +1,9 @@
 # EMS WIDTH STUDY AND ERROR RATES (outside CI)
 EMS_TOOL_DIR    := $(BUILD)/ems
-WIDTH_FRAMES    ?= 30
+WIDTH_FRAMES    ?= 1000
+WIDTH_THREADS   ?= $(shell nproc)
+WIDTH_SECTIONS  ?= all
+WIDTH_ERRORS    ?= 50
 FER_FRAMES      ?= 5000
 FER_SEARCH      ?= 300
 FER_THREADS     ?= $(shell nproc)
@@ -13,7 +16,9 @@ $(EMS_TOOL_DIR)/%: dv/model/tools/%.cpp $(MODEL_LIB)
 
 .PHONY: widths fer
 widths: $(EMS_TOOL_DIR)/widths
-	set -o pipefail; nice -n 10 $(EMS_TOOL_DIR)/widths $(WIDTH_FRAMES) 2 | tee $(EMS_TOOL_DIR)/widths.txt
+	set -o pipefail; for section in $(WIDTH_SECTIONS); do \
+	  $(EMS_TOOL_DIR)/widths $(WIDTH_FRAMES) $(WIDTH_THREADS) $$section $(WIDTH_ERRORS) || exit 1; \
+	done | tee $(EMS_TOOL_DIR)/widths.txt
 
 fer: $(EMS_TOOL_DIR)/fer
 	set -o pipefail; $(EMS_TOOL_DIR)/fer awgn $(FER_FRAMES) $(FER_THREADS) $(FER_SEARCH) $(FER_AWGN_POINTS) | tee $(EMS_TOOL_DIR)/fer_awgn.txt
