@@ -1,7 +1,7 @@
 Width study
 ===========
 
-Before the message widths in the shared definitions are frozen, we repeat on the default code the comparison made in "Computational complexity and quantization effects of decoding algorithms for non-binary LDPC codes" (Wymeersch, Steendam and Moeneclaey): the sum-product algorithm in the probability domain and in the log domain, with fixed-point quantization of the decoder input and of the extrinsic messages. We then compare the bit-exact EMS decoder with a floating-point EMS decoder of the same message length, schedule and iteration cap, at several c2v increment, cost and bit LLR widths.
+Before the message widths in the shared definitions are frozen, we repeat on the default code the comparison made in "Computational complexity and quantization effects of decoding algorithms for non-binary LDPC codes" (Wymeersch, Steendam and Moeneclaey): the sum-product algorithm in the probability domain and in the log domain, with fixed-point quantization of the decoder input and of the extrinsic messages. We then compare the bit-exact EMS decoder with a floating-point EMS decoder of the same message length, schedule and iteration cap, at several c2v increment, cost, posterior and bit LLR widths and over the range of LLR table scales that firmware may program.
 
 Setup
 -----
@@ -12,9 +12,11 @@ Every run uses the default code (2 x 32, Z = 192, rate 0.9375), random data enco
 * A fixed-point setting (n, m) has n bits of which m are fractional. Point B is the decoder input (symbol vectors) and point C the v2c and c2v messages. Probability vectors are unsigned (n, n) and are normalized to a sum of one before they are quantized.
 * The log domain is run in two representations. The signed one holds ln(P(x) / P(0)), as in the paper. The cost one holds the unsigned ln(max P / P(x)), which is the form of the EMS datapath.
 * EMS runs the layered schedule with 8 iterations. The float decoder takes the unquantized LLRs. The bit-exact decoder takes bit LLRs rounded with the clip level of the die table (an entry of 31 stands for 15.5 nats), so a 6-bit LLR has two steps per nat and a 5-bit LLR one.
-* Where compaction leaves fewer than 16 distinct symbols, the bit-exact decoder fills in at cost 127 as specified. The float decoder has no such ceiling and fills in at the cost of the last ECN output entry instead.
+* Where compaction leaves fewer than 16 distinct symbols, the float decoder fills in at the cost of the last ECN output entry. The bit-exact decoder fills in at 127 in the check node, and its stored c2v reads the fill back at the last kept cost.
 
-The study is run with ``make widths`` (outside CI). ``WIDTH_FRAMES`` (default 30) sets the frames per point: the log-domain SPA runs half of them, the probability-domain SPA all of them, each EMS setting four times as many and the hard-input sweep the same number per magnitude. These counts are far below what a frame error rate near 1e-2 needs, so the tables also give the symbol error rate (SER) after decoding. The results below come from one run of the sum-product and EMS parts with 30 frames, which took 19 CPU minutes (36 minutes of wall time on a shared machine), and a separate run of the hard-input sweep alone with 20 frames (``widths 20 1 hard``).
+The study is run with ``make widths`` (outside CI). ``WIDTH_SECTIONS`` selects the parts (``spa``, ``ems``, ``hard``, ``nand``, default all but ``spa``), ``WIDTH_FRAMES`` (default 1,000) the frames per point and ``WIDTH_THREADS`` the threads (default every core). An EMS setting runs at least ``WIDTH_FRAMES`` frames and then continues until it has 50 frame errors (``WIDTH_ERRORS``) or 5,000 frames. The log-domain SPA runs half of ``WIDTH_FRAMES`` and the probability-domain SPA all of them.
+
+The sum-product tables below come from an earlier run with 30 frames per point (``make widths WIDTH_SECTIONS=spa WIDTH_FRAMES=30``), which was not repeated because those decoders do not depend on the EMS arithmetic. Their counts are far below what a frame error rate near 1e-2 needs, so they also give the symbol error rate (SER) after decoding.
 
 Sum-product decoders
 --------------------
@@ -69,94 +71,57 @@ We draw these conclusions from the two tables:
 * The signed form ln(P(x) / P(0)) needs more range here than in the paper. On a rate-0.94 code at 4.4 to 4.6 dB a symbol LLR relative to symbol 0 reaches about 60 nats, so (8,2) (range 32) clips the correct symbol together with its neighbours and decodes worse than the channel. Ten bits are needed in that form.
 * Costs relative to the best entry need no sign and far less range. Six bits at half-nat steps (the step of the die table) match float at both points, for the input and for the messages.
 
+Cause of the narrow window
+--------------------------
+
+The earlier arithmetic (3-bit increments, compaction fill at 127) worked only at table magnitudes near 12 and failed with a 4-bit increment or a 5-bit LLR. We traced failing frames with the ``trace`` tool of the model (``make build/ems/trace``). It runs the bit-exact and the float decoder in lockstep on the same integer LLRs, so that any change in symbol order comes from the arithmetic and not from the input quantization, and it prints the first messages whose order departs. In every trace below the first departure is a posterior in layer 0 of iteration 1, at the first variable-node update of check 0. The v2c messages still agree there, so the departure comes from the stored c2v.
+
+* Hard input at magnitude 8 (BSC 0.15%, frame 0, bit-exact wrong, float correct). Every c2v step of 8 is stored as 7, and the fill entries at the end of the message read back at 7 + 7 = 14, where float has 8. The c2v floor is therefore 6 above the listed entries instead of 0, and the symbols that the check listed move ahead of the channel's second choices. The posterior of symbol 1299 becomes 19/0 23/1 25/2 3/8 against 19/0 3/8 17/8 18/8 in float.
+* Hard input at magnitude 24 (same frame). Every c2v step of 24 is stored as 7, so the check's opinion is 3.4 times weaker than the channel's. Two checks together (14) can never outweigh one wrong bit (24), and the decoder stops correcting.
+* AWGN 4.6 dB with a 4-bit increment (frame 0). The c2v costs are 0 to 3 and the fill reads back at 3 + 15 = 18. The symbols in the c2v list are favoured by 15 over every other symbol, and symbol 32 of the first posterior falls from cost 20 (float) to 5.
+
+The fill at 127 thus raises the c2v floor by a full increment cap above the last listed entry. That bias is fixed in cost units, so its weight grows as the table scale falls (magnitude 8 or less, a 5-bit LLR) or the cap rises (4-bit increment). The cap itself flattens every step above it, which weakens the check messages at large magnitudes. The posterior clamp at 127 is not involved in these departures: none of the posteriors in question is near 127, and a run with 8-bit posterior costs gives the same frames (below).
+
+We changed two rules, which the algorithm specification now gives (Compressed c2v):
+
+* A repeated symbol in a stored c2v gets increment 0. Compaction never keeps a symbol twice, so this applies exactly to the fill, which then reads back at the last kept cost, as in the float decoder on the compacted list. Only the compressor changes, the check node still fills at 127.
+* The increment is 4 bits wide (cap 15, 156-bit c2v word). With the floor fixed, a wider cap no longer hurts at small magnitudes and covers magnitudes up to 24.
+
 EMS widths
 ----------
 
-Bit-exact EMS against float EMS, 120 frames per point. A setting gives the c2v increment width, the cost width and the bit LLR width in bits. The current values are 3, 7 and 6.
+The earlier study (3-bit increment, fill at 127, 120 frames per point at 4.6 to 4.8 dB) found that the cost width hardly mattered, that 2-bit increments left a floor of wrong frames, and that a 4-bit increment or a 5-bit LLR made the decoder diverge at every point. The trace above explains the last two. The widths now in the algorithm specification are:
 
-================  ======  ============  =======  ==========
-setting           Eb/N0   frame errors  SER      iterations
-================  ======  ============  =======  ==========
-float             4.6 dB  7 / 120       1.7e-04  5.11
-inc 2, cost 7, 6  4.6 dB  10 / 120      4.2e-05  5.28
-inc 3, cost 7, 6  4.6 dB  11 / 120      5.0e-04  5.71
-inc 4, cost 7, 6  4.6 dB  120 / 120     1.3e-01  8.00
-inc 3, cost 6, 6  4.6 dB  11 / 120      5.0e-04  5.71
-inc 3, cost 8, 6  4.6 dB  11 / 120      5.0e-04  5.71
-inc 3, cost 7, 5  4.6 dB  120 / 120     1.1e-01  8.00
-float             4.7 dB  1 / 120       1.1e-05  4.11
-inc 2, cost 7, 6  4.7 dB  12 / 120      3.0e-05  4.72
-inc 3, cost 7, 6  4.7 dB  0 / 120       0        4.44
-inc 4, cost 7, 6  4.7 dB  120 / 120     1.2e-01  8.00
-inc 3, cost 6, 6  4.7 dB  0 / 120       0        4.44
-inc 3, cost 8, 6  4.7 dB  0 / 120       0        4.44
-inc 3, cost 7, 5  4.7 dB  120 / 120     9.7e-02  8.00
-float             4.8 dB  0 / 120       0        3.45
-inc 2, cost 7, 6  4.8 dB  10 / 120      1.9e-05  4.12
-inc 3, cost 7, 6  4.8 dB  1 / 120       1.4e-06  3.63
-inc 4, cost 7, 6  4.8 dB  119 / 120     9.9e-02  7.98
-inc 3, cost 6, 6  4.8 dB  1 / 120       2.7e-06  3.63
-inc 3, cost 8, 6  4.8 dB  1 / 120       1.4e-06  3.63
-inc 3, cost 7, 5  4.8 dB  117 / 120     7.4e-02  7.94
-================  ======  ============  =======  ==========
+==============  =====  ===============================
+width           bits   maximum
+==============  =====  ===============================
+bit LLR         6      31 (two steps per nat)
+message cost    7      127
+posterior cost  7      127
+c2v increment   4      15
+==============  =====  ===============================
 
-* The cost width hardly matters. Six, seven and eight bits give the same frames, and only one symbol differs at 4.8 dB. Seven bits keep a margin for tables with larger entries.
-* The increment width does not just trade storage for accuracy. Two bits leave a floor of about one frame in twelve that stops with one or two wrong symbols. Four bits make the decoder diverge at every point. Three bits are the only width that tracks float.
-* A 5-bit LLR at the same clip level fails like a 4-bit increment. What matters is the increment cap measured in cost steps of the input, because the cap bounds the cost of the filled-in entries (127 before compression) and so the c2v floor. We believe the failure comes from the next v2c step, where a large floor is subtracted from a posterior that was clamped at 127 and so favours the symbols that the check node ruled out. We have not traced a failing frame to confirm this.
-
-The results therefore support the current values (cost 7 bits, increment 3 bits, bit LLR 6 bits at two steps per nat), with the caveat below that the increment width is tied to the scale of the LLR table.
+``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB (near a bit-exact FER of 1e-1), and the chosen and wider widths at 4.6 dB (near 1e-2), each until 50 frame errors. This run has not been made with the new arithmetic, because the machine was shared with several synthesis and simulation jobs (load average above 50 on 8 cores) and the hard-input sweep below was given the time. The claim that one bit more on any width does not hurt is therefore not shown yet.
 
 Hard-input table magnitude
 --------------------------
 
-A hard-input fallback decode sees one magnitude for every bit (table entries 8 and 9). ``make widths`` also sweeps that magnitude on a binary symmetric channel with a bit error rate of 0.15%, 20 frames per magnitude. The float decoder is scale free, so its row is the same at every magnitude.
+A hard-input fallback decode sees one magnitude for every bit (table entries 8 and 9). ``make widths WIDTH_SECTIONS=hard`` sweeps that magnitude on a binary symmetric channel at two raw bit error rates, 1,000 frames per magnitude. The float decoder is scale free, so it runs once per error rate. A bit-exact row is within the band when its FER is at most the upper end of the 95% Wilson interval of the float FER.
 
-=========  ======================  ==================
-magnitude  bit-exact frame errors  float frame errors
-=========  ======================  ==================
-2          20 / 20                 5 / 20
-4          20 / 20                 5 / 20
-8          13 / 20                 5 / 20
-12         0 / 20                  5 / 20
-16         3 / 20                  5 / 20
-24         19 / 20                 5 / 20
-31         20 / 20                 5 / 20
-=========  ======================  ==================
+HARD_TABLE
 
-The bit-exact decoder works only in a narrow window of magnitudes (12 to 16 at this error rate). Below it, the fixed increment cap is large against the costs, as with the 5-bit LLR above. Above it, two or three flipped bits already reach the cost ceiling of 127. We have not swept other raw error rates. Until we have, the die table's hard entries should be programmed near 12, and the register documentation should say so.
+HARD_NOTES
+
+NAND table scale
+----------------
+
+``make widths WIDTH_SECTIONS=nand`` decodes soft reads with the die table of the read model scaled by 0.75 and 1.5 (entries clipped at 31) against the unscaled table, on the same frames at cell sigma 0.0742 and 0.0762. It has not been run with the new arithmetic, for the same reason as the EMS widths, so the 0.1 dB aim for table scale on soft reads is not shown.
 
 Accuracy target
 ---------------
 
-``make fer`` compares the bit-exact and float EMS decoders on BPSK/AWGN and on the NAND soft-read model and reports the SNR at which each reaches a frame error rate of 1e-2, by log-linear interpolation between the points. The requirement is a gap within 0.1 dB with 5,000 frames per point (``FER_FRAMES``). For the NAND model the gap is given in dB of the cell-voltage sigma (20 log10 of the sigma ratio).
+``make fer`` compares the bit-exact and float EMS decoders (message length 16, 8 iterations) on BPSK/AWGN and on the NAND soft-read model. It first runs a grid of points with ``FER_SEARCH`` frames (default 300), takes the bracket from the last point where both decoders lie above a FER of 1e-2 to the first point where both lie below, runs the bracket with ``FER_FRAMES`` frames (default 5,000) and widens it by a grid point when the full runs do not bracket both crossings. It then prints the crossing of each decoder by log-linear interpolation and the gap. For the NAND model the gap is given in dB of the cell-voltage sigma (20 log10 of the sigma ratio). ``FER_THREADS`` sets the threads (default every core).
 
-We started a run at the required size with ``make fer FER_FRAMES=5000 FER_THREADS=3 FER_AWGN_POINTS="4.6 4.65 4.7" FER_NAND_POINTS="0.074 0.075 0.076"``, on a machine shared with other jobs. Only the first point had finished when this note was written. At 4.6 dB on AWGN, the bit-exact decoder lost 416 of 5,000 frames (8.3e-2, 5.84 iterations on average) and the float decoder 165 of 5,000 (3.3e-2, 5.18 iterations). This point lies above the 1e-2 crossing for both decoders, so the run does not yet give a gap, and the NAND points had not started. The figures below come from ``fer`` runs of 400 frames per point (1,000 at 4.55 dB), spread over several runs with different point lists. A frame and its noise depend only on the point and the frame number, so points from different runs combine. Each crossing rests on points with 3 to 40 frame errors, so the gaps below are estimates and do not establish the requirement.
+The requirement is a gap of at most 0.1 dB on each channel with 5,000 frames per point. It is not established for the new arithmetic. A run with the bracket given directly (``make fer FER_THREADS=3 FER_SEARCH=0 FER_AWGN_POINTS="4.575 4.675" FER_NAND_POINTS="0.0762 0.0742"``) was started on the shared machine and was stopped before its first point had finished, after about 25 CPU minutes. We estimate one AWGN point of 5,000 frames for both decoders at about 40 CPU minutes.
 
-BPSK over AWGN (``fer awgn``):
-
-========  =============  ==========  =========================
-Eb/N0     bit-exact FER  float FER   iterations (exact, float)
-========  =============  ==========  =========================
-4.55 dB   264 / 1000     116 / 1000  6.72, 5.96
-4.60 dB   38 / 400       15 / 400    5.92, 5.27
-4.625 dB  14 / 400       8 / 400     5.39, 4.88
-4.65 dB   3 / 400        0 / 400     5.11, 4.57
-4.70 dB   2 / 400        1 / 400     4.50, 4.18
-4.75 dB   0 / 400        0 / 400     3.99, 3.72
-========  =============  ==========  =========================
-
-NAND soft read (``fer nand``, cell-voltage sigma of the 0 state):
-
-======  =============  =========  =========================
-sigma   bit-exact FER  float FER  iterations (exact, float)
-======  =============  =========  =========================
-0.0720  1 / 400        0 / 400    2.60, 2.40
-0.0735  0 / 400        0 / 400    3.25, 2.94
-0.0745  4 / 400        3 / 400    3.97, 3.50
-0.0750  11 / 400       4 / 400    4.44, 3.84
-0.0780  386 / 400      304 / 400  7.97, 7.64
-======  =============  =========  =========================
-
-* On AWGN the bit-exact decoder crosses 1e-2 at about 4.645 dB and the float decoder between 4.625 and 4.65 dB, so the gap is at most about 0.02 dB. Away from the target the gap is wider (at 4.55 dB the bit-exact decoder loses more than twice as many frames), because its waterfall is steeper.
-* On the NAND model the bit-exact decoder crosses 1e-2 at sigma 0.0745 and the float decoder at about 0.0750, a gap of about 0.06 dB. With 3 to 11 errors at the two points this is within the target but not by a margin the counts can support.
-
+The figures of the earlier arithmetic (AWGN 4.6 dB at 5,000 frames: 416 bit-exact frame errors against 165 for float) no longer apply.

@@ -2,7 +2,7 @@
 EMS_TOOL_DIR    := $(BUILD)/ems
 WIDTH_FRAMES    ?= 1000
 WIDTH_THREADS   ?= $(shell nproc)
-WIDTH_SECTIONS  ?= all
+WIDTH_SECTIONS  ?= ems hard nand
 WIDTH_ERRORS    ?= 50
 FER_FRAMES      ?= 5000
 FER_SEARCH      ?= 300
