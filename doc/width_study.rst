@@ -76,11 +76,11 @@ Cause of the narrow window
 
 The earlier arithmetic (3-bit increments, compaction fill at 127) worked only at table magnitudes near 12 and failed with a 4-bit increment or a 5-bit LLR. We traced failing frames with the ``trace`` tool of the model (``make build/ems/trace``). It runs the bit-exact and the float decoder in lockstep on the same integer LLRs, so that any change in symbol order comes from the arithmetic and not from the input quantization, and it prints the first messages whose order departs. In every trace below the first departure is a posterior in layer 0 of iteration 1, at the first variable-node update of check 0. The v2c messages still agree there, so the departure comes from the stored c2v.
 
-* Hard input at magnitude 8 (BSC 0.15%, frame 0, bit-exact wrong, float correct). Every c2v step of 8 is stored as 7, and the fill entries at the end of the message read back at 7 + 7 = 14, where float has 8. The c2v floor is therefore 6 above the listed entries instead of 0, and the symbols that the check listed move ahead of the channel's second choices. The posterior of symbol 1299 becomes 19/0 23/1 25/2 3/8 against 19/0 3/8 17/8 18/8 in float.
+* Hard input at magnitude 8 (BSC 0.15%, frame 0, bit-exact wrong, float correct). Every c2v step of 8 is stored as 7, and the fill entries at the end of the message read back at 7 + 7 = 14, where float has 8. The c2v floor is therefore 7 above the last listed entry instead of level with it, and the symbols that the check listed move ahead of the channel's second choices. The posterior of symbol 1299 becomes 19/0 23/1 25/2 3/8 against 19/0 3/8 17/8 18/8 in float.
 * Hard input at magnitude 24 (same frame). Every c2v step of 24 is stored as 7, so the check's opinion is 3.4 times weaker than the channel's. Two checks together (14) can never outweigh one wrong bit (24), and the decoder stops correcting.
 * AWGN 4.6 dB with a 4-bit increment (frame 0). The c2v costs are 0 to 3 and the fill reads back at 3 + 15 = 18. The symbols in the c2v list are favoured by 15 over every other symbol, and symbol 32 of the first posterior falls from cost 20 (float) to 5.
 
-The fill at 127 thus raises the c2v floor by a full increment cap above the last listed entry. That bias is fixed in cost units, so its weight grows as the table scale falls (magnitude 8 or less, a 5-bit LLR) or the cap rises (4-bit increment). The cap itself flattens every step above it, which weakens the check messages at large magnitudes. The posterior clamp at 127 is not involved in these departures: none of the posteriors in question is near 127, and a run with 8-bit posterior costs gives the same frames (below).
+The fill at 127 thus raises the c2v floor by a full increment cap above the last listed entry. That bias is fixed in cost units, so its weight grows as the table scale falls (magnitude 8 or less, a 5-bit LLR) or the cap rises (4-bit increment). The cap itself flattens every step above it, which weakens the check messages at large magnitudes. The posterior clamp at 127 is not involved in these departures, which happen before any posterior cost reaches 127. The posterior width is part of the width sweep below so that a wider posterior can be compared once that sweep is run.
 
 We changed two rules, which the algorithm specification now gives (Compressed c2v):
 
@@ -108,9 +108,29 @@ Hard-input table magnitude
 
 A hard-input fallback decode sees one magnitude for every bit (table entries 8 and 9). ``make widths WIDTH_SECTIONS=hard`` sweeps that magnitude on a binary symmetric channel at two raw bit error rates, 1,000 frames per magnitude. The float decoder is scale free, so it runs once per error rate. A bit-exact row is within the band when its FER is at most the upper end of the 95% Wilson interval of the float FER.
 
-HARD_TABLE
+=========  =========  ================  ==========  ===============
+raw BER    magnitude  frame errors      iterations  against float
+=========  =========  ================  ==========  ===============
+0.14%      float       144 / 1000       3.93        reference
+0.14%      6           122 / 1000       3.81        no worse
+0.14%      8            34 / 1000       3.49        no worse
+0.14%      12           19 / 1000       3.46        no worse
+0.14%      16            1 / 1000       2.40        no worse
+0.14%      24           28 / 1000       2.65        no worse
+0.14%      31          513 / 1000       5.84        worse
+0.11%      float        30 / 1000       2.76        reference
+0.11%      6            23 / 1000       2.71        no worse
+0.11%      8             2 / 1000       2.57        no worse
+0.11%      12            1 / 1000       2.57        no worse
+0.11%      16            0 / 1000       2.13        no worse
+0.11%      24           23 / 1000       2.34        no worse
+0.11%      31          753 / 1000       6.80        worse
+=========  =========  ================  ==========  ===============
 
-HARD_NOTES
+* At both error rates every magnitude from 6 to 24 loses no more frames than the float decoder, and from 8 to 16 far fewer. The increment cap of 15 scales the check messages down against the channel, which helps on hard input, where the float min-sum decoder is overconfident.
+* Above 16 the frame errors rise again, and at 31 the bit-exact decoder loses 513 and 753 of 1,000 frames. With steps capped at 15, the two checks of a symbol (30) no longer outweigh one wrong bit (31). The register documentation (LLR tables) therefore gives 6 to 24 as the range for the hard entries.
+* The float decoder sits at 1.4e-1 and 3.0e-2 at the two error rates, so the second point lies above the FER of 1e-2 that was aimed at.
+* The earlier arithmetic lost 13, 0, 19 and 20 of 20 frames at magnitudes 8, 12, 24 and 31 (0.15%, float 5 of 20).
 
 NAND table scale
 ----------------
