@@ -74,7 +74,7 @@ We draw these conclusions from the two tables:
 Cause of the narrow window
 --------------------------
 
-The earlier arithmetic (3-bit increments, compaction fill at 127) worked only at table magnitudes near 12 and failed with a 4-bit increment or a 5-bit LLR. We traced failing frames with the ``trace`` tool of the model (``make build/ems/trace``). It runs the bit-exact and the float decoder in lockstep on the same integer LLRs, so that any change in symbol order comes from the arithmetic and not from the input quantization, and it prints the first messages whose order departs. In every trace below the first departure is a posterior in layer 0 of iteration 1, at the first variable-node update of check 0. The v2c messages still agree there, so the departure comes from the stored c2v.
+The earlier arithmetic (3-bit increments, compaction fill at 127) worked only at table magnitudes near 12 and failed with a 4-bit increment or a 5-bit LLR. We traced failing frames with the ``trace`` tool of the model (``make build/ems/trace``). It runs the bit-exact and the float decoder in lockstep on the same integer LLRs, so that any change in symbol order comes from the arithmetic and not from the input quantization, and it prints the first messages whose order departs. In every trace below the first departure is a posterior in layer 0 of iteration 1, at the first variable-node update of check 0. The v2c messages still agree there, so the departure comes from the stored c2v. The traces below were run as ``trace hard 8 0.0015 0 3 7 1``, ``trace hard 24 0.0015 0 3 7 1`` and ``trace awgn 4.6 0 4 7 1`` (increment bits, posterior bits, old fill). With 3-bit increments none of the first 41 AWGN frames at 4.6 dB was decoded by float and missed by the bit-exact decoder on the same LLRs, so no such AWGN frame was traced.
 
 * Hard input at magnitude 8 (BSC 0.15%, frame 0, bit-exact wrong, float correct). Every c2v step of 8 is stored as 7, and the fill entries at the end of the message read back at 7 + 7 = 14, where float has 8. The c2v floor is therefore 7 above the last listed entry instead of level with it, and the symbols that the check listed move ahead of the channel's second choices. The posterior of symbol 1299 becomes 19/0 23/1 25/2 3/8 against 19/0 3/8 17/8 18/8 in float.
 * Hard input at magnitude 24 (same frame). Every c2v step of 24 is stored as 7, so the check's opinion is 3.4 times weaker than the channel's. Two checks together (14) can never outweigh one wrong bit (24), and the decoder stops correcting.
@@ -84,7 +84,7 @@ The fill at 127 thus raises the c2v floor by a full increment cap above the last
 
 We changed two rules, which the algorithm specification now gives (Compressed c2v):
 
-* A repeated symbol in a stored c2v gets increment 0. Compaction never keeps a symbol twice, so this applies exactly to the fill, which then reads back at the last kept cost, as in the float decoder on the compacted list. Only the compressor changes, the check node still fills at 127.
+* A repeated symbol in a stored c2v gets increment 0. Compaction never keeps a symbol twice, so this applies exactly to the fill, which then reads back at the last kept cost. The float decoder fills at the cost of the last ECN output, which is the same or slightly higher. Only the compressor changes, the check node still fills at 127.
 * The increment is 4 bits wide (cap 15, 156-bit c2v word). With the floor fixed, a wider cap no longer hurts at small magnitudes and covers magnitudes up to 24.
 
 EMS widths
