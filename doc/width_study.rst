@@ -135,7 +135,7 @@ raw BER    magnitude  frame errors      iterations  against float
 NAND table scale
 ----------------
 
-``make widths WIDTH_SECTIONS=nand`` decodes soft reads with the die table of the read model scaled by 0.75 and 1.5 (entries clipped at 31) against the unscaled table, on the same frames at cell sigma 0.0742 and 0.0762. It has not been run with the new arithmetic, for the same reason as the EMS widths, so the 0.1 dB aim for table scale on soft reads is not shown.
+``make widths WIDTH_SECTIONS=nand`` decodes soft reads with the die table of the read model scaled by 0.75 and 1.5 (entries clipped at 31) against the unscaled table, on the same frames at cell sigma 0.0742, 0.0752 and 0.0762. It has not been run with the new arithmetic, for the same reason as the EMS widths, so the 0.1 dB aim for table scale on soft reads is not shown.
 
 Accuracy target
 ---------------

@@ -1,4 +1,4 @@
-// Usage: widths [frames_per_point] [threads] [all|spa|ems|hard|nand] [min_errors] [max_frames]
+// Usage: widths [frames_per_point] [threads] [all|spa|ems|hard|nand] [min_errors] [max_frames] [sigma...]
 #include <atomic>
 #include <cmath>
 #include <cstdio>
@@ -303,7 +303,11 @@ int main(int argc, char** argv) {
   // Soft reads decoded with the die table of the read model scaled by 0.75 and 1.5 against the
   // unscaled table, on the same frames. The point column holds the cell sigma.
   const double table_scales[] = {1.0, 0.75, 1.5};
-  const double nand_points[] = {0.0762, 0.0742};
+  std::vector<double> nand_points = {0.0762, 0.0752, 0.0742};
+  if (argc > 6) {
+    nand_points.clear();
+    for (int a = 6; a < argc; ++a) nand_points.push_back(std::atof(argv[a]));
+  }
   for (double scale : table_scales) {
     if (!run_nand) break;
     for (double sigma : nand_points) {
