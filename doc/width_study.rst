@@ -135,7 +135,17 @@ raw BER    magnitude  frame errors      iterations  against float
 NAND table scale
 ----------------
 
-``make widths WIDTH_SECTIONS=nand`` decodes soft reads with the die table of the read model scaled by 0.75 and 1.5 (entries clipped at 31) against the unscaled table, on the same frames at cell sigma 0.0742, 0.0752 and 0.0762. It has not been run with the new arithmetic, for the same reason as the EMS widths, so the 0.1 dB aim for table scale on soft reads is not shown.
+``make widths WIDTH_SECTIONS=nand`` decodes soft reads with the die table of the read model scaled by 0.75 and 1.5 (entries clipped at 31) against the unscaled table, on the same frames, 1,000 frames per point. The sigma at FER 1e-2 is interpolated between 0.0762 and 0.0752, and the shift is given in dB of sigma against the unscaled table (positive is better).
+
+=============  ==============  ==============  ==============  ===============  =====
+table          sigma 0.0762    sigma 0.0752    sigma 0.0742    sigma at 1e-2    shift
+=============  ==============  ==============  ==============  ===============  =====
+unscaled       63 / 1000       7 / 1000        0 / 1000        0.07536          0
+scaled 0.75    94 / 1000       7 / 1000        1 / 1000        0.07534          -0.003 dB
+scaled 1.5     29 / 1000       4 / 1000        1 / 1000        0.07566          +0.035 dB
+=============  ==============  ==============  ==============  ===============  =====
+
+Both scaled tables stay within 0.1 dB of the unscaled one. The crossings rest on 4 to 7 frame errors at sigma 0.0752, so the shifts are estimates, but the waterfall is steep (a factor of about 10 in FER per 0.001 of sigma, or 0.11 dB), so a shift of 0.1 dB would show as a tenfold change in FER, and no point changes by more than 2.2 times.
 
 Accuracy target
 ---------------
