@@ -101,7 +101,23 @@ posterior cost  7      127
 c2v increment   4      15
 ==============  =====  ===============================
 
-``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB (near a bit-exact FER of 1e-1), and the chosen and wider widths at 4.6 dB (near 1e-2), each until 50 frame errors. This run has not been made with the new arithmetic, because the machine was shared with several synthesis and simulation jobs (load average above 50 on 8 cores) and the hard-input sweep below was given the time. The claim that one bit more on any width does not hurt is therefore not shown yet.
+``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB, and the chosen and wider widths at 4.6 dB, each until 50 frame errors. On a shared machine only the first five rows at 4.5 dB finished before the run was stopped, 1,000 frames each on the same frames:
+
+==============================  ============  ==========  ==========
+setting                         frame errors  SER         iterations
+==============================  ============  ==========  ==========
+float                           312 / 1000    2.53e-03    6.79
+inc 4, cost 7, post 7, llr 6    248 / 1000    2.00e-03    6.69
+inc 5, cost 7, post 7, llr 6    335 / 1000    2.80e-03    6.87
+inc 4, cost 8, post 7, llr 6    248 / 1000    2.00e-03    6.69
+inc 4, cost 7, post 8, llr 6    248 / 1000    2.00e-03    6.69
+inc 4, cost 7, post 7, llr 7    98 / 1000     4.75e-04    6.04
+==============================  ============  ==========  ==========
+
+* A wider cost or posterior changes no frame. The posterior clamp does not act at this point.
+* A 7-bit LLR (four steps per nat) gains a great deal, because the input is then quantized more finely. It is not a change of the message arithmetic, and the die table stays 6 bits wide.
+* A 5-bit increment loses 87 more frames than the 4-bit one, outside the 95% band (about 2.7 points either side). Widening the increment therefore hurts. The cap of 15 acts as a scaling of the check messages against the channel, which helps min-sum, and a cap of 31 removes most of it. The chosen width is kept, and the rule that one bit more never hurts does not hold for the increment.
+* 4.5 dB lies near a FER of 2.5e-1 rather than 1e-1, and the point near 1e-2 (4.6 dB) and the narrower settings did not run.
 
 Hard-input table magnitude
 --------------------------
