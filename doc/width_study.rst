@@ -80,7 +80,7 @@ The earlier arithmetic (3-bit increments, compaction fill at 127) worked only at
 * Hard input at magnitude 24 (same frame). Every c2v step of 24 is stored as 7, so the check's opinion is 3.4 times weaker than the channel's. Two checks together (14) can never outweigh one wrong bit (24), and the decoder stops correcting.
 * AWGN 4.6 dB with a 4-bit increment (frame 0). The c2v costs are 0 to 3 and the fill reads back at 3 + 15 = 18. The symbols in the c2v list are favoured by 15 over every other symbol, and symbol 32 of the first posterior falls from cost 20 (float) to 5.
 
-The fill at 127 thus raises the c2v floor by a full increment cap above the last listed entry. That bias is fixed in cost units, so its weight grows as the table scale falls (magnitude 8 or less, a 5-bit LLR) or the cap rises (4-bit increment). The cap itself flattens every step above it, which weakens the check messages at large magnitudes. The posterior clamp at 127 is not involved in these departures, which happen before any posterior cost reaches 127. The posterior width is part of the width sweep below so that a wider posterior can be compared once that sweep is run.
+The fill at 127 thus raises the c2v floor by a full increment cap above the last listed entry. That bias is fixed in cost units, so its weight grows as the table scale falls (magnitude 8 or less, a 5-bit LLR) or the cap rises (4-bit increment). The cap itself flattens every step above it, which weakens the check messages at large magnitudes. The posterior clamp at 127 is not involved in these departures, which happen before any posterior cost reaches 127. An 8-bit posterior changes no frame in the width sweep below.
 
 We changed two rules, which the algorithm specification now gives (Compressed c2v):
 
