@@ -1,16 +1,16 @@
 #!/usr/bin/env bash
 # Draws mutant lines for one unit and appends rows to the mutant table.
 # usage: draw.sh UNIT COUNT SEED_NAME TEST_TARGET
+#        draw.sh --at UNIT FILE LINE TEST_TARGET   (a line chosen for its feature)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-unit=$1 count=$2 seed=$3 test=$4
 table=dv/mutants/mutants.tsv
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n' > "$table"
 
 # Candidate lines: code only, no declarations, comments, ports or blank lines
 candidates() {
   for f in rtl/"$unit"/*.v; do
-    # Macro mappings are read only by synthesis, so no simulation can reach them
+    # Macro mappings are read only by synthesis and by macro builds of a testbench
     case $f in *_macro.v) continue ;; esac
     awk -v f="$f" '
       /^[[:space:]]*\/\// { next }
@@ -40,6 +40,24 @@ mutate() {
 }
 
 next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+
+# CHOSEN LINE
+# A line chosen for its feature may also be a net declaration with an assignment, which
+# the draw leaves out. Its fault is still the first operator of the list that applies.
+if [ "$1" = --at ]; then
+  unit=$2 file=$3 line=$4 test=$5
+  text=$(sed -n "${line}p" "$file")
+  if grep -Eq '^[[:space:]]*(//|$)' <<<"$text"; then
+    echo "draw.sh: $file:$line holds no code" >&2; exit 1
+  fi
+  if is_control "$text"; then kind=control; else kind=datapath; fi
+  result=$(mutate "$text") || { echo "draw.sh: no operator applies to $file:$line" >&2; exit 1; }
+  op=${result%%$'\t'*}; new=${result#*$'\t'}
+  printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$kind" "$op" "$text" "$new" "$test" >> "$table"
+  exit 0
+fi
+
+unit=$1 count=$2 seed=$3 test=$4
 want_ctrl=$(( (count + 1) / 2 ))
 want_data=$(( count - want_ctrl ))
 while IFS=$'\t' read -r file line text; do

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to a copy of the tree and runs its catching test.
-# usage: run.sh [UNIT...]   (no argument: every row of the table)
+# usage: run.sh [UNIT|ID...]   (no argument: every row of the table)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -92,7 +92,7 @@ export work table model lanes model_jobs
 # Rows on the top-level model go first, because they take longest.
 tail -n +2 "$table" | awk -F'\t' '{ print ($9 ~ /^test-top/ ? 0 : 1) "\t" $0 }' | sort -s -t$'\t' -k1,1n | cut -f2- |
 while IFS=$'\t' read -r id unit file line kind op old new test; do
-  [ "$want" = "  " ] || [[ "$want" == *" $unit "* ]] || continue
+  [ "$want" = "  " ] || [[ "$want" == *" $unit "* ]] || [[ "$want" == *" $id "* ]] || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$new" "$test" "$old"
 done | xargs -0 -n 7 -P "$parallel" bash -c 'run_and_clean "$@"' _
 
@@ -100,7 +100,7 @@ killed=0 survived=0 waived=0 other=0
 for v in "$work"/*/verdict; do
   [ -f "$v" ] || continue
   id=$(basename "$(dirname "$v")")
-  [ "$want" = "  " ] || grep -q -- "$(printf '^%s\t' "$id")" <(tail -n +2 "$table" | awk -F'\t' -v w="$want" 'index(w, " " $2 " ")') || continue
+  [ "$want" = "  " ] || grep -q -- "$(printf '^%s\t' "$id")" <(tail -n +2 "$table" | awk -F'\t' -v w="$want" 'index(w, " " $2 " ") || index(w, " " $1 " ")') || continue
   cat "$v"
   case $(cat "$v") in
     *killed*) killed=$((killed + 1)) ;;
