@@ -279,3 +279,88 @@ bind bgn_sch bgn_sch_chk u_bgn_sch_chk (
     .iss_live           (iss_live),
     .iss_first_touch    (iss_first_touch)
 );
+
+// The bank checker binds to bgn_sch_mem but shares this file with the scheduler checker
+/* verilator lint_off DECLFILENAME */
+module bgn_sch_mem_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [7:0] mem_z,
+    input wire       mem_rd_en,
+    input wire [5:0] mem_rd_col,
+    input wire [7:0] mem_rd_base,
+    input wire [4:0] mem_rd_live,
+    input wire       mem_wr_pre_valid,
+    input wire [5:0] mem_wr_pre_col,
+    input wire [7:0] mem_wr_pre_base,
+    input wire [4:0] mem_wr_pre_live,
+    input wire       mem_wr_en
+);
+
+  localparam int LANES = 16;
+
+  logic reset_seen_q;
+  initial reset_seen_q = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen_q <= 1'b1;
+  wire checks_off = !rst_n || !reset_seen_q;
+
+  // WRITE OF THIS CYCLE
+  // The banks take their write addresses from the request of the cycle before.
+  logic wr_pre_q;
+  logic [5:0] wr_col_q;
+  logic [7:0] wr_base_q;
+  logic [4:0] wr_live_q;
+
+  always_ff @(posedge clk) begin
+    wr_pre_q <= mem_wr_pre_valid;
+    if (mem_wr_pre_valid) begin
+      wr_col_q  <= mem_wr_pre_col;
+      wr_base_q <= mem_wr_pre_base;
+      wr_live_q <= mem_wr_pre_live;
+    end
+  end
+
+  a_write_after_request :
+  assert property (@(posedge clk) disable iff (checks_off) mem_wr_en |-> wr_pre_q);
+
+  // USED READ OF A WORD BEING WRITTEN
+  // Every bank word holds one symbol, so a colliding macro read can only reach a
+  // live lane if a live read symbol is also a live written symbol of the column.
+  // Banks read outside the live lanes (the head words of a wrapping window, the
+  // lanes past a partial group) may meet a write, and their data is dropped.
+  logic used_collision;
+
+  always_comb begin
+    used_collision = 1'b0;
+    if (mem_rd_en && mem_wr_en && mem_z != 8'd0 && mem_rd_col == wr_col_q) begin
+      for (int rd_lane = 0; rd_lane < LANES; rd_lane++) begin
+        for (int wr_lane = 0; wr_lane < LANES; wr_lane++) begin
+          if (rd_lane < int'(mem_rd_live) && wr_lane < int'(wr_live_q) &&
+              (int'(mem_rd_base) + rd_lane) % int'(mem_z) == (int'(wr_base_q) + wr_lane) % int'(mem_z)) begin
+            used_collision = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_used_read_meets_no_write :
+  assert property (@(posedge clk) disable iff (checks_off) !used_collision);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind bgn_sch_mem bgn_sch_mem_chk u_bgn_sch_mem_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .mem_z           (mem_z),
+    .mem_rd_en       (mem_rd_en),
+    .mem_rd_col      (mem_rd_col),
+    .mem_rd_base     (mem_rd_base),
+    .mem_rd_live     (mem_rd_live),
+    .mem_wr_pre_valid(mem_wr_pre_valid),
+    .mem_wr_pre_col  (mem_wr_pre_col),
+    .mem_wr_pre_base (mem_wr_pre_base),
+    .mem_wr_pre_live (mem_wr_pre_live),
+    .mem_wr_en       (mem_wr_en)
+);
