@@ -36,9 +36,19 @@ run_one() {
 
   # LOCATE THE LINE
   # A line moved by later edits is followed only when its text occurs exactly once.
+  # A line that was only indented anew (moved into a generate block) is followed by
+  # its text without the leading blanks, and the fault takes the new indentation.
   if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
     local hits
     hits=$(grep -nxF -- "$old" "$file" | cut -d: -f1)
+    if [ -z "$hits" ]; then
+      hits=$(awk -v text="$old" 'BEGIN { sub(/^[ \t]+/, "", text) } { sub(/^[ \t]+/, "") } $0 == text { print NR }' "$file")
+      if [ -n "$hits" ] && [ "$(wc -l <<<"$hits")" -eq 1 ]; then
+        local indent
+        indent=$(sed -n "${hits}p" "$file" | sed 's/[^ \t].*//')
+        new="$indent$(sed 's/^[ \t]*//' <<<"$new")"
+      fi
+    fi
     if [ -z "$hits" ] || [ "$(wc -l <<<"$hits")" -ne 1 ]; then
       echo "$id $unit: line gone ($file:$line)" > "$dir/verdict"; return
     fi
