@@ -33,3 +33,9 @@ test-sch-macros: $(SCH_MACRO_BIN)
 	$(call sch_tb_run,$(call sch_tb_entries,$(SCH_TB_TESTS)),test-sch-macros)
 
 TEST_MODEL_test-sch-macros := $(SCH_MACRO_BIN)
+
+# MODELS OF THE SCHEDULER DATAPATH TESTS
+# Expanded once every fragment is read, because the datapath fragment comes after this one
+TEST_MODEL_test-sch-v2c = $(SCH_V2C_BIN)
+TEST_MODEL_test-sch-vnu = $(SCH_VNU_BIN)
+TEST_MODEL_test-sch-syn = $(SCH_SYN_BIN)
