@@ -301,3 +301,49 @@ line gone              the old text is no longer at its line and does not occur 
 =====================  ==========================================================================================
 
 A line moved by later edits is followed when its old text occurs exactly once in the file. The run fails on any survivor that is not waived in ``dv/mutants/waivers.tsv``, on more than two waivers, and on any row that did not run.
+
+Rows by feature
+~~~~~~~~~~~~~~~
+
+Rows M35 to M58 were placed by feature rather than drawn. ``dv/mutants/draw.sh --at UNIT FILE LINE TEST`` appends a row for a chosen line and takes its fault from the same operator list as the draw, the first operator that applies. A chosen line may be a net declaration with an assignment, which the draw leaves out. ``dv/mutants/run.sh`` takes row ids as well as unit names (``dv/mutants/run.sh M41 M42``). A line that later edits only indent anew, for example by moving it into a generate block, is followed by its text without the leading blanks.
+
+Each row runs against the cheapest test that should catch it. A scheduler row names one test of the scheduler testbench through ``SCH_TB_TESTS`` (``test-sch SCH_TB_TESTS=back_to_back``), and the datapath rows run the unit tests of the v2c former, the variable-node update and the syndrome tracker.
+
+==========  ======================================================  ========================================
+row         feature                                                 test
+==========  ======================================================  ========================================
+M35, M36    scoreboard, second source group and group 0 after a     test-sch back_to_back
+            wrap
+M37         first touch in iteration 1                              test-sch layer_stop
+M38         descending column order of layer 1                      test-sch layer_stop
+M39, M40    stop test at a layer boundary                           test-sch layer_stop
+M41         partial-group masking of the posterior write            test-sch abort
+M42         second slot write of a wrapped window                   test-sch abort
+M43         token handshake                                         test-sch token
+M44         CNU flush at the end of a codeword                      test-sch back_to_back
+M45, M46    slot queue flush at a kill, write-back gate             test-sch abort, layer_stop
+M47         syndrome tracker zero test                              test-sch-syn
+M48         demapper tie rule                                       test-llr
+M49         fallback hand-over in the output path                   test-top-named fallback
+M50         page hold of a fallback-enabled job                     test-top-named fallback
+M51, M52    CTRL early-stop disable and fallback reset values       test-top-named registers
+M53         two-port macro collision buffer                         test-sch-macros odd_codes
+M54, M55    v2c normalization and sort                              test-sch-v2c
+M56, M57    variable-node merge and floor                           test-sch-vnu
+M58         c2v increment clamp                                     test-sch-vnu
+==========  ======================================================  ========================================
+
+Collision buffer
+~~~~~~~~~~~~~~~~
+
+M53 puts back the fault that the collision buffer of bgn_ram_1r1w_macro removed: a read and a write of the same word reach a macro in one cycle. Only a macro build can reach that line, so ``make test-sch-macros`` builds the scheduler testbench with BGN_RAM_MACROS and the behavioural macro models of the tiling testbench, and runs it with ramtile_strict_collision, under which such a read returns random data. The lane libraries keep their flip-flop arrays.
+
+With the fault, odd_codes still passes although some reads return random data. Those reads feed no live lane. A window that wraps at Z reads the head word of every bank, and the lanes past a partial group read words whose messages are replaced before the CNU, so these reads can meet the write of a word that the window does not use. The checker of bgn_sch_mem asserts in every run of the scheduler testbench that no live read symbol is written in the cycle of its read (a_used_read_meets_no_write). Every bank word holds one symbol, so the data of a colliding read never reaches a live lane, and the scheduler testbench cannot see this fault.
+
+Survivors without a waiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A waiver needs an equivalence proof, so M01 and M32 are no longer waived and ``make mutants`` fails on them until each is proved or killed.
+
+* M01 sets the output valid of an ECN in its flush branch. It survives test-cnu. We expect no output to change, because a forward slot writes each forward-store word before it reads it and a merge slot is gated by its busy flag, but this has not been proved and the row has not been run against the scheduler testbench, which flushes the lanes at every early stop and kill.
+* M32 sets the reset value of the sequencer's stage-D valid flag. The flag is cleared at the first clock edge after reset, because the sequencer enable is low until a job starts, and until then it reaches only the sequencer's busy output, which the controller reads only while it flushes. The fault is therefore visible at the ports of bgn_sch_seq during reset, and equivalence holds only at the ports of bgn_sch from reset. On bgn_sch_seq alone eqy makes the flag a partition of its own, whose two versions differ during reset by construction, and its partitions do not carry the reset state of the controller that hides the difference at bgn_sch. We have found no eqy setup that proves the row.
