@@ -327,7 +327,7 @@ M48         demapper tie rule                                       test-llr
 M49         fallback hand-over in the output path                   test-top-named fallback
 M50         page hold of a fallback-enabled job                     test-top-named fallback
 M51, M52    CTRL early-stop disable and fallback reset values       test-top-named registers
-M53         two-port macro collision buffer                         test-sch-macros odd_codes
+M53         two-port macro collision buffer                         test-ramtile-strict
 M54, M55    v2c normalization and sort                              test-sch-v2c
 M56, M57    variable-node merge and floor                           test-sch-vnu
 M58         c2v increment clamp                                     test-sch-vnu
@@ -338,7 +338,7 @@ Collision buffer
 
 M53 puts back the fault that the collision buffer of bgn_ram_1r1w_macro removed: a read and a write of the same word reach a macro in one cycle. Only a macro build can reach that line, so ``make test-sch-macros`` builds the scheduler testbench with BGN_RAM_MACROS and the behavioural macro models of the tiling testbench, and runs it with ramtile_strict_collision, under which such a read returns random data. The lane libraries keep their flip-flop arrays.
 
-With the fault, odd_codes still passes although some reads return random data. Those reads feed no live lane. A window that wraps at Z reads the head word of every bank, and the lanes past a partial group read words whose messages are replaced before the CNU, so these reads can meet the write of a word that the window does not use. The checker of bgn_sch_mem asserts in every run of the scheduler testbench that no live read symbol is written in the cycle of its read (a_used_read_meets_no_write). Every bank word holds one symbol, so the data of a colliding read never reaches a live lane, and the scheduler testbench cannot see this fault.
+With the fault, odd_codes still passes although some reads return random data. Those reads feed no live lane. A window that wraps at Z reads the head word of every bank, and the lanes past a partial group read words whose messages are replaced before the CNU, so these reads can meet the write of a word that the window does not use. The checker of bgn_sch_mem asserts in every run of the scheduler testbench that no live read symbol is written in the cycle of its read (a_used_read_meets_no_write). Every bank word holds one symbol, so the data of a colliding read never reaches a live lane, and the scheduler testbench cannot see this fault. The row survived ``test-sch-macros SCH_TB_TESTS=odd_codes`` with both bank assertions holding, and it now runs against test-ramtile-strict, which checks the wrapper against a plain array.
 
 Survivors without a waiver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
