@@ -312,8 +312,8 @@ Each row runs against the cheapest test that should catch it. A scheduler row na
 ==========  ======================================================  ========================================
 row         feature                                                 test
 ==========  ======================================================  ========================================
-M35, M36    scoreboard, second source group and group 0 after a     test-sch back_to_back
-            wrap
+M35         scoreboard, second source group                         test-sch back_to_back
+M36         scoreboard, group 0 after a wrap                        test-sch abort
 M37         first touch in iteration 1                              test-sch layer_stop
 M38         descending column order of layer 1                      test-sch layer_stop
 M39, M40    stop test at a layer boundary                           test-sch layer_stop
