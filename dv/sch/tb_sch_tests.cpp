@@ -203,6 +203,24 @@ void test_abort(Bench& bench) {
   bench.drain();
 }
 
+// Kills at every few cycles of the first layers, so that some land between the end of a
+// layer and its syndrome test, while decisions of the next layer wait in the slot queue
+void test_kill_sweep(Bench& bench) {
+  bench.load_code(0, bgn::default_code());
+  bench.load_code(1, random_code(bench.rng(), 9, 40, false));
+  load_soft_tables(bench);
+  bench.reset(4);
+  for (long delay = 30; delay < 330; delay += 6) {
+    JobSpec victim = soft_job(bench, "killed in the first layers", 1, 6, 0.10, 16, true);
+    victim.kill = Kill::kAfterStart;
+    victim.kill_delay = delay;
+    bench.add(victim);
+    bench.drain();
+  }
+  bench.add(soft_job(bench, "after the sweep, Z = 40", 1, 6, 0.08, 8));
+  bench.drain();
+}
+
 void test_token(Bench& bench) {
   bench.load_code(0, bgn::default_code());
   bench.load_code(1, random_code(bench.rng(), 8, 64, false));
@@ -360,6 +378,7 @@ const TestCase kTests[] = {
     {"back_to_back", 0x42324221, test_back_to_back},    // "B2B!"
     {"abort", 0x4B494C4C, test_abort},                  // "KILL"
     {"token", 0x544F4B4E, test_token},                  // "TOKN"
+    {"kill_sweep", 0x5357454550, test_kill_sweep},      // "SWEEP"
     {"iterations", 0x49544552, test_iterations},        // "ITER"
     {"layer_stop", 0x4C415952, test_layer_stop},        // "LAYR"
     {"throughput", 0x52415445, test_throughput},        // "RATE"
