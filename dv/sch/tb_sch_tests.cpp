@@ -378,7 +378,7 @@ const TestCase kTests[] = {
     {"back_to_back", 0x42324221, test_back_to_back},    // "B2B!"
     {"abort", 0x4B494C4C, test_abort},                  // "KILL"
     {"token", 0x544F4B4E, test_token},                  // "TOKN"
-    {"kill_sweep", 0x5357454550, test_kill_sweep},      // "SWEEP"
+    {"kill_sweep", 0x4B535750, test_kill_sweep},        // "KSWP"
     {"iterations", 0x49544552, test_iterations},        // "ITER"
     {"layer_stop", 0x4C415952, test_layer_stop},        // "LAYR"
     {"throughput", 0x52415445, test_throughput},        // "RATE"
