@@ -321,7 +321,8 @@ M41         partial-group masking of the posterior write            test-sch abo
 M42         second slot write of a wrapped window                   test-sch abort
 M43         token handshake                                         test-sch token
 M44         CNU flush at the end of a codeword                      test-sch back_to_back
-M45, M46    slot queue flush at a kill, write-back gate             test-sch abort, layer_stop
+M45         slot queue flush at a kill                              test-sch kill_sweep
+M46         write-back gate at a kill                               test-sch layer_stop
 M47         syndrome tracker zero test                              test-sch-syn
 M48         demapper tie rule                                       test-llr
 M49         fallback hand-over in the output path                   test-top-named fallback
@@ -332,6 +333,39 @@ M54, M55    v2c normalization and sort                              test-sch-v2c
 M56, M57    variable-node merge and floor                           test-sch-vnu
 M58         c2v increment clamp                                     test-sch-vnu
 ==========  ======================================================  ========================================
+
+M35, M36 and M45 survived their first tests (layer_stop, back_to_back and abort). The first two are killed by the scoreboard assertion a_no_read_past_write in back_to_back and abort, and M45 by kill_sweep, a scheduler test that kills a Z = 40 job every 6 cycles from cycle 30 to 324 after its first page read, so that some kills land while the next layer's decisions wait in the slot queue for the syndrome test. Note that kill_sweep is not yet in the default test list of test-sch.
+
+The run of each row with ``dv/mutants/run.sh``, build and test, took the times below on the shared 8-core machine while it ran about 30 processes, with two or three rows at a time and two compile jobs each. A row on a cold ccache (M48, M49) took much longer than the same kind of row later.
+
+=====  =============================  ==========
+row    verdict                        time (s)
+=====  =============================  ==========
+M35    killed                         56
+M36    not run on its final test
+M37    killed                         85
+M38    killed                         289
+M39    killed                         67
+M40    killed                         101
+M41    killed                         140
+M42    killed                         115
+M43    killed                         93
+M44    killed                         61
+M45    killed                         60
+M46    killed                         78
+M47    killed                         24
+M48    killed                         1,089
+M49    killed                         2,314
+M50    not run
+M51    killed                         171
+M52    not run
+M53    killed                         98
+M54    killed                         273
+M55    killed                         135
+M56    killed                         446
+M57    killed                         293
+M58    killed                         228
+=====  =============================  ==========
 
 Collision buffer
 ~~~~~~~~~~~~~~~~
