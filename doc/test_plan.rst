@@ -342,7 +342,7 @@ The run of each row with ``dv/mutants/run.sh``, build and test, took the times b
 row    verdict                        time (s)
 =====  =============================  ==========
 M35    killed                         56
-M36    not run on its final test
+M36    killed                         63
 M37    killed                         85
 M38    killed                         289
 M39    killed                         67
