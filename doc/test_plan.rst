@@ -358,7 +358,7 @@ M48    killed                         1,089
 M49    killed                         2,314
 M50    killed                         763
 M51    killed                         171
-M52    not run by the deadline
+M52    killed                         148
 M53    killed                         98
 M54    killed                         273
 M55    killed                         135
