@@ -1,66 +1,106 @@
 // Scheduler with its check-node lanes and demapper, for the unit testbench.
 module tb_sch_top (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          cmd_sch_valid,
-    output wire          sch_cmd_ready,
-    input  wire [  59:0] cmd_sch_job,
-    input  wire          reg_esd,
-    input  wire [   4:0] reg_ems_max_iter,
-    input  wire [  63:0] reg_code_z,
-    input  wire [  47:0] reg_code_nb,
-    input  wire [  63:0] reg_code_start,
-    output wire [   2:0] sch_col_code,
-    output wire [   5:0] sch_col_idx,
-    input  wire [  29:0] reg_sch_col_desc,
-    output wire [   3:0] sch_llr_die,
-    input  wire [  59:0] reg_llr_table,
-    output wire          sch_pg_rd_en,
-    output wire [   8:0] sch_pg_rd_pages,
-    output wire [   5:0] sch_pg_rd_col,
-    input  wire [3455:0] cmd_sch_pg_rd_data,
-    input  wire [  31:0] cmd_kill_mask,
-    input  wire [  31:0] cmd_kill_timeout,
-    output wire [  15:0] sch_slot_wr_en,
-    output wire          sch_slot_wr_slot,
-    output wire [ 143:0] sch_slot_wr_addr,
-    output wire [  95:0] sch_slot_wr_data,
-    input  wire [   1:0] dma_soft_slot_free,
-    output wire [   1:0] sch_soft_slot_claim,
-    output wire          sch_res_valid,
-    input  wire          dma_sres_ready,
-    output wire [  64:0] sch_res_data,
-    output wire          sch_tok_req,
-    input  wire          tok_gnt,
-    output wire          sch_idle,
-    output wire          tb_cnu_in_valid,
-    output wire          tb_cnu_flush,
-    output wire          tb_llr_in_valid,
-    output wire          tb_llr_cfg_load
+    clk,
+    rst_n,
+    cmd_sch_valid,
+    sch_cmd_ready,
+    cmd_sch_job,
+    reg_esd,
+    reg_ems_max_iter,
+    reg_code_z,
+    reg_code_nb,
+    reg_code_start,
+    sch_col_code,
+    sch_col_idx,
+    reg_sch_col_desc,
+    sch_llr_die,
+    reg_llr_table,
+    sch_pg_rd_en,
+    sch_pg_rd_pages,
+    sch_pg_rd_col,
+    cmd_sch_pg_rd_data,
+    cmd_kill_mask,
+    cmd_kill_timeout,
+    sch_slot_wr_en,
+    sch_slot_wr_slot,
+    sch_slot_wr_addr,
+    sch_slot_wr_data,
+    dma_soft_slot_free,
+    sch_soft_slot_claim,
+    sch_res_valid,
+    dma_sres_ready,
+    sch_res_data,
+    sch_tok_req,
+    tok_gnt,
+    sch_idle,
+    tb_cnu_in_valid,
+    tb_cnu_flush,
+    tb_llr_in_valid,
+    tb_llr_cfg_load
 );
 
-  // LANE BUSES
-  wire          sch_cnu_flush;
-  wire          sch_cnu_in_valid;
-  wire          sch_cnu_in_first;
-  wire          sch_cnu_in_last;
-  wire [3327:0] sch_cnu_in_msg;
-  wire          cnu_out_valid;
-  wire          cnu_out_first;
-  wire          cnu_out_last;
-  wire [3327:0] cnu_out_c2v;
-  wire [3327:0] cnu_out_v2c;
+  `include "bgn_defs.vh"
 
-  wire          sch_llr_cfg_load;
-  wire [  59:0] sch_llr_cfg_table;
-  wire          sch_llr_in_valid;
-  wire          sch_llr_in_soft;
-  wire [ 287:0] sch_llr_in_bits;
-  wire          llr_out_valid;
-  wire [3327:0] llr_out_msg;
-  wire [ 111:0] llr_out_floor;
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_sch_valid;
+  output wire sch_cmd_ready;
+  input wire [59:0] cmd_sch_job;
+  input wire reg_esd;
+  input wire [4:0] reg_ems_max_iter;
+  input wire [63:0] reg_code_z;
+  input wire [47:0] reg_code_nb;
+  input wire [63:0] reg_code_start;
+  output wire [2:0] sch_col_code;
+  output wire [5:0] sch_col_idx;
+  input wire [29:0] reg_sch_col_desc;
+  output wire [3:0] sch_llr_die;
+  input wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] reg_llr_table;
+  output wire sch_pg_rd_en;
+  output wire [8:0] sch_pg_rd_pages;
+  output wire [5:0] sch_pg_rd_col;
+  input wire [3455:0] cmd_sch_pg_rd_data;
+  input wire [31:0] cmd_kill_mask;
+  input wire [31:0] cmd_kill_timeout;
+  output wire [15:0] sch_slot_wr_en;
+  output wire sch_slot_wr_slot;
+  output wire [143:0] sch_slot_wr_addr;
+  output wire [95:0] sch_slot_wr_data;
+  input wire [1:0] dma_soft_slot_free;
+  output wire [1:0] sch_soft_slot_claim;
+  output wire sch_res_valid;
+  input wire dma_sres_ready;
+  output wire [64:0] sch_res_data;
+  output wire sch_tok_req;
+  input wire tok_gnt;
+  output wire sch_idle;
+  output wire tb_cnu_in_valid;
+  output wire tb_cnu_flush;
+  output wire tb_llr_in_valid;
+  output wire tb_llr_cfg_load;
+
+  // LANE BUSES
+  wire                                 sch_cnu_flush;
+  wire                                 sch_cnu_in_valid;
+  wire                                 sch_cnu_in_first;
+  wire                                 sch_cnu_in_last;
+  wire [      BGN_LANES*BGN_MSG_W-1:0] sch_cnu_in_msg;
+  wire                                 cnu_out_valid;
+  wire                                 cnu_out_first;
+  wire                                 cnu_out_last;
+  wire [      BGN_LANES*BGN_MSG_W-1:0] cnu_out_c2v;
+  wire [      BGN_LANES*BGN_MSG_W-1:0] cnu_out_v2c;
+
+  wire                                 sch_llr_cfg_load;
+  wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] sch_llr_cfg_table;
+  wire                                 sch_llr_in_valid;
+  wire                                 sch_llr_in_soft;
+  wire [                        287:0] sch_llr_in_bits;
+  wire                                 llr_out_valid;
+  wire [      BGN_LANES*BGN_MSG_W-1:0] llr_out_msg;
+  wire [     BGN_LANES*BGN_COST_W-1:0] llr_out_floor;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   7:0] llr_out_user;  // the user field is not used by the scheduler
+  wire [                          7:0] llr_out_user;  // the user field is not used by the scheduler
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tb_cnu_in_valid = sch_cnu_in_valid;

@@ -2,21 +2,34 @@
 module bgn_cnu #(
     parameter integer LANES = 16  // fewer only for quick simulation builds
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 cnu_flush,
-    input  wire                 cnu_in_valid,
-    input  wire                 cnu_in_first,
-    input  wire                 cnu_in_last,
-    input  wire [208*LANES-1:0] cnu_in_msg,
-    output wire                 cnu_out_valid,
-    output wire                 cnu_out_first,
-    output wire                 cnu_out_last,
-    output wire [208*LANES-1:0] cnu_out_c2v,
-    output wire [208*LANES-1:0] cnu_out_v2c
+    clk,
+    rst_n,
+    cnu_flush,
+    cnu_in_valid,
+    cnu_in_first,
+    cnu_in_last,
+    cnu_in_msg,
+    cnu_out_valid,
+    cnu_out_first,
+    cnu_out_last,
+    cnu_out_c2v,
+    cnu_out_v2c
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cnu_flush;
+  input wire cnu_in_valid;
+  input wire cnu_in_first;
+  input wire cnu_in_last;
+  input wire [LANES*BGN_MSG_W-1:0] cnu_in_msg;
+  output wire cnu_out_valid;
+  output wire cnu_out_first;
+  output wire cnu_out_last;
+  output wire [LANES*BGN_MSG_W-1:0] cnu_out_c2v;
+  output wire [LANES*BGN_MSG_W-1:0] cnu_out_v2c;
 
   // LANES
   wire [LANES-1:0] lane_valid;

@@ -2,28 +2,48 @@
 module bgn_cnu_bwd_slot #(
     parameter integer FWD_SLOTS = 16
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 bwd_flush,
-    input  wire                 bwd_arm,
-    input  wire [          1:0] bwd_arm_kind,
-    input  wire                 bwd_arm_hit,
-    input  wire [FWD_SLOTS-1:0] bwd_arm_src,
-    input  wire [        207:0] bwd_msg_data,
-    input  wire [        207:0] bwd_ram_data,
-    input  wire [        207:0] bwd_row_data,
-    input  wire [        207:0] bwd_p_msg,
-    output wire [        207:0] bwd_rows,
-    output wire                 bwd_row_rd_en,
-    output wire [          3:0] bwd_row_rd_idx,
-    output wire [FWD_SLOTS-1:0] bwd_row_rd_src,
-    output wire                 bwd_carry,
-    output wire [        207:0] bwd_v2c,
-    output wire                 bwd_done,
-    output wire [        207:0] bwd_done_c2v
+    clk,
+    rst_n,
+    bwd_flush,
+    bwd_arm,
+    bwd_arm_kind,
+    bwd_arm_hit,
+    bwd_arm_src,
+    bwd_msg_data,
+    bwd_ram_data,
+    bwd_row_data,
+    bwd_p_msg,
+    bwd_rows,
+    bwd_row_rd_en,
+    bwd_row_rd_idx,
+    bwd_row_rd_src,
+    bwd_carry,
+    bwd_v2c,
+    bwd_done,
+    bwd_done_c2v
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire bwd_flush;
+  input wire bwd_arm;
+  input wire [1:0] bwd_arm_kind;
+  input wire bwd_arm_hit;
+  input wire [FWD_SLOTS-1:0] bwd_arm_src;
+  input wire [BGN_MSG_W-1:0] bwd_msg_data;
+  input wire [BGN_MSG_W-1:0] bwd_ram_data;
+  input wire [BGN_MSG_W-1:0] bwd_row_data;
+  input wire [BGN_MSG_W-1:0] bwd_p_msg;
+  output wire [BGN_MSG_W-1:0] bwd_rows;
+  output wire bwd_row_rd_en;
+  output wire [3:0] bwd_row_rd_idx;
+  output wire [FWD_SLOTS-1:0] bwd_row_rd_src;
+  output wire bwd_carry;
+  output wire [BGN_MSG_W-1:0] bwd_v2c;
+  output wire bwd_done;
+  output wire [BGN_MSG_W-1:0] bwd_done_c2v;
 
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
   localparam integer SYM_W = BGN_GF_BITS;

@@ -2,23 +2,38 @@
 module bgn_cnu_fwd_slot #(
     parameter integer ADDR_W = 7
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              fwd_flush,
-    input  wire              fwd_start,
-    input  wire              fwd_pass,
-    input  wire [ADDR_W-1:0] fwd_addr,
-    input  wire [     207:0] fwd_in_msg,
-    input  wire [     207:0] fwd_p_msg,
-    output wire [     207:0] fwd_rows,
-    output wire              fwd_busy,
-    output wire [ADDR_W-1:0] fwd_cur_addr,
-    output wire              fwd_out_valid,
-    output wire [       3:0] fwd_out_step,
-    output wire [ADDR_W-1:0] fwd_out_addr
+    clk,
+    rst_n,
+    fwd_flush,
+    fwd_start,
+    fwd_pass,
+    fwd_addr,
+    fwd_in_msg,
+    fwd_p_msg,
+    fwd_rows,
+    fwd_busy,
+    fwd_cur_addr,
+    fwd_out_valid,
+    fwd_out_step,
+    fwd_out_addr
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire fwd_flush;
+  input wire fwd_start;
+  input wire fwd_pass;
+  input wire [ADDR_W-1:0] fwd_addr;
+  input wire [BGN_MSG_W-1:0] fwd_in_msg;
+  input wire [BGN_MSG_W-1:0] fwd_p_msg;
+  output wire [BGN_MSG_W-1:0] fwd_rows;
+  output wire fwd_busy;
+  output wire [ADDR_W-1:0] fwd_cur_addr;
+  output wire fwd_out_valid;
+  output wire [3:0] fwd_out_step;
+  output wire [ADDR_W-1:0] fwd_out_addr;
 
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
   localparam [1:0] MODE_ECN = 2'd0;

@@ -1,21 +1,34 @@
 // EMS check-node lane: forward, backward and merge rings over one check at a time.
 module bgn_cnu_lane (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         cnu_flush,
-    input  wire         cnu_in_valid,
-    input  wire         cnu_in_first,
-    input  wire         cnu_in_last,
-    input  wire [207:0] cnu_in_msg,
-    output wire         cnu_out_valid,
-    output wire         cnu_out_first,
-    output wire         cnu_out_last,
-    output wire [207:0] cnu_out_c2v,
-    output wire [207:0] cnu_out_v2c
+    clk,
+    rst_n,
+    cnu_flush,
+    cnu_in_valid,
+    cnu_in_first,
+    cnu_in_last,
+    cnu_in_msg,
+    cnu_out_valid,
+    cnu_out_first,
+    cnu_out_last,
+    cnu_out_c2v,
+    cnu_out_v2c
 );
   /*verilator hier_block*/
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cnu_flush;
+  input wire cnu_in_valid;
+  input wire cnu_in_first;
+  input wire cnu_in_last;
+  input wire [BGN_MSG_W-1:0] cnu_in_msg;
+  output wire cnu_out_valid;
+  output wire cnu_out_first;
+  output wire cnu_out_last;
+  output wire [BGN_MSG_W-1:0] cnu_out_c2v;
+  output wire [BGN_MSG_W-1:0] cnu_out_v2c;
 
   localparam integer FWD_SLOTS = BGN_NM;  // one forward operation lasts 16 steps
   localparam integer BWD_SLOTS = BGN_MERGE_STEPS;  // one merge lasts 20 steps

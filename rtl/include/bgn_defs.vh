@@ -44,7 +44,12 @@ localparam integer BGN_NM_W         = 4;
 localparam integer BGN_ENTRY_MSG_W  = BGN_GF_BITS + BGN_COST_W;       // 13, {cost, symbol}
 localparam integer BGN_MSG_W        = BGN_NM * BGN_ENTRY_MSG_W;       // 208
 localparam integer BGN_INC_W        = 3;               // c2v cost increment
+localparam integer BGN_INC_MAX      = (1 << BGN_INC_W) - 1;
 localparam integer BGN_C2V_W        = BGN_NM * BGN_GF_BITS + (BGN_NM - 1) * BGN_INC_W;  // 141
+localparam integer BGN_POST_W       = 7;               // posterior cost, at least BGN_COST_W
+localparam integer BGN_POST_MAX     = (1 << BGN_POST_W) - 1;
+localparam integer BGN_POST_ENTRY_W = BGN_GF_BITS + BGN_POST_W;       // 13, {cost, symbol}
+localparam integer BGN_POST_MSG_W   = BGN_NM * BGN_POST_ENTRY_W;      // 208, entries without the floor
 localparam integer BGN_MERGE_STEPS  = 20;              // merge ECN steps before compaction
 localparam integer BGN_LANES        = 16;              // CNU lanes, symbols per soft window
 
@@ -230,7 +235,7 @@ localparam integer BGN_GROUPS_MAX   = (BGN_Z_MAX + BGN_LANES - 1) / BGN_LANES;  
 localparam integer BGN_GROUP_ROWS   = BGN_GROUPS_MAX;                            // bank rows per column
 localparam integer BGN_BANK_DEPTH   = BGN_NB_MAX * BGN_GROUP_ROWS;               // 432 symbols per bank
 localparam integer BGN_BANK_ADDR_W  = 9;
-localparam integer BGN_POST_W       = BGN_MSG_W + BGN_COST_W;                    // 215, entries and floor
+localparam integer BGN_POST_WORD_W  = BGN_POST_MSG_W + BGN_POST_W;                // 215, entries and floor
 localparam integer BGN_C2V_DEPTH    = BGN_LAYERS * BGN_GROUPS_MAX * BGN_NB_MAX;  // 864 edges per lane
 localparam integer BGN_C2V_ADDR_W   = 10;
 

@@ -2,21 +2,34 @@
 module bgn_llr #(
     parameter integer USER_W = 8
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              llr_cfg_load,
-    input  wire [      59:0] llr_cfg_table,
-    input  wire              llr_in_valid,
-    input  wire              llr_in_soft,
-    input  wire [ 16*18-1:0] llr_in_bits,
-    input  wire [USER_W-1:0] llr_in_user,
-    output wire              llr_out_valid,
-    output wire [16*208-1:0] llr_out_msg,
-    output wire [  16*7-1:0] llr_out_floor,
-    output wire [USER_W-1:0] llr_out_user
+    clk,
+    rst_n,
+    llr_cfg_load,
+    llr_cfg_table,
+    llr_in_valid,
+    llr_in_soft,
+    llr_in_bits,
+    llr_in_user,
+    llr_out_valid,
+    llr_out_msg,
+    llr_out_floor,
+    llr_out_user
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire llr_cfg_load;
+  input wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] llr_cfg_table;
+  input wire llr_in_valid;
+  input wire llr_in_soft;
+  input wire [16*18-1:0] llr_in_bits;
+  input wire [USER_W-1:0] llr_in_user;
+  output wire llr_out_valid;
+  output wire [BGN_LANES*BGN_MSG_W-1:0] llr_out_msg;
+  output wire [BGN_LANES*BGN_COST_W-1:0] llr_out_floor;
+  output wire [USER_W-1:0] llr_out_user;
 
   // Symbols presented in cycle t leave in cycle t + LLR_LATENCY
   localparam integer LLR_LATENCY = 3;

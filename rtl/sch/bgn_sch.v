@@ -1,65 +1,117 @@
 // Layered EMS scheduler of the soft engine.
 module bgn_sch (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          cmd_sch_valid,
-    output wire          sch_cmd_ready,
-    input  wire [  59:0] cmd_sch_job,
-    input  wire          reg_esd,
-    input  wire [   4:0] reg_ems_max_iter,
-    input  wire [  63:0] reg_code_z,
-    input  wire [  47:0] reg_code_nb,
-    input  wire [  63:0] reg_code_start,
-    output wire [   2:0] sch_col_code,
-    output wire [   5:0] sch_col_idx,
-    input  wire [  29:0] reg_sch_col_desc,
-    output wire [   3:0] sch_llr_die,
-    input  wire [  59:0] reg_llr_table,
-    output wire          sch_pg_rd_en,
-    output wire [   8:0] sch_pg_rd_pages,
-    output wire [   5:0] sch_pg_rd_col,
-    input  wire [3455:0] cmd_sch_pg_rd_data,
-    input  wire [  31:0] cmd_kill_mask,
-    input  wire [  31:0] cmd_kill_timeout,
-    output wire          sch_cnu_flush,
-    output wire          sch_cnu_in_valid,
-    output wire          sch_cnu_in_first,
-    output wire          sch_cnu_in_last,
-    output wire [3327:0] sch_cnu_in_msg,
-    input  wire          cnu_out_valid,
-    input  wire          cnu_out_first,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire          cnu_out_last,         // edges are counted by the context store
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [3327:0] cnu_out_c2v,
-    input  wire [3327:0] cnu_out_v2c,
-    output wire          sch_llr_cfg_load,
-    output wire [  59:0] sch_llr_cfg_table,
-    output wire          sch_llr_in_valid,
-    output wire          sch_llr_in_soft,
-    output wire [ 287:0] sch_llr_in_bits,
-    // The demapper runs at a fixed latency beside the read pipeline, and v2c
-    // takes the floor of its own message, so these two are not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire          llr_out_valid,
-    input  wire [ 111:0] llr_out_floor,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [3327:0] llr_out_msg,
-    output wire [  15:0] sch_slot_wr_en,
-    output wire          sch_slot_wr_slot,
-    output wire [ 143:0] sch_slot_wr_addr,
-    output wire [  95:0] sch_slot_wr_data,
-    input  wire [   1:0] dma_soft_slot_free,
-    output wire [   1:0] sch_soft_slot_claim,
-    output wire          sch_res_valid,
-    input  wire          dma_sres_ready,
-    output wire [  64:0] sch_res_data,
-    output wire          sch_tok_req,
-    input  wire          tok_gnt,
-    output wire          sch_idle
+    clk,
+    rst_n,
+    cmd_sch_valid,
+    sch_cmd_ready,
+    cmd_sch_job,
+    reg_esd,
+    reg_ems_max_iter,
+    reg_code_z,
+    reg_code_nb,
+    reg_code_start,
+    sch_col_code,
+    sch_col_idx,
+    reg_sch_col_desc,
+    sch_llr_die,
+    reg_llr_table,
+    sch_pg_rd_en,
+    sch_pg_rd_pages,
+    sch_pg_rd_col,
+    cmd_sch_pg_rd_data,
+    cmd_kill_mask,
+    cmd_kill_timeout,
+    sch_cnu_flush,
+    sch_cnu_in_valid,
+    sch_cnu_in_first,
+    sch_cnu_in_last,
+    sch_cnu_in_msg,
+    cnu_out_valid,
+    cnu_out_first,
+    cnu_out_last,
+    cnu_out_c2v,
+    cnu_out_v2c,
+    sch_llr_cfg_load,
+    sch_llr_cfg_table,
+    sch_llr_in_valid,
+    sch_llr_in_soft,
+    sch_llr_in_bits,
+    llr_out_valid,
+    llr_out_floor,
+    llr_out_msg,
+    sch_slot_wr_en,
+    sch_slot_wr_slot,
+    sch_slot_wr_addr,
+    sch_slot_wr_data,
+    dma_soft_slot_free,
+    sch_soft_slot_claim,
+    sch_res_valid,
+    dma_sres_ready,
+    sch_res_data,
+    sch_tok_req,
+    tok_gnt,
+    sch_idle
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_sch_valid;
+  output wire sch_cmd_ready;
+  input wire [59:0] cmd_sch_job;
+  input wire reg_esd;
+  input wire [4:0] reg_ems_max_iter;
+  input wire [63:0] reg_code_z;
+  input wire [47:0] reg_code_nb;
+  input wire [63:0] reg_code_start;
+  output wire [2:0] sch_col_code;
+  output wire [5:0] sch_col_idx;
+  input wire [29:0] reg_sch_col_desc;
+  output wire [3:0] sch_llr_die;
+  input wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] reg_llr_table;
+  output wire sch_pg_rd_en;
+  output wire [8:0] sch_pg_rd_pages;
+  output wire [5:0] sch_pg_rd_col;
+  input wire [3455:0] cmd_sch_pg_rd_data;
+  input wire [31:0] cmd_kill_mask;
+  input wire [31:0] cmd_kill_timeout;
+  output wire sch_cnu_flush;
+  output wire sch_cnu_in_valid;
+  output wire sch_cnu_in_first;
+  output wire sch_cnu_in_last;
+  output wire [BGN_LANES*BGN_MSG_W-1:0] sch_cnu_in_msg;
+  input wire cnu_out_valid;
+  input wire cnu_out_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire cnu_out_last;  // edges are counted by the context store
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BGN_LANES*BGN_MSG_W-1:0] cnu_out_c2v;
+  input wire [BGN_LANES*BGN_MSG_W-1:0] cnu_out_v2c;
+  output wire sch_llr_cfg_load;
+  output wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] sch_llr_cfg_table;
+  output wire sch_llr_in_valid;
+  output wire sch_llr_in_soft;
+  output wire [287:0] sch_llr_in_bits;
+  // The demapper runs at a fixed latency beside the read pipeline, and v2c
+  // takes the floor of its own message, so these two are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire llr_out_valid;
+  input wire [BGN_LANES*BGN_COST_W-1:0] llr_out_floor;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BGN_LANES*BGN_MSG_W-1:0] llr_out_msg;
+  output wire [15:0] sch_slot_wr_en;
+  output wire sch_slot_wr_slot;
+  output wire [143:0] sch_slot_wr_addr;
+  output wire [95:0] sch_slot_wr_data;
+  input wire [1:0] dma_soft_slot_free;
+  output wire [1:0] sch_soft_slot_claim;
+  output wire sch_res_valid;
+  input wire dma_sres_ready;
+  output wire [64:0] sch_res_data;
+  output wire sch_tok_req;
+  input wire tok_gnt;
+  output wire sch_idle;
 
   // CONTROL
   wire          ctl_start;
@@ -202,32 +254,32 @@ module bgn_sch (
   );
 
   // READ PIPELINE
-  wire          mem_rd_en;
-  wire [   5:0] mem_rd_col;
-  wire [   7:0] mem_rd_base;
-  wire [   4:0] mem_rd_live;
-  wire          mem_c2v_rd_en;
-  wire [   9:0] mem_c2v_rd_addr;
-  wire [3327:0] mem_rd_post;
-  wire [2255:0] mem_rd_c2v;
-  wire          v2c_in_valid;
-  wire [3327:0] v2c_in_post;
-  wire [2255:0] v2c_in_c2v;
-  wire          v2c_in_c2v_zero;
-  wire [   5:0] v2c_in_coef;
-  wire          v2c_out_valid;
-  wire [3327:0] v2c_out_msg;
-  wire          edge_valid;
-  wire [   5:0] edge_col;
-  wire [   7:0] edge_base;
-  wire [   4:0] edge_live;
-  wire [   5:0] edge_coef;
-  wire [   9:0] edge_c2v_addr;
-  wire [   5:0] edge_layer;
-  wire [   3:0] edge_group;
-  wire          edge_last;
-  wire          edge_layer_end;
-  wire [  95:0] edge_old_dec;
+  wire                                mem_rd_en;
+  wire [                         5:0] mem_rd_col;
+  wire [                         7:0] mem_rd_base;
+  wire [                         4:0] mem_rd_live;
+  wire                                mem_c2v_rd_en;
+  wire [                         9:0] mem_c2v_rd_addr;
+  wire [BGN_LANES*BGN_POST_MSG_W-1:0] mem_rd_post;
+  wire [     BGN_LANES*BGN_C2V_W-1:0] mem_rd_c2v;
+  wire                                v2c_in_valid;
+  wire [BGN_LANES*BGN_POST_MSG_W-1:0] v2c_in_post;
+  wire [     BGN_LANES*BGN_C2V_W-1:0] v2c_in_c2v;
+  wire                                v2c_in_c2v_zero;
+  wire [                         5:0] v2c_in_coef;
+  wire                                v2c_out_valid;
+  wire [     BGN_LANES*BGN_MSG_W-1:0] v2c_out_msg;
+  wire                                edge_valid;
+  wire [                         5:0] edge_col;
+  wire [                         7:0] edge_base;
+  wire [                         4:0] edge_live;
+  wire [                         5:0] edge_coef;
+  wire [                         9:0] edge_c2v_addr;
+  wire [                         5:0] edge_layer;
+  wire [                         3:0] edge_group;
+  wire                                edge_last;
+  wire                                edge_layer_end;
+  wire [                        95:0] edge_old_dec;
 
   bgn_sch_rd u_rd (
       .clk               (clk),
@@ -303,15 +355,15 @@ module bgn_sch (
   );
 
   // MEMORIES
-  wire          mem_wr_pre_valid;
-  wire [   5:0] mem_wr_pre_col;
-  wire [   7:0] mem_wr_pre_base;
-  wire [   4:0] mem_wr_pre_live;
-  wire [   9:0] mem_c2v_wr_pre_addr;
-  wire          mem_wr_en;
-  wire [3439:0] mem_wr_post;
-  wire          mem_c2v_wr_en;
-  wire [2255:0] mem_c2v_wr_data;
+  wire                                 mem_wr_pre_valid;
+  wire [                          5:0] mem_wr_pre_col;
+  wire [                          7:0] mem_wr_pre_base;
+  wire [                          4:0] mem_wr_pre_live;
+  wire [                          9:0] mem_c2v_wr_pre_addr;
+  wire                                 mem_wr_en;
+  wire [BGN_LANES*BGN_POST_WORD_W-1:0] mem_wr_post;
+  wire                                 mem_c2v_wr_en;
+  wire [      BGN_LANES*BGN_C2V_W-1:0] mem_c2v_wr_data;
 
   bgn_sch_mem u_mem (
       .clk                (clk),
@@ -337,25 +389,25 @@ module bgn_sch (
   );
 
   // WRITE-BACK
-  wire          vnu_in_valid;
-  wire [3327:0] vnu_in_c2v;
-  wire [3327:0] vnu_in_v2c;
-  wire [   5:0] vnu_in_coef;
-  wire          vnu_out_valid;
-  wire [2255:0] vnu_out_c2v;
-  wire [3327:0] vnu_out_post;
-  wire [ 111:0] vnu_out_floor;
-  wire [  95:0] vnu_out_dec;
-  wire          wb_upd_valid;
-  wire [   5:0] wb_upd_col;
-  wire [   7:0] wb_upd_base;
-  wire [  29:0] wb_upd_desc;
-  wire [  15:0] wb_upd_mask;
-  wire [  95:0] wb_upd_old;
-  wire [  95:0] wb_upd_new;
-  wire          wb_upd_last;
-  wire [   5:0] wb_upd_layer;
-  wire [   4:0] wb_upd_live;
+  wire                                vnu_in_valid;
+  wire [     BGN_LANES*BGN_MSG_W-1:0] vnu_in_c2v;
+  wire [     BGN_LANES*BGN_MSG_W-1:0] vnu_in_v2c;
+  wire [                         5:0] vnu_in_coef;
+  wire                                vnu_out_valid;
+  wire [     BGN_LANES*BGN_C2V_W-1:0] vnu_out_c2v;
+  wire [BGN_LANES*BGN_POST_MSG_W-1:0] vnu_out_post;
+  wire [    BGN_LANES*BGN_POST_W-1:0] vnu_out_floor;
+  wire [                        95:0] vnu_out_dec;
+  wire                                wb_upd_valid;
+  wire [                         5:0] wb_upd_col;
+  wire [                         7:0] wb_upd_base;
+  wire [                        29:0] wb_upd_desc;
+  wire [                        15:0] wb_upd_mask;
+  wire [                        95:0] wb_upd_old;
+  wire [                        95:0] wb_upd_new;
+  wire                                wb_upd_last;
+  wire [                         5:0] wb_upd_layer;
+  wire [                         4:0] wb_upd_live;
 
   bgn_sch_wb u_wb (
       .clk                (clk),

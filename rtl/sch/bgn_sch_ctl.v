@@ -1,61 +1,115 @@
 // Job flow, code context, token and results of the soft engine.
 module bgn_sch_ctl (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          cmd_sch_valid,
-    output wire          sch_cmd_ready,
-    input  wire [  59:0] cmd_sch_job,
-    input  wire          reg_esd,
-    input  wire [   4:0] reg_ems_max_iter,
-    input  wire [  63:0] reg_code_z,
-    input  wire [  47:0] reg_code_nb,
-    input  wire [  63:0] reg_code_start,
-    output wire [   2:0] sch_col_code,
-    output wire [   5:0] sch_col_idx,
-    input  wire [  29:0] reg_sch_col_desc,
-    output wire [   3:0] sch_llr_die,
-    input  wire [  59:0] reg_llr_table,
-    output wire          sch_llr_cfg_load,
-    output wire [  59:0] sch_llr_cfg_table,
-    input  wire [  31:0] cmd_kill_mask,
-    input  wire [  31:0] cmd_kill_timeout,
-    input  wire [   1:0] dma_soft_slot_free,
-    output reg  [   1:0] sch_soft_slot_claim,
-    output wire          sch_res_valid,
-    input  wire          dma_sres_ready,
-    output wire [  64:0] sch_res_data,
-    output wire          sch_tok_req,
-    input  wire          tok_gnt,
-    output wire          sch_idle,
-    input  wire          ssyn_done_valid,
-    input  wire          ssyn_done_zero,
-    input  wire          seq_busy,
-    input  wire          rd_busy,
-    input  wire          wb_busy,
-    input  wire          slot_idle,
-    output wire          ctl_start,
-    output wire          ctl_live,
-    output reg           ctl_cnu_flush,
-    output wire          ctl_slot_flush,
-    output reg  [   7:0] ctl_z,
-    output reg  [   3:0] ctl_groups,
-    output reg  [   3:0] ctl_start0,
-    output reg  [   3:0] ctl_start1,
-    output reg  [   5:0] ctl_degree0,
-    output reg  [   5:0] ctl_degree1,
-    output reg  [   5:0] ctl_last_layer,
-    output reg  [ 215:0] ctl_list0,
-    output reg  [ 215:0] ctl_list1,
-    output reg  [1079:0] ctl_desc,
-    output wire [   8:0] ctl_pages,
-    output wire          ctl_soft,
-    output reg           ctl_slot,
-    output reg  [   5:0] ctl_tests_done,
-    output reg           ctl_stop,
-    output reg  [   5:0] ctl_stop_layer
+    clk,
+    rst_n,
+    cmd_sch_valid,
+    sch_cmd_ready,
+    cmd_sch_job,
+    reg_esd,
+    reg_ems_max_iter,
+    reg_code_z,
+    reg_code_nb,
+    reg_code_start,
+    sch_col_code,
+    sch_col_idx,
+    reg_sch_col_desc,
+    sch_llr_die,
+    reg_llr_table,
+    sch_llr_cfg_load,
+    sch_llr_cfg_table,
+    cmd_kill_mask,
+    cmd_kill_timeout,
+    dma_soft_slot_free,
+    sch_soft_slot_claim,
+    sch_res_valid,
+    dma_sres_ready,
+    sch_res_data,
+    sch_tok_req,
+    tok_gnt,
+    sch_idle,
+    ssyn_done_valid,
+    ssyn_done_zero,
+    seq_busy,
+    rd_busy,
+    wb_busy,
+    slot_idle,
+    ctl_start,
+    ctl_live,
+    ctl_cnu_flush,
+    ctl_slot_flush,
+    ctl_z,
+    ctl_groups,
+    ctl_start0,
+    ctl_start1,
+    ctl_degree0,
+    ctl_degree1,
+    ctl_last_layer,
+    ctl_list0,
+    ctl_list1,
+    ctl_desc,
+    ctl_pages,
+    ctl_soft,
+    ctl_slot,
+    ctl_tests_done,
+    ctl_stop,
+    ctl_stop_layer
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_sch_valid;
+  output wire sch_cmd_ready;
+  input wire [59:0] cmd_sch_job;
+  input wire reg_esd;
+  input wire [4:0] reg_ems_max_iter;
+  input wire [63:0] reg_code_z;
+  input wire [47:0] reg_code_nb;
+  input wire [63:0] reg_code_start;
+  output wire [2:0] sch_col_code;
+  output wire [5:0] sch_col_idx;
+  input wire [29:0] reg_sch_col_desc;
+  output wire [3:0] sch_llr_die;
+  input wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] reg_llr_table;
+  output wire sch_llr_cfg_load;
+  output wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] sch_llr_cfg_table;
+  input wire [31:0] cmd_kill_mask;
+  input wire [31:0] cmd_kill_timeout;
+  input wire [1:0] dma_soft_slot_free;
+  output reg [1:0] sch_soft_slot_claim;
+  output wire sch_res_valid;
+  input wire dma_sres_ready;
+  output wire [64:0] sch_res_data;
+  output wire sch_tok_req;
+  input wire tok_gnt;
+  output wire sch_idle;
+  input wire ssyn_done_valid;
+  input wire ssyn_done_zero;
+  input wire seq_busy;
+  input wire rd_busy;
+  input wire wb_busy;
+  input wire slot_idle;
+  output wire ctl_start;
+  output wire ctl_live;
+  output reg ctl_cnu_flush;
+  output wire ctl_slot_flush;
+  output reg [7:0] ctl_z;
+  output reg [3:0] ctl_groups;
+  output reg [3:0] ctl_start0;
+  output reg [3:0] ctl_start1;
+  output reg [5:0] ctl_degree0;
+  output reg [5:0] ctl_degree1;
+  output reg [5:0] ctl_last_layer;
+  output reg [215:0] ctl_list0;
+  output reg [215:0] ctl_list1;
+  output reg [1079:0] ctl_desc;
+  output wire [8:0] ctl_pages;
+  output wire ctl_soft;
+  output reg ctl_slot;
+  output reg [5:0] ctl_tests_done;
+  output reg ctl_stop;
+  output reg [5:0] ctl_stop_layer;
 
   localparam [3:0] CTL_IDLE = 4'd0;
   localparam [3:0] CTL_DISPATCH = 4'd1;

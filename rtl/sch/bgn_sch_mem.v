@@ -1,28 +1,49 @@
 // Posterior banks and per-lane c2v stores of the soft engine.
 module bgn_sch_mem (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   7:0] mem_z,
-    input  wire          mem_rd_en,
-    input  wire [   5:0] mem_rd_col,
-    input  wire [   7:0] mem_rd_base,
-    input  wire [   4:0] mem_rd_live,
-    input  wire          mem_c2v_rd_en,
-    input  wire [   9:0] mem_c2v_rd_addr,
-    output reg  [3327:0] mem_rd_post,
-    output wire [2255:0] mem_rd_c2v,
-    input  wire          mem_wr_pre_valid,
-    input  wire [   5:0] mem_wr_pre_col,
-    input  wire [   7:0] mem_wr_pre_base,
-    input  wire [   4:0] mem_wr_pre_live,
-    input  wire [   9:0] mem_c2v_wr_pre_addr,
-    input  wire          mem_wr_en,
-    input  wire [3439:0] mem_wr_post,
-    input  wire          mem_c2v_wr_en,
-    input  wire [2255:0] mem_c2v_wr_data
+    clk,
+    rst_n,
+    mem_z,
+    mem_rd_en,
+    mem_rd_col,
+    mem_rd_base,
+    mem_rd_live,
+    mem_c2v_rd_en,
+    mem_c2v_rd_addr,
+    mem_rd_post,
+    mem_rd_c2v,
+    mem_wr_pre_valid,
+    mem_wr_pre_col,
+    mem_wr_pre_base,
+    mem_wr_pre_live,
+    mem_c2v_wr_pre_addr,
+    mem_wr_en,
+    mem_wr_post,
+    mem_c2v_wr_en,
+    mem_c2v_wr_data
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [7:0] mem_z;
+  input wire mem_rd_en;
+  input wire [5:0] mem_rd_col;
+  input wire [7:0] mem_rd_base;
+  input wire [4:0] mem_rd_live;
+  input wire mem_c2v_rd_en;
+  input wire [9:0] mem_c2v_rd_addr;
+  output reg [BGN_LANES*BGN_POST_MSG_W-1:0] mem_rd_post;
+  output wire [BGN_LANES*BGN_C2V_W-1:0] mem_rd_c2v;
+  input wire mem_wr_pre_valid;
+  input wire [5:0] mem_wr_pre_col;
+  input wire [7:0] mem_wr_pre_base;
+  input wire [4:0] mem_wr_pre_live;
+  input wire [9:0] mem_c2v_wr_pre_addr;
+  input wire mem_wr_en;
+  input wire [BGN_LANES*BGN_POST_WORD_W-1:0] mem_wr_post;
+  input wire mem_c2v_wr_en;
+  input wire [BGN_LANES*BGN_C2V_W-1:0] mem_c2v_wr_data;
 
   // Each bank is split into a head array for row 0 of every column and a body
   // array for rows 1 to 11. A window that wraps at Z hits a bank at most twice,
@@ -37,9 +58,9 @@ module bgn_sch_mem (
   wire [8:0] rd_col_body = {3'd0, mem_rd_col} * 9'd11;
   wire [8:0] wr_col_body = {3'd0, mem_wr_pre_col} * 9'd11;
 
-  wire [BGN_POST_W-1:0] head_rd_data[0:BGN_LANES-1];
-  wire [BGN_POST_W-1:0] body_rd_data[0:BGN_LANES-1];
-  wire [BGN_POST_W-1:0] wr_lane_data[0:BGN_LANES-1];
+  wire [BGN_POST_WORD_W-1:0] head_rd_data[0:BGN_LANES-1];
+  wire [BGN_POST_WORD_W-1:0] body_rd_data[0:BGN_LANES-1];
+  wire [BGN_POST_WORD_W-1:0] wr_lane_data[0:BGN_LANES-1];
   reg [BGN_LANES-1:0] rd_head_sel_q;
   reg [7:0] rd_base_q;
   wire [8:0] rd_span_now = {1'b0, mem_z} - {1'b0, mem_rd_base};
@@ -66,7 +87,7 @@ module bgn_sch_mem (
 
   generate
     for (lane = 0; lane < BGN_LANES; lane = lane + 1) begin : g_wr_lane
-      assign wr_lane_data[lane] = mem_wr_post[lane*BGN_POST_W+:BGN_POST_W];
+      assign wr_lane_data[lane] = mem_wr_post[lane*BGN_POST_WORD_W+:BGN_POST_WORD_W];
     end
   endgenerate
 
@@ -120,7 +141,7 @@ module bgn_sch_mem (
       wire rd_head = mem_rd_en && (!rd_in_body || rd_wraps);
 
       bgn_ram_1r1w #(
-          .WIDTH (BGN_POST_W),
+          .WIDTH (BGN_POST_WORD_W),
           .DEPTH (HEAD_DEPTH),
           .ADDR_W(HEAD_ADDR_W)
       ) u_head (
@@ -134,7 +155,7 @@ module bgn_sch_mem (
       );
 
       bgn_ram_1r1w #(
-          .WIDTH (BGN_POST_W),
+          .WIDTH (BGN_POST_WORD_W),
           .DEPTH (BODY_DEPTH),
           .ADDR_W(BODY_ADDR_W)
       ) u_body (
@@ -162,14 +183,14 @@ module bgn_sch_mem (
   end
 
   // BANKS TO LANES
-  wire [BGN_MSG_W-1:0] dir_data[0:BGN_LANES-1];
+  wire [BGN_POST_MSG_W-1:0] dir_data[0:BGN_LANES-1];
   wire [3:0] rd_wrap_rot = rd_base_q[3:0] - mem_z[3:0];
   wire [8:0] rd_span = {1'b0, mem_z} - {1'b0, rd_base_q};
 
   generate
     for (bank = 0; bank < BGN_LANES; bank = bank + 1) begin : g_dir
       assign dir_data[bank] = rd_head_sel_q[bank] ?
-          head_rd_data[bank][BGN_MSG_W-1:0] : body_rd_data[bank][BGN_MSG_W-1:0];
+          head_rd_data[bank][BGN_POST_MSG_W-1:0] : body_rd_data[bank][BGN_POST_MSG_W-1:0];
     end
 
     for (lane = 0; lane < BGN_LANES; lane = lane + 1) begin : g_rd_lane
@@ -178,8 +199,8 @@ module bgn_sch_mem (
       wire [3:0] wrap_bank = LANE + rd_wrap_rot;
 
       always @(posedge clk) begin
-        mem_rd_post[lane*BGN_MSG_W+:BGN_MSG_W] <= ({5'd0, LANE} < rd_span) ?
-            dir_data[dir_bank] : head_rd_data[wrap_bank][BGN_MSG_W-1:0];
+        mem_rd_post[lane*BGN_POST_MSG_W+:BGN_POST_MSG_W] <= ({5'd0, LANE} < rd_span) ?
+            dir_data[dir_bank] : head_rd_data[wrap_bank][BGN_POST_MSG_W-1:0];
       end
     end
   endgenerate

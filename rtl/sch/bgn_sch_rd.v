@@ -1,66 +1,125 @@
 // Read pipeline of the soft engine: first-touch demapping, posterior and c2v reads, v2c and CNU feed.
 module bgn_sch_rd (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          rd_live,
-    input  wire [   7:0] rd_z,
-    input  wire [   8:0] rd_pages,
-    input  wire          rd_soft,
-    input  wire          iss_valid,
-    input  wire [   5:0] iss_col,
-    input  wire [   7:0] iss_base,
-    input  wire [   4:0] iss_live,
-    input  wire [   5:0] iss_coef,
-    input  wire          iss_first_touch,
-    input  wire          iss_c2v_zero,
-    input  wire [   9:0] iss_c2v_addr,
-    input  wire [   5:0] iss_layer,
-    input  wire [   3:0] iss_group,
-    input  wire          iss_edge_first,
-    input  wire          iss_edge_last,
-    input  wire          iss_layer_end,
-    output wire          sch_pg_rd_en,
-    output wire [   8:0] sch_pg_rd_pages,
-    output wire [   5:0] sch_pg_rd_col,
-    input  wire [3455:0] cmd_sch_pg_rd_data,
-    output wire          sch_llr_in_valid,
-    output wire          sch_llr_in_soft,
-    output wire [ 287:0] sch_llr_in_bits,
-    input  wire [3327:0] llr_out_msg,
-    output wire          mem_rd_en,
-    output wire [   5:0] mem_rd_col,
-    output wire [   7:0] mem_rd_base,
-    output wire [   4:0] mem_rd_live,
-    output wire          mem_c2v_rd_en,
-    output wire [   9:0] mem_c2v_rd_addr,
-    input  wire [3327:0] mem_rd_post,
-    input  wire [2255:0] mem_rd_c2v,
-    output wire          v2c_in_valid,
-    output wire [3327:0] v2c_in_post,
-    output wire [2255:0] v2c_in_c2v,
-    output wire          v2c_in_c2v_zero,
-    output wire [   5:0] v2c_in_coef,
-    input  wire          v2c_out_valid,
-    input  wire [3327:0] v2c_out_msg,
-    output reg           sch_cnu_in_valid,
-    output reg           sch_cnu_in_first,
-    output reg           sch_cnu_in_last,
-    output reg  [3327:0] sch_cnu_in_msg,
-    output wire          edge_valid,
-    output wire [   5:0] edge_col,
-    output wire [   7:0] edge_base,
-    output wire [   4:0] edge_live,
-    output wire [   5:0] edge_coef,
-    output wire [   9:0] edge_c2v_addr,
-    output wire [   5:0] edge_layer,
-    output wire [   3:0] edge_group,
-    output wire          edge_last,
-    output wire          edge_layer_end,
-    output wire [  95:0] edge_old_dec,
-    output wire          rd_busy
+    clk,
+    rst_n,
+    rd_live,
+    rd_z,
+    rd_pages,
+    rd_soft,
+    iss_valid,
+    iss_col,
+    iss_base,
+    iss_live,
+    iss_coef,
+    iss_first_touch,
+    iss_c2v_zero,
+    iss_c2v_addr,
+    iss_layer,
+    iss_group,
+    iss_edge_first,
+    iss_edge_last,
+    iss_layer_end,
+    sch_pg_rd_en,
+    sch_pg_rd_pages,
+    sch_pg_rd_col,
+    cmd_sch_pg_rd_data,
+    sch_llr_in_valid,
+    sch_llr_in_soft,
+    sch_llr_in_bits,
+    llr_out_msg,
+    mem_rd_en,
+    mem_rd_col,
+    mem_rd_base,
+    mem_rd_live,
+    mem_c2v_rd_en,
+    mem_c2v_rd_addr,
+    mem_rd_post,
+    mem_rd_c2v,
+    v2c_in_valid,
+    v2c_in_post,
+    v2c_in_c2v,
+    v2c_in_c2v_zero,
+    v2c_in_coef,
+    v2c_out_valid,
+    v2c_out_msg,
+    sch_cnu_in_valid,
+    sch_cnu_in_first,
+    sch_cnu_in_last,
+    sch_cnu_in_msg,
+    edge_valid,
+    edge_col,
+    edge_base,
+    edge_live,
+    edge_coef,
+    edge_c2v_addr,
+    edge_layer,
+    edge_group,
+    edge_last,
+    edge_layer_end,
+    edge_old_dec,
+    rd_busy
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire rd_live;
+  input wire [7:0] rd_z;
+  input wire [8:0] rd_pages;
+  input wire rd_soft;
+  input wire iss_valid;
+  input wire [5:0] iss_col;
+  input wire [7:0] iss_base;
+  input wire [4:0] iss_live;
+  input wire [5:0] iss_coef;
+  input wire iss_first_touch;
+  input wire iss_c2v_zero;
+  input wire [9:0] iss_c2v_addr;
+  input wire [5:0] iss_layer;
+  input wire [3:0] iss_group;
+  input wire iss_edge_first;
+  input wire iss_edge_last;
+  input wire iss_layer_end;
+  output wire sch_pg_rd_en;
+  output wire [8:0] sch_pg_rd_pages;
+  output wire [5:0] sch_pg_rd_col;
+  input wire [3455:0] cmd_sch_pg_rd_data;
+  output wire sch_llr_in_valid;
+  output wire sch_llr_in_soft;
+  output wire [287:0] sch_llr_in_bits;
+  input wire [BGN_LANES*BGN_MSG_W-1:0] llr_out_msg;
+  output wire mem_rd_en;
+  output wire [5:0] mem_rd_col;
+  output wire [7:0] mem_rd_base;
+  output wire [4:0] mem_rd_live;
+  output wire mem_c2v_rd_en;
+  output wire [9:0] mem_c2v_rd_addr;
+  input wire [BGN_LANES*BGN_POST_MSG_W-1:0] mem_rd_post;
+  input wire [BGN_LANES*BGN_C2V_W-1:0] mem_rd_c2v;
+  output wire v2c_in_valid;
+  output wire [BGN_LANES*BGN_POST_MSG_W-1:0] v2c_in_post;
+  output wire [BGN_LANES*BGN_C2V_W-1:0] v2c_in_c2v;
+  output wire v2c_in_c2v_zero;
+  output wire [5:0] v2c_in_coef;
+  input wire v2c_out_valid;
+  input wire [BGN_LANES*BGN_MSG_W-1:0] v2c_out_msg;
+  output reg sch_cnu_in_valid;
+  output reg sch_cnu_in_first;
+  output reg sch_cnu_in_last;
+  output reg [BGN_LANES*BGN_MSG_W-1:0] sch_cnu_in_msg;
+  output wire edge_valid;
+  output wire [5:0] edge_col;
+  output wire [7:0] edge_base;
+  output wire [4:0] edge_live;
+  output wire [5:0] edge_coef;
+  output wire [9:0] edge_c2v_addr;
+  output wire [5:0] edge_layer;
+  output wire [3:0] edge_group;
+  output wire edge_last;
+  output wire edge_layer_end;
+  output wire [95:0] edge_old_dec;
+  output wire rd_busy;
 
   localparam integer STAGES = 6;
   localparam integer SIDE_W = 1 + 1 + 5;
@@ -167,8 +226,24 @@ module bgn_sch_rd (
   assign mem_c2v_rd_addr = s_c2v_addr_q[3];
 
   // S5: V2C INPUT
+  // Demapped costs never exceed 62, so they widen to posterior entries without a clamp
+  wire [BGN_LANES*BGN_POST_MSG_W-1:0] llr_post;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < BGN_LANES * BGN_NM; entry = entry + 1) begin : g_llr_entry
+      assign llr_post[entry*BGN_POST_ENTRY_W+:BGN_ENTRY_MSG_W] =
+          llr_out_msg[entry*BGN_ENTRY_MSG_W+:BGN_ENTRY_MSG_W];
+
+      if (BGN_POST_W > BGN_COST_W) begin : g_pad
+        assign llr_post[entry*BGN_POST_ENTRY_W+BGN_ENTRY_MSG_W+:BGN_POST_W-BGN_COST_W] =
+            {(BGN_POST_W - BGN_COST_W) {1'b0}};
+      end
+    end
+  endgenerate
+
   assign v2c_in_valid    = s_valid_q[5] && rd_live;
-  assign v2c_in_post     = s_first_touch_q[5] ? llr_out_msg : mem_rd_post;
+  assign v2c_in_post     = s_first_touch_q[5] ? llr_post : mem_rd_post;
   assign v2c_in_c2v      = mem_rd_c2v;
   assign v2c_in_c2v_zero = s_c2v_zero_q[5];
   assign v2c_in_coef     = s_coef_q[5];
@@ -188,7 +263,7 @@ module bgn_sch_rd (
   // A symbol's first write counts from decision zero, as the syndromes start at zero
   generate
     for (lane = 0; lane < BGN_LANES; lane = lane + 1) begin : g_old_dec
-      assign edge_old_dec[lane*6+:6] = s_first_touch_q[5] ? 6'd0 : mem_rd_post[lane*BGN_MSG_W+:6];
+      assign edge_old_dec[lane*6+:6] = s_first_touch_q[5] ? 6'd0 : mem_rd_post[lane*BGN_POST_MSG_W+:6];
     end
   endgenerate
 

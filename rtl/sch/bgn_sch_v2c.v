@@ -2,18 +2,28 @@
 module bgn_sch_v2c #(
     parameter integer LANES = 16
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 v2c_in_valid,
-    input  wire [LANES*208-1:0] v2c_in_post,
-    input  wire [LANES*141-1:0] v2c_in_c2v,
-    input  wire                 v2c_in_c2v_zero,
-    input  wire [          5:0] v2c_in_coef,
-    output wire                 v2c_out_valid,
-    output wire [LANES*208-1:0] v2c_out_msg
+    clk,
+    rst_n,
+    v2c_in_valid,
+    v2c_in_post,
+    v2c_in_c2v,
+    v2c_in_c2v_zero,
+    v2c_in_coef,
+    v2c_out_valid,
+    v2c_out_msg
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire v2c_in_valid;
+  input wire [LANES*BGN_POST_MSG_W-1:0] v2c_in_post;
+  input wire [LANES*BGN_C2V_W-1:0] v2c_in_c2v;
+  input wire v2c_in_c2v_zero;
+  input wire [5:0] v2c_in_coef;
+  output wire v2c_out_valid;
+  output wire [LANES*BGN_MSG_W-1:0] v2c_out_msg;
 
   // A slot presented in cycle t leaves in cycle t + SCH_V2C_LATENCY
   localparam integer SCH_V2C_LATENCY = 3;
@@ -37,7 +47,7 @@ module bgn_sch_v2c #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       bgn_sch_v2c_lane u_lane (
           .clk          (clk),
-          .lane_post    (v2c_in_post[lane*BGN_MSG_W+:BGN_MSG_W]),
+          .lane_post    (v2c_in_post[lane*BGN_POST_MSG_W+:BGN_POST_MSG_W]),
           .lane_c2v     (v2c_in_c2v[lane*BGN_C2V_W+:BGN_C2V_W]),
           .lane_c2v_zero(v2c_in_c2v_zero),
           .lane_coef    (v2c_in_coef),

@@ -1,22 +1,22 @@
 // Framing and message-form assertions for the v2c former.
 module bgn_sch_v2c_chk #(
     parameter integer LANES   = 16,
-    parameter integer LATENCY = 3
+    parameter integer LATENCY = 3,
+    parameter integer COST_W  = 7
 ) (
-    input wire                 clk,
-    input wire                 rst_n,
-    input wire                 v2c_in_valid,
-    input wire                 v2c_in_c2v_zero,
-    input wire [          5:0] v2c_in_coef,
-    input wire                 v2c_out_valid,
-    input wire [LANES*208-1:0] v2c_out_msg
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           v2c_in_valid,
+    input wire                           v2c_in_c2v_zero,
+    input wire [                    5:0] v2c_in_coef,
+    input wire                           v2c_out_valid,
+    input wire [LANES*16*(6+COST_W)-1:0] v2c_out_msg
 );
 
   localparam integer ENTRIES = 16;
-  localparam integer ENTRY_W = 13;
-  localparam integer MSG_W = ENTRIES * ENTRY_W;
   localparam integer SYM_W = 6;
-  localparam integer COST_W = 7;
+  localparam integer ENTRY_W = SYM_W + COST_W;
+  localparam integer MSG_W = ENTRIES * ENTRY_W;
 
   // Sorted, entry 0 at cost 0
   function automatic bit message_ok(input [MSG_W-1:0] msg);
@@ -60,7 +60,8 @@ endmodule
 
 bind bgn_sch_v2c bgn_sch_v2c_chk #(
     .LANES  (LANES),
-    .LATENCY(SCH_V2C_LATENCY)
+    .LATENCY(SCH_V2C_LATENCY),
+    .COST_W (BGN_COST_W)
 ) u_bgn_sch_v2c_chk (
     .clk            (clk),
     .rst_n          (rst_n),

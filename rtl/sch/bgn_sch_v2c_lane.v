@@ -1,14 +1,21 @@
 // One lane of the v2c former, from posterior and old c2v to a sorted check-domain message.
 module bgn_sch_v2c_lane (
-    input  wire         clk,
-    input  wire [207:0] lane_post,      // entries {cost, symbol}, entry 0 at the LSB
-    input  wire [140:0] lane_c2v,       // stored c2v, variable domain
-    input  wire         lane_c2v_zero,
-    input  wire [  5:0] lane_coef,
-    output wire [207:0] lane_msg
+    clk,
+    lane_post,
+    lane_c2v,
+    lane_c2v_zero,
+    lane_coef,
+    lane_msg
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire [BGN_POST_MSG_W-1:0] lane_post;  // entries {cost, symbol}, entry 0 at the LSB
+  input wire [BGN_C2V_W-1:0] lane_c2v;  // stored c2v, variable domain
+  input wire lane_c2v_zero;
+  input wire [5:0] lane_coef;
+  output wire [BGN_MSG_W-1:0] lane_msg;
 
   localparam integer ENTRIES = BGN_NM;
   localparam integer SYM_W = BGN_GF_BITS;
@@ -16,20 +23,27 @@ module bgn_sch_v2c_lane (
   localparam integer ENTRY_W = BGN_ENTRY_MSG_W;
   localparam integer INC_W = BGN_INC_W;
   localparam integer INC_LSB = ENTRIES * SYM_W;
-  localparam integer DIFF_W = COST_W + 1;  // signed, -127..127
+  localparam integer POST_COST_W = BGN_POST_W;
+  localparam integer POST_ENTRY_W = BGN_POST_ENTRY_W;
+  localparam integer DIFF_W = POST_COST_W + 1;  // signed, -127 up to the posterior maximum
   localparam integer RANK_W = BGN_NM_W;
 
   // DECOMPRESS, STAGE 1
-  // Fifteen increments of at most 7 add up to 105, so the running cost
-  // never reaches the 127 clamp and needs no saturation here.
+  // With 3-bit increments the running cost stays at or below 105, so the
+  // clamp at the message maximum is built only for wider increments
+  localparam INC_SATURATES = (ENTRIES - 1) * ((1 << INC_W) - 1) > BGN_COST_MAX;
+
   reg     [COST_W-1:0] old_cost_s0[0:ENTRIES-1];
+  reg     [  COST_W:0] old_sum_s0;
   integer              k;
 
   always @(*) begin
     old_cost_s0[0] = {COST_W{1'b0}};
     for (k = 1; k < ENTRIES; k = k + 1) begin
-      old_cost_s0[k] = old_cost_s0[k-1]
-          + {{(COST_W - INC_W) {1'b0}}, lane_c2v[INC_LSB+(k-1)*INC_W+:INC_W]};
+      old_sum_s0 = {1'b0, old_cost_s0[k-1]}
+          + {{(COST_W + 1 - INC_W) {1'b0}}, lane_c2v[INC_LSB+(k-1)*INC_W+:INC_W]};
+      old_cost_s0[k] = (INC_SATURATES && old_sum_s0 > BGN_COST_MAX[COST_W:0]) ?
+          BGN_COST_MAX[COST_W-1:0] : old_sum_s0[COST_W-1:0];
     end
   end
 
@@ -45,7 +59,7 @@ module bgn_sch_v2c_lane (
   always @(*) begin
     for (p = 0; p < ENTRIES; p = p + 1) begin
       for (m = 0; m < ENTRIES; m = m + 1) begin
-        match_s0[m] = (lane_post[p*ENTRY_W+:SYM_W] == lane_c2v[m*SYM_W+:SYM_W]);
+        match_s0[m] = (lane_post[p*POST_ENTRY_W+:SYM_W] == lane_c2v[m*SYM_W+:SYM_W]);
       end
       first_s0 = match_s0 & ~(match_s0 - 1'b1);
       lookup_cost_s0[p] = (match_s0 == {ENTRIES{1'b0}}) ? old_cost_s0[ENTRIES-1] : {COST_W{1'b0}};
@@ -55,7 +69,8 @@ module bgn_sch_v2c_lane (
       if (lane_c2v_zero) begin
         lookup_cost_s0[p] = {COST_W{1'b0}};
       end
-      diff_s0[p] = {1'b0, lane_post[p*ENTRY_W+SYM_W+:COST_W]} - {1'b0, lookup_cost_s0[p]};
+      diff_s0[p] = {1'b0, lane_post[p*POST_ENTRY_W+SYM_W+:POST_COST_W]}
+          - {{(DIFF_W - COST_W) {1'b0}}, lookup_cost_s0[p]};
     end
   end
 
@@ -67,7 +82,7 @@ module bgn_sch_v2c_lane (
   always @(posedge clk) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       diff_s1[e] <= diff_s0[e];
-      sym_s1[e]  <= lane_post[e*ENTRY_W+:SYM_W];
+      sym_s1[e]  <= lane_post[e*POST_ENTRY_W+:SYM_W];
     end
     coef_s1 <= lane_coef;
   end
@@ -96,11 +111,13 @@ module bgn_sch_v2c_lane (
   reg     [COST_W-1:0] cost_s1    [0:ENTRIES-1];
   integer              n;
 
-  // Both operands lie in -127..127, so the difference fits 8 bits unsigned
+  // Old c2v costs never exceed the message maximum, so the spread of the
+  // differences fits DIFF_W bits unsigned
   always @(*) begin
     for (n = 0; n < ENTRIES; n = n + 1) begin
       shifted_s1 = diff_s1[n] - min_tree_s1[0];
-      cost_s1[n] = shifted_s1[DIFF_W-1] ? BGN_COST_MAX[COST_W-1:0] : shifted_s1[COST_W-1:0];
+      cost_s1[n] = (shifted_s1 > BGN_COST_MAX[DIFF_W-1:0]) ?
+          BGN_COST_MAX[COST_W-1:0] : shifted_s1[COST_W-1:0];
     end
   end
 

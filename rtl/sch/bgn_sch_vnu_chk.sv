@@ -1,49 +1,56 @@
 // Input contract and posterior-form assertions for the variable-node update.
 module bgn_sch_vnu_chk #(
-    parameter integer LANES   = 16,
-    parameter integer LATENCY = 3
+    parameter integer LANES       = 16,
+    parameter integer LATENCY     = 3,
+    parameter integer COST_W      = 7,
+    parameter integer POST_COST_W = 7
 ) (
-    input wire                 clk,
-    input wire                 rst_n,
-    input wire                 vnu_in_valid,
-    input wire [LANES*208-1:0] vnu_in_c2v,
-    input wire [LANES*208-1:0] vnu_in_v2c,
-    input wire [          5:0] vnu_in_coef,
-    input wire                 vnu_out_valid,
-    input wire [LANES*208-1:0] vnu_out_post,
-    input wire [  LANES*7-1:0] vnu_out_floor,
-    input wire [  LANES*6-1:0] vnu_out_dec
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire                                vnu_in_valid,
+    input wire [     LANES*16*(6+COST_W)-1:0] vnu_in_c2v,
+    input wire [     LANES*16*(6+COST_W)-1:0] vnu_in_v2c,
+    input wire [                         5:0] vnu_in_coef,
+    input wire                                vnu_out_valid,
+    input wire [LANES*16*(6+POST_COST_W)-1:0] vnu_out_post,
+    input wire [       LANES*POST_COST_W-1:0] vnu_out_floor,
+    input wire [                 LANES*6-1:0] vnu_out_dec
 );
 
   localparam integer ENTRIES = 16;
-  localparam integer ENTRY_W = 13;
-  localparam integer MSG_W = ENTRIES * ENTRY_W;
   localparam integer SYM_W = 6;
-  localparam integer COST_W = 7;
+  localparam integer ENTRY_W = SYM_W + COST_W;
+  localparam integer MSG_W = ENTRIES * ENTRY_W;
+  localparam integer POST_ENTRY_W = SYM_W + POST_COST_W;
+  localparam integer POST_MSG_W = ENTRIES * POST_ENTRY_W;
 
-  function automatic [COST_W-1:0] cost_of(input [MSG_W-1:0] msg, input integer index);
-    cost_of = msg[index*ENTRY_W+SYM_W+:COST_W];
+  // Messages and posteriors differ only in the cost width
+  function automatic int cost_of(input [POST_MSG_W-1:0] msg, input integer entry_w,
+                                 input integer index);
+    cost_of = 0;
+    for (int b = 0; b < entry_w - SYM_W; b++) cost_of[b] = msg[index*entry_w+SYM_W+b];
   endfunction
 
-  function automatic [SYM_W-1:0] sym_of(input [MSG_W-1:0] msg, input integer index);
-    sym_of = msg[index*ENTRY_W+:SYM_W];
+  function automatic [SYM_W-1:0] sym_of(input [POST_MSG_W-1:0] msg, input integer entry_w,
+                                        input integer index);
+    sym_of = msg[index*entry_w+:SYM_W];
   endfunction
 
-  function automatic bit sorted(input [MSG_W-1:0] msg);
+  function automatic bit sorted(input [POST_MSG_W-1:0] msg, input integer entry_w);
     bit ok;
-    ok = (cost_of(msg, 0) == 0);
+    ok = (cost_of(msg, entry_w, 0) == 0);
     for (int k = 1; k < ENTRIES; k++) begin
-      if (cost_of(msg, k) < cost_of(msg, k - 1)) ok = 0;
+      if (cost_of(msg, entry_w, k) < cost_of(msg, entry_w, k - 1)) ok = 0;
     end
     return ok;
   endfunction
 
-  function automatic bit distinct(input [MSG_W-1:0] msg);
+  function automatic bit distinct(input [POST_MSG_W-1:0] msg, input integer entry_w);
     bit ok;
     ok = 1;
     for (int k = 1; k < ENTRIES; k++) begin
       for (int j = 0; j < k; j++) begin
-        if (sym_of(msg, k) == sym_of(msg, j)) ok = 0;
+        if (sym_of(msg, entry_w, k) == sym_of(msg, entry_w, j)) ok = 0;
       end
     end
     return ok;
@@ -69,34 +76,34 @@ module bgn_sch_vnu_chk #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [ MSG_W-1:0] in_c2v = vnu_in_c2v[lane*MSG_W+:MSG_W];
-      wire [ MSG_W-1:0] in_v2c = vnu_in_v2c[lane*MSG_W+:MSG_W];
-      wire [ MSG_W-1:0] post = vnu_out_post[lane*MSG_W+:MSG_W];
-      wire [COST_W-1:0] floor_cost = vnu_out_floor[lane*COST_W+:COST_W];
-      wire              in_distinct = vnu_in_valid && distinct(in_v2c);
+      wire [POST_MSG_W-1:0] in_c2v = POST_MSG_W'(vnu_in_c2v[lane*MSG_W+:MSG_W]);
+      wire [POST_MSG_W-1:0] in_v2c = POST_MSG_W'(vnu_in_v2c[lane*MSG_W+:MSG_W]);
+      wire [POST_MSG_W-1:0] post = vnu_out_post[lane*POST_MSG_W+:POST_MSG_W];
+      wire [POST_COST_W-1:0] floor_cost = vnu_out_floor[lane*POST_COST_W+:POST_COST_W];
+      wire in_distinct = vnu_in_valid && distinct(in_v2c, ENTRY_W);
 
       a_in_sorted :
       assert property (@(posedge clk) disable iff (!rst_n) vnu_in_valid |-> sorted(
-          in_c2v
+          in_c2v, ENTRY_W
       ) && sorted(
-          in_v2c
+          in_v2c, ENTRY_W
       ));
 
       a_out_post :
       assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY vnu_out_valid && $past(
           in_distinct, LATENCY
       ) |-> sorted(
-          post
+          post, POST_ENTRY_W
       ) && distinct(
-          post
-      ) && floor_cost >= cost_of(
-          post, ENTRIES - 1
+          post, POST_ENTRY_W
+      ) && int'(floor_cost) >= cost_of(
+          post, POST_ENTRY_W, ENTRIES - 1
       ));
 
       a_out_dec :
       assert property (@(posedge clk) disable iff (!rst_n)
           vnu_out_valid |-> vnu_out_dec[lane*SYM_W+:SYM_W] == sym_of(
-          post, 0
+          post, POST_ENTRY_W, 0
       ));
     end
   endgenerate
@@ -104,8 +111,10 @@ module bgn_sch_vnu_chk #(
 endmodule
 
 bind bgn_sch_vnu bgn_sch_vnu_chk #(
-    .LANES  (LANES),
-    .LATENCY(SCH_VNU_LATENCY)
+    .LANES      (LANES),
+    .LATENCY    (SCH_VNU_LATENCY),
+    .COST_W     (BGN_COST_W),
+    .POST_COST_W(BGN_POST_W)
 ) u_bgn_sch_vnu_chk (
     .clk          (clk),
     .rst_n        (rst_n),

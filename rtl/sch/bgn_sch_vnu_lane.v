@@ -1,16 +1,25 @@
 // One lane of the variable-node update, from returned c2v to stored c2v and new posterior.
 module bgn_sch_vnu_lane (
-    input  wire         clk,
-    input  wire [207:0] lane_c2v,       // from the CNU, check domain
-    input  wire [207:0] lane_v2c,       // check domain
-    input  wire [  5:0] lane_coef_inv,  // h^-1
-    output wire [140:0] lane_c2v_word,
-    output wire [207:0] lane_post,
-    output wire [  6:0] lane_floor,
-    output wire [  5:0] lane_dec
+    clk,
+    lane_c2v,
+    lane_v2c,
+    lane_coef_inv,
+    lane_c2v_word,
+    lane_post,
+    lane_floor,
+    lane_dec
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire [BGN_MSG_W-1:0] lane_c2v;  // from the CNU, check domain
+  input wire [BGN_MSG_W-1:0] lane_v2c;  // check domain
+  input wire [5:0] lane_coef_inv;  // h^-1
+  output wire [BGN_C2V_W-1:0] lane_c2v_word;
+  output wire [BGN_POST_MSG_W-1:0] lane_post;
+  output wire [BGN_POST_W-1:0] lane_floor;
+  output wire [5:0] lane_dec;
 
   localparam integer ENTRIES = BGN_NM;
   localparam integer CANDS = 2 * ENTRIES;  // v2c entries, then c2v entries
@@ -20,6 +29,10 @@ module bgn_sch_vnu_lane (
   localparam integer INC_W = BGN_INC_W;
   localparam integer IDX_W = BGN_NM_W;
   localparam integer SUM_W = COST_W + 1;
+  localparam integer POST_COST_W = BGN_POST_W;
+  localparam integer POST_ENTRY_W = BGN_POST_ENTRY_W;
+  localparam integer CLAMP_W = ((SUM_W > POST_COST_W) ? SUM_W : POST_COST_W) + 1;
+  localparam INC_SATURATES = (ENTRIES - 1) * ((1 << INC_W) - 1) > BGN_COST_MAX;
   localparam integer RANK_W = 5;
   localparam [INC_W-1:0] INC_MAX = {INC_W{1'b1}};
 
@@ -53,10 +66,12 @@ module bgn_sch_vnu_lane (
 
   // COMPRESS AND DECOMPRESS, STAGE 1
   // The update must see the costs as stored, so the increments are summed
-  // back at once. Fifteen increments of at most 7 stay below the 127 clamp.
+  // back at once. With 3-bit increments the sum stays at or below 105, so
+  // the clamp at the message maximum is built only for wider increments.
   reg     [INC_W*(ENTRIES-1)-1:0] inc_s0;
   reg     [           COST_W-1:0] dec_cost_s0[0:ENTRIES-1];
   reg     [            SUM_W-1:0] step_s0;
+  reg     [            SUM_W-1:0] dec_sum_s0;
   integer                         i;
 
   always @(*) begin
@@ -65,7 +80,10 @@ module bgn_sch_vnu_lane (
       step_s0 = {1'b0, c2v_cost_s0[i]} - {1'b0, c2v_cost_s0[i-1]};
       inc_s0[(i-1)*INC_W+:INC_W] = (step_s0 > {{(SUM_W - INC_W) {1'b0}}, INC_MAX}) ?
           INC_MAX : step_s0[INC_W-1:0];
-      dec_cost_s0[i] = dec_cost_s0[i-1] + {{(COST_W - INC_W) {1'b0}}, inc_s0[(i-1)*INC_W+:INC_W]};
+      dec_sum_s0 = {1'b0, dec_cost_s0[i-1]}
+          + {{(SUM_W - INC_W) {1'b0}}, inc_s0[(i-1)*INC_W+:INC_W]};
+      dec_cost_s0[i] = (INC_SATURATES && dec_sum_s0 > BGN_COST_MAX[SUM_W-1:0]) ?
+          BGN_COST_MAX[COST_W-1:0] : dec_sum_s0[COST_W-1:0];
     end
   end
 
@@ -234,17 +252,22 @@ module bgn_sch_vnu_lane (
   end
 
   // NORMALIZE
-  reg     [ SUM_W-1:0] offset_s2;
-  reg     [COST_W-1:0] post_cost_s2  [0:ENTRIES-1];
-  reg     [ SUM_W-1:0] floor_diff_s2;
-  reg     [ SUM_W-1:0] tail_diff_s2;
-  reg     [COST_W-1:0] floor_s2;
-  integer              t;
+  reg     [      SUM_W-1:0] offset_s2;
+  reg     [POST_COST_W-1:0] post_cost_s2  [0:ENTRIES-1];
+  reg     [      SUM_W-1:0] floor_diff_s2;
+  reg     [      SUM_W-1:0] tail_diff_s2;
+  reg     [POST_COST_W-1:0] floor_s2;
+  integer                   t;
 
-  function automatic [COST_W-1:0] clamp_cost;
+  // Posterior costs clamp at the posterior maximum, which a sum of two
+  // message costs reaches only while the posterior is no wider than a message
+  function automatic [POST_COST_W-1:0] clamp_cost;
     input [SUM_W-1:0] value;
+    reg [CLAMP_W-1:0] wide;
     begin
-      clamp_cost = value[SUM_W-1] ? BGN_COST_MAX[COST_W-1:0] : value[COST_W-1:0];
+      wide = {{(CLAMP_W - SUM_W) {1'b0}}, value};
+      clamp_cost = (wide > BGN_POST_MAX[CLAMP_W-1:0]) ?
+          BGN_POST_MAX[POST_COST_W-1:0] : wide[POST_COST_W-1:0];
     end
   endfunction
 
@@ -261,14 +284,14 @@ module bgn_sch_vnu_lane (
     floor_s2 = clamp_cost(floor_diff_s2);
   end
 
-  reg     [ENTRY_W*ENTRIES-1:0] post_s3;
-  reg     [         COST_W-1:0] floor_s3;
-  reg     [      BGN_C2V_W-1:0] c2v_word_s3;
-  integer                       o;
+  reg     [POST_ENTRY_W*ENTRIES-1:0] post_s3;
+  reg     [         POST_COST_W-1:0] floor_s3;
+  reg     [           BGN_C2V_W-1:0] c2v_word_s3;
+  integer                            o;
 
   always @(posedge clk) begin
     for (o = 0; o < ENTRIES; o = o + 1) begin
-      post_s3[o*ENTRY_W+:ENTRY_W] <= {post_cost_s2[o], pick_sym_s2[o]};
+      post_s3[o*POST_ENTRY_W+:POST_ENTRY_W] <= {post_cost_s2[o], pick_sym_s2[o]};
     end
     floor_s3    <= floor_s2;
     c2v_word_s3 <= {inc_s2, c2v_var_s2};

@@ -1,60 +1,113 @@
 // Write-back of the soft engine: edge context, CNU to VNU, posterior, c2v, stamps, syndromes and slot.
 module bgn_sch_wb (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          wb_live,
-    input  wire          edge_valid,
-    input  wire [   5:0] edge_col,
-    input  wire [   7:0] edge_base,
-    input  wire [   4:0] edge_live,
-    input  wire [   5:0] edge_coef,
-    input  wire [   9:0] edge_c2v_addr,
-    input  wire [   5:0] edge_layer,
-    input  wire [   3:0] edge_group,
-    input  wire          edge_last,
-    input  wire          edge_layer_end,
-    input  wire [  95:0] edge_old_dec,
-    input  wire          cnu_out_valid,
-    input  wire          cnu_out_first,
-    input  wire [3327:0] cnu_out_c2v,
-    input  wire [3327:0] cnu_out_v2c,
-    output wire          vnu_in_valid,
-    output wire [3327:0] vnu_in_c2v,
-    output wire [3327:0] vnu_in_v2c,
-    output wire [   5:0] vnu_in_coef,
-    input  wire          vnu_out_valid,
-    input  wire [2255:0] vnu_out_c2v,
-    input  wire [3327:0] vnu_out_post,
-    input  wire [ 111:0] vnu_out_floor,
-    input  wire [  95:0] vnu_out_dec,
-    input  wire [1079:0] wb_desc,
-    output wire          mem_wr_pre_valid,
-    output wire [   5:0] mem_wr_pre_col,
-    output wire [   7:0] mem_wr_pre_base,
-    output wire [   4:0] mem_wr_pre_live,
-    output wire [   9:0] mem_c2v_wr_pre_addr,
-    output wire          mem_wr_en,
-    output wire [3439:0] mem_wr_post,
-    output wire          mem_c2v_wr_en,
-    output wire [2255:0] mem_c2v_wr_data,
-    output wire          stamp_valid,
-    output wire [   5:0] stamp_col,
-    output wire [   3:0] stamp_group,
-    output wire [   2:0] stamp_layer,
-    output wire          wb_upd_valid,
-    output wire [   5:0] wb_upd_col,
-    output wire [   7:0] wb_upd_base,
-    output wire [  29:0] wb_upd_desc,
-    output wire [  15:0] wb_upd_mask,
-    output wire [  95:0] wb_upd_old,
-    output wire [  95:0] wb_upd_new,
-    output wire          wb_upd_last,
-    output wire [   5:0] wb_upd_layer,
-    output wire [   4:0] wb_upd_live,
-    output wire          wb_busy
+    clk,
+    rst_n,
+    wb_live,
+    edge_valid,
+    edge_col,
+    edge_base,
+    edge_live,
+    edge_coef,
+    edge_c2v_addr,
+    edge_layer,
+    edge_group,
+    edge_last,
+    edge_layer_end,
+    edge_old_dec,
+    cnu_out_valid,
+    cnu_out_first,
+    cnu_out_c2v,
+    cnu_out_v2c,
+    vnu_in_valid,
+    vnu_in_c2v,
+    vnu_in_v2c,
+    vnu_in_coef,
+    vnu_out_valid,
+    vnu_out_c2v,
+    vnu_out_post,
+    vnu_out_floor,
+    vnu_out_dec,
+    wb_desc,
+    mem_wr_pre_valid,
+    mem_wr_pre_col,
+    mem_wr_pre_base,
+    mem_wr_pre_live,
+    mem_c2v_wr_pre_addr,
+    mem_wr_en,
+    mem_wr_post,
+    mem_c2v_wr_en,
+    mem_c2v_wr_data,
+    stamp_valid,
+    stamp_col,
+    stamp_group,
+    stamp_layer,
+    wb_upd_valid,
+    wb_upd_col,
+    wb_upd_base,
+    wb_upd_desc,
+    wb_upd_mask,
+    wb_upd_old,
+    wb_upd_new,
+    wb_upd_last,
+    wb_upd_layer,
+    wb_upd_live,
+    wb_busy
 );
 
   `include "bgn_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire wb_live;
+  input wire edge_valid;
+  input wire [5:0] edge_col;
+  input wire [7:0] edge_base;
+  input wire [4:0] edge_live;
+  input wire [5:0] edge_coef;
+  input wire [9:0] edge_c2v_addr;
+  input wire [5:0] edge_layer;
+  input wire [3:0] edge_group;
+  input wire edge_last;
+  input wire edge_layer_end;
+  input wire [95:0] edge_old_dec;
+  input wire cnu_out_valid;
+  input wire cnu_out_first;
+  input wire [BGN_LANES*BGN_MSG_W-1:0] cnu_out_c2v;
+  input wire [BGN_LANES*BGN_MSG_W-1:0] cnu_out_v2c;
+  output wire vnu_in_valid;
+  output wire [BGN_LANES*BGN_MSG_W-1:0] vnu_in_c2v;
+  output wire [BGN_LANES*BGN_MSG_W-1:0] vnu_in_v2c;
+  output wire [5:0] vnu_in_coef;
+  input wire vnu_out_valid;
+  input wire [BGN_LANES*BGN_C2V_W-1:0] vnu_out_c2v;
+  input wire [BGN_LANES*BGN_POST_MSG_W-1:0] vnu_out_post;
+  input wire [BGN_LANES*BGN_POST_W-1:0] vnu_out_floor;
+  input wire [95:0] vnu_out_dec;
+  input wire [1079:0] wb_desc;
+  output wire mem_wr_pre_valid;
+  output wire [5:0] mem_wr_pre_col;
+  output wire [7:0] mem_wr_pre_base;
+  output wire [4:0] mem_wr_pre_live;
+  output wire [9:0] mem_c2v_wr_pre_addr;
+  output wire mem_wr_en;
+  output wire [BGN_LANES*BGN_POST_WORD_W-1:0] mem_wr_post;
+  output wire mem_c2v_wr_en;
+  output wire [BGN_LANES*BGN_C2V_W-1:0] mem_c2v_wr_data;
+  output wire stamp_valid;
+  output wire [5:0] stamp_col;
+  output wire [3:0] stamp_group;
+  output wire [2:0] stamp_layer;
+  output wire wb_upd_valid;
+  output wire [5:0] wb_upd_col;
+  output wire [7:0] wb_upd_base;
+  output wire [29:0] wb_upd_desc;
+  output wire [15:0] wb_upd_mask;
+  output wire [95:0] wb_upd_old;
+  output wire [95:0] wb_upd_new;
+  output wire wb_upd_last;
+  output wire [5:0] wb_upd_layer;
+  output wire [4:0] wb_upd_live;
+  output wire wb_busy;
 
   localparam integer CTX_DEPTH = 128;
   localparam integer CTX_ADDR_W = 7;
@@ -240,9 +293,9 @@ module bgn_sch_wb (
   genvar post_lane;
   generate
     for (post_lane = 0; post_lane < BGN_LANES; post_lane = post_lane + 1) begin : g_post
-      assign mem_wr_post[post_lane*BGN_POST_W+:BGN_POST_W] = {
-        vnu_out_floor[post_lane*BGN_COST_W+:BGN_COST_W],
-        vnu_out_post[post_lane*BGN_MSG_W+:BGN_MSG_W]
+      assign mem_wr_post[post_lane*BGN_POST_WORD_W+:BGN_POST_WORD_W] = {
+        vnu_out_floor[post_lane*BGN_POST_W+:BGN_POST_W],
+        vnu_out_post[post_lane*BGN_POST_MSG_W+:BGN_POST_MSG_W]
       };
     end
   endgenerate
