@@ -254,8 +254,13 @@ module bgn_sch (
   );
 
   // READ PIPELINE
+  wire                                mem_rd_pre_valid;
+  wire [                         5:0] mem_rd_pre_col;
+  wire [                         7:0] mem_rd_pre_base;
   wire                                mem_rd_en;
-  wire [                         5:0] mem_rd_col;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                         5:0] mem_rd_col;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                         7:0] mem_rd_base;
   wire [                         4:0] mem_rd_live;
   wire                                mem_c2v_rd_en;
@@ -309,6 +314,9 @@ module bgn_sch (
       .sch_llr_in_soft   (sch_llr_in_soft),
       .sch_llr_in_bits   (sch_llr_in_bits),
       .llr_out_msg       (llr_out_msg),
+      .mem_rd_pre_valid  (mem_rd_pre_valid),
+      .mem_rd_pre_col    (mem_rd_pre_col),
+      .mem_rd_pre_base   (mem_rd_pre_base),
       .mem_rd_en         (mem_rd_en),
       .mem_rd_col        (mem_rd_col),
       .mem_rd_base       (mem_rd_base),
@@ -369,8 +377,10 @@ module bgn_sch (
       .clk                (clk),
       .rst_n              (rst_n),
       .mem_z              (ctl_z),
+      .mem_rd_pre_valid   (mem_rd_pre_valid),
+      .mem_rd_pre_col     (mem_rd_pre_col),
+      .mem_rd_pre_base    (mem_rd_pre_base),
       .mem_rd_en          (mem_rd_en),
-      .mem_rd_col         (mem_rd_col),
       .mem_rd_base        (mem_rd_base),
       .mem_rd_live        (mem_rd_live),
       .mem_c2v_rd_en      (mem_c2v_rd_en),

@@ -3,8 +3,10 @@ module bgn_sch_mem (
     clk,
     rst_n,
     mem_z,
+    mem_rd_pre_valid,
+    mem_rd_pre_col,
+    mem_rd_pre_base,
     mem_rd_en,
-    mem_rd_col,
     mem_rd_base,
     mem_rd_live,
     mem_c2v_rd_en,
@@ -27,8 +29,10 @@ module bgn_sch_mem (
   input wire clk;
   input wire rst_n;
   input wire [7:0] mem_z;
+  input wire mem_rd_pre_valid;
+  input wire [5:0] mem_rd_pre_col;
+  input wire [7:0] mem_rd_pre_base;
   input wire mem_rd_en;
-  input wire [5:0] mem_rd_col;
   input wire [7:0] mem_rd_base;
   input wire [4:0] mem_rd_live;
   input wire mem_c2v_rd_en;
@@ -55,16 +59,18 @@ module bgn_sch_mem (
   localparam integer BODY_ADDR_W = 9;
 
   // READ ADDRESSES
-  wire [8:0] rd_col_body = {3'd0, mem_rd_col} * 9'd11;
+  wire [8:0] rd_col_body = {3'd0, mem_rd_pre_col} * 9'd11;
   wire [8:0] wr_col_body = {3'd0, mem_wr_pre_col} * 9'd11;
 
   wire [BGN_POST_WORD_W-1:0] head_rd_data[0:BGN_LANES-1];
   wire [BGN_POST_WORD_W-1:0] body_rd_data[0:BGN_LANES-1];
   wire [BGN_POST_WORD_W-1:0] wr_lane_data[0:BGN_LANES-1];
   reg [BGN_LANES-1:0] rd_head_sel_q;
+  reg [BGN_LANES-1:0] rd_head_q;
+  reg [BGN_LANES-1:0] rd_body_q;
   reg [7:0] rd_base_q;
-  wire [8:0] rd_span_now = {1'b0, mem_z} - {1'b0, mem_rd_base};
-  wire rd_wraps = (rd_span_now < 9'd16);
+  wire [8:0] rd_span_pre = {1'b0, mem_z} - {1'b0, mem_rd_pre_base};
+  wire rd_wraps = (rd_span_pre < 9'd16);
 
   // Write controls per bank, registered in the cycle before the write. Every
   // bank keeps its own copy with its own enable, so that no one flop drives
@@ -96,10 +102,39 @@ module bgn_sch_mem (
     for (bank = 0; bank < BGN_LANES; bank = bank + 1) begin : g_bank
       localparam [3:0] BANK = bank;
 
-      wire [3:0] rd_lane = BANK - mem_rd_base[3:0];
-      wire [8:0] rd_sym = {1'b0, mem_rd_base} + {5'd0, rd_lane};
+      // Read controls are formed from the slot one stage ahead and registered,
+      // so that the address adders and the wrapper's collision compare are
+      // not one path into the macro write port
+      wire [3:0] rd_lane = BANK - mem_rd_pre_base[3:0];
+      wire [8:0] rd_sym = {1'b0, mem_rd_pre_base} + {5'd0, rd_lane};
       wire rd_in_body = (rd_sym >= 9'd16) && (rd_sym < {1'b0, mem_z});
       wire [8:0] rd_body_addr = rd_col_body + {5'd0, rd_sym[7:4]} - 9'd1;
+
+      // A head word is read when the bank's direct symbol is in row 0 or the window wraps
+      wire rd_head = mem_rd_pre_valid && (!rd_in_body || rd_wraps);
+      wire rd_body = mem_rd_pre_valid && rd_in_body;
+
+      reg [HEAD_ADDR_W-1:0] rd_head_addr_q;
+      reg [BODY_ADDR_W-1:0] rd_body_addr_q;
+
+      always @(posedge clk) begin
+        if (rd_head) begin
+          rd_head_addr_q <= mem_rd_pre_col;
+        end
+        if (rd_body) begin
+          rd_body_addr_q <= rd_body_addr;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_head_q[bank] <= 1'b0;
+          rd_body_q[bank] <= 1'b0;
+        end else begin
+          rd_head_q[bank] <= rd_head;
+          rd_body_q[bank] <= rd_body;
+        end
+      end
 
       // Direct lane of this bank, and the wrapped lane that takes symbol BANK
       wire [3:0] wr_lane = BANK - mem_wr_pre_base[3:0];
@@ -137,9 +172,6 @@ module bgn_sch_mem (
         end
       end
 
-      // A head word is read when the bank's direct symbol is in row 0 or the window wraps
-      wire rd_head = mem_rd_en && (!rd_in_body || rd_wraps);
-
       bgn_ram_1r1w #(
           .WIDTH (BGN_POST_WORD_W),
           .DEPTH (HEAD_DEPTH),
@@ -149,8 +181,8 @@ module bgn_sch_mem (
           .ram_wr_en  (mem_wr_en && wr_head_q[bank]),
           .ram_wr_addr(wr_head_addr_q),
           .ram_wr_data(wr_wrap_q[bank] ? wr_lane_data[wr_wrap_sel] : wr_lane_data[wr_dir_sel]),
-          .ram_rd_en  (rd_head),
-          .ram_rd_addr(mem_rd_col),
+          .ram_rd_en  (mem_rd_en && rd_head_q[bank]),
+          .ram_rd_addr(rd_head_addr_q),
           .ram_rd_data(head_rd_data[bank])
       );
 
@@ -163,14 +195,14 @@ module bgn_sch_mem (
           .ram_wr_en  (mem_wr_en && wr_body_q[bank]),
           .ram_wr_addr(wr_body_addr_q),
           .ram_wr_data(wr_lane_data[wr_dir_sel]),
-          .ram_rd_en  (mem_rd_en && rd_in_body),
-          .ram_rd_addr(rd_body_addr),
+          .ram_rd_en  (mem_rd_en && rd_body_q[bank]),
+          .ram_rd_addr(rd_body_addr_q),
           .ram_rd_data(body_rd_data[bank])
       );
 
       always @(posedge clk) begin
         if (mem_rd_en) begin
-          rd_head_sel_q[bank] <= !rd_in_body;
+          rd_head_sel_q[bank] <= !rd_body_q[bank];
         end
       end
     end

@@ -27,6 +27,9 @@ module bgn_sch_rd (
     sch_llr_in_soft,
     sch_llr_in_bits,
     llr_out_msg,
+    mem_rd_pre_valid,
+    mem_rd_pre_col,
+    mem_rd_pre_base,
     mem_rd_en,
     mem_rd_col,
     mem_rd_base,
@@ -89,6 +92,9 @@ module bgn_sch_rd (
   output wire sch_llr_in_soft;
   output wire [287:0] sch_llr_in_bits;
   input wire [BGN_LANES*BGN_MSG_W-1:0] llr_out_msg;
+  output wire mem_rd_pre_valid;
+  output wire [5:0] mem_rd_pre_col;
+  output wire [7:0] mem_rd_pre_base;
   output wire mem_rd_en;
   output wire [5:0] mem_rd_col;
   output wire [7:0] mem_rd_base;
@@ -217,13 +223,18 @@ module bgn_sch_rd (
     end
   endgenerate
 
+  // Posterior read controls one stage early, registered per bank in the memories
+  assign mem_rd_pre_valid = s_valid_q[2] && !s_first_touch_q[2] && rd_live;
+  assign mem_rd_pre_col   = s_col_q[2];
+  assign mem_rd_pre_base  = s_base_q[2];
+
   // S3: MEMORY READS
-  assign mem_rd_en       = s_valid_q[3] && !s_first_touch_q[3] && rd_live;
-  assign mem_rd_col      = s_col_q[3];
-  assign mem_rd_base     = s_base_q[3];
-  assign mem_rd_live     = s_live_q[3];
-  assign mem_c2v_rd_en   = s_valid_q[3] && !s_c2v_zero_q[3] && rd_live;
-  assign mem_c2v_rd_addr = s_c2v_addr_q[3];
+  assign mem_rd_en        = s_valid_q[3] && !s_first_touch_q[3] && rd_live;
+  assign mem_rd_col       = s_col_q[3];
+  assign mem_rd_base      = s_base_q[3];
+  assign mem_rd_live      = s_live_q[3];
+  assign mem_c2v_rd_en    = s_valid_q[3] && !s_c2v_zero_q[3] && rd_live;
+  assign mem_c2v_rd_addr  = s_c2v_addr_q[3];
 
   // S5: V2C INPUT
   // Demapped costs never exceed 62, so they widen to posterior entries without a clamp

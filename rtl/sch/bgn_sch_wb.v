@@ -175,14 +175,16 @@ module bgn_sch_wb (
       .queue_head     (check_head)
   );
 
-  // The CNU returns a check's edges last first
-  reg [CTX_ADDR_W-1:0] ctx_rd_prev_q;
-  wire [CTX_ADDR_W-1:0] ctx_rd_addr = cnu_out_first ? check_head : ctx_rd_prev_q - 1'b1;
+  // The CNU returns a check's edges last first. The next address is counted
+  // down ahead of time, so that no decrement lies between the read address
+  // and the collision compare in front of the macro write port.
+  reg [CTX_ADDR_W-1:0] ctx_rd_next_q;
+  wire [CTX_ADDR_W-1:0] ctx_rd_addr = cnu_out_first ? check_head : ctx_rd_next_q;
   wire [CTX_W-1:0] ctx_rd_data;
 
   always @(posedge clk) begin
     if (cnu_take) begin
-      ctx_rd_prev_q <= ctx_rd_addr;
+      ctx_rd_next_q <= ctx_rd_addr - 1'b1;
     end
   end
 
