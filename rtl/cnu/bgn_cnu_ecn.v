@@ -2,42 +2,25 @@
 module bgn_cnu_ecn #(
     parameter integer STEPS = 16
 ) (
-    clk,
-    rst_n,
-    ecn_flush,
-    ecn_start,
-    ecn_mode,
-    ecn_p_msg,
-    ecn_q_msg,
-    ecn_busy,
-    ecn_step,
-    ecn_ent_valid,
-    ecn_ent,
-    ecn_out_busy,
-    ecn_out_last,
-    ecn_out_valid,
-    ecn_out_step,
-    ecn_out_ent
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         ecn_flush,
+    input  wire         ecn_start,
+    input  wire [  1:0] ecn_mode,
+    input  wire [207:0] ecn_p_msg,
+    input  wire [207:0] ecn_q_msg,
+    output wire         ecn_busy,
+    output wire [  4:0] ecn_step,
+    output wire         ecn_ent_valid,
+    output wire [ 12:0] ecn_ent,
+    output wire         ecn_out_busy,
+    output wire         ecn_out_last,
+    output wire         ecn_out_valid,
+    output wire [  4:0] ecn_out_step,
+    output wire [ 12:0] ecn_out_ent
 );
 
   `include "bgn_defs.vh"
-
-  input wire clk;
-  input wire rst_n;
-  input wire ecn_flush;
-  input wire ecn_start;
-  input wire [1:0] ecn_mode;
-  input wire [BGN_MSG_W-1:0] ecn_p_msg;
-  input wire [BGN_MSG_W-1:0] ecn_q_msg;
-  output wire ecn_busy;
-  output wire [4:0] ecn_step;
-  output wire ecn_ent_valid;
-  output wire [BGN_ENTRY_MSG_W-1:0] ecn_ent;
-  output wire ecn_out_busy;
-  output wire ecn_out_last;
-  output wire ecn_out_valid;
-  output wire [4:0] ecn_out_step;
-  output wire [BGN_ENTRY_MSG_W-1:0] ecn_out_ent;
 
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
   localparam integer SYM_W = BGN_GF_BITS;
