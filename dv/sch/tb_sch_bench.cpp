@@ -74,15 +74,10 @@ bgn::Code random_code(std::mt19937_64& rng, int nb, int z, bool full, double den
   }
 }
 
-// Entries of the hard-1 levels are kept at -1 or below, so that the demapped
-// hard decision always equals the hard read bit.
 LlrTable table_from_model(const bgn::ReadModel& model) {
   const auto raw = bgn::llr_table(model);
   LlrTable table;
-  for (int k = 0; k < bgn::kLlrEntries; ++k) {
-    const bool hard_one = (k >= 4 && k < 8) || k == 9;
-    table[k] = hard_one ? std::min<int8_t>(raw[k], -1) : std::max<int8_t>(raw[k], 0);
-  }
+  for (int k = 0; k < bgn::kLlrEntries; ++k) table[k] = raw[k];
   return table;
 }
 

@@ -59,6 +59,8 @@ void load_soft_tables(Bench& bench) {
   const double sigmas[] = {0.06, 0.07, 0.08, 0.10};
   for (int d = 0; d < 4; ++d) bench.set_die_table(4 + d, table_from_model(bgn::nand_read_model(sigmas[d])));
   bench.set_die_table(9, LlrTable{20, 20, 9, 3, -20, -20, -9, -3, 7, -9});
+  // The weakest level of each hard value has the sign of the other value
+  bench.set_die_table(10, LlrTable{20, 12, 6, -2, -20, -12, -6, 2, 7, -9});
 }
 
 int outcome_count(const Bench& bench, const std::vector<int>& ids, int status, int min_iter = 0, int max_iter = 99) {
@@ -82,6 +84,7 @@ void test_soft_default(Bench& bench) {
   ids.push_back(bench.add(soft_job(bench, "soft sigma 0.070", 0, 5, 0.070)));
   ids.push_back(bench.add(soft_job(bench, "soft sigma 0.075", 0, 9, 0.075)));
   ids.push_back(bench.add(soft_job(bench, "soft sigma 0.090", 0, 6, 0.090)));
+  ids.push_back(bench.add(soft_job(bench, "soft table against the hard bit", 0, 10, 0.065)));
   bench.check(outcome_count(bench, ids, bgn::kStOkSoft, 0, 0) >= 1, -1, "no zero-iteration case in the set");
   bench.check(outcome_count(bench, ids, bgn::kStOkSoft, 2) >= 1, -1, "no case converging after two or more iterations");
   bench.check(outcome_count(bench, ids, bgn::kStUncorrectable) >= 1, -1, "no non-converged case in the set");

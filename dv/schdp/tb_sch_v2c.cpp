@@ -33,12 +33,14 @@ Message expected_lane(const Slot& slot, int lane) {
 
 // CORNER LANES
 // Matched symbols with large old costs push c_k far below zero, the others sit
-// at 127 against a floor of 0, so c_k - m exceeds 127 before the clamp.
+// at the posterior maximum against a floor of 0, so c_k - m exceeds 127
+// before the clamp. The old c2v reads back through its own clamp at 127.
 void saturating_lane(Stimulus& stim, Message& post, C2vWord& word) {
   post = stim.sorted_message(127);
-  for (int k = 1; k < 16; ++k) post[k].cost = static_cast<uint8_t>(stim.chance(70) ? 127 : post[k].cost);
+  for (int k = 1; k < 16; ++k)
+    post[k].cost = static_cast<uint16_t>(stim.chance(70) ? bgn::kPostCostMax : post[k].cost);
   for (int k = 0; k < 16; ++k) word.sym[k] = post[0].sym;
-  for (uint8_t& inc : word.inc) inc = 7;
+  for (uint8_t& inc : word.inc) inc = kIncMax;
   if (stim.chance(50)) {
     // First occurrence at the top of the message
     for (int k = 0; k < 15; ++k) word.sym[k] = static_cast<uint8_t>(post[0].sym ^ (1 + stim.below(63)));
@@ -134,7 +136,7 @@ struct Harness {
     dut->v2c_in_valid = slot != nullptr;
     if (slot) {
       for (int lane = 0; lane < kLanes; ++lane) {
-        put_msg(dut->v2c_in_post.data(), lane * kMsgBits, slot->post[lane]);
+        put_msg(dut->v2c_in_post.data(), lane * kPostMsgBits, slot->post[lane], kPostEntryBits);
         put_c2v(dut->v2c_in_c2v.data(), lane * kC2vBits, slot->c2v[lane]);
       }
       dut->v2c_in_c2v_zero = slot->zero;

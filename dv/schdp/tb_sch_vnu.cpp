@@ -169,8 +169,8 @@ struct Harness {
   void compare_lane(const Slot& slot, int lane) {
     const Expected& want = slot.want[lane];
     const C2vWord word = get_c2v(dut->vnu_out_c2v.data(), lane * kC2vBits);
-    const Message post = get_msg(dut->vnu_out_post.data(), lane * kMsgBits);
-    const int floor = static_cast<int>(get_bits(words_of(dut->vnu_out_floor), lane * kCostBits, kCostBits));
+    const Message post = get_msg(dut->vnu_out_post.data(), lane * kPostMsgBits, kPostEntryBits);
+    const int floor = static_cast<int>(get_bits(words_of(dut->vnu_out_floor), lane * kPostCostBits, kPostCostBits));
     const int dec = static_cast<int>(get_bits(words_of(dut->vnu_out_dec), lane * kSymBits, kSymBits));
     const bool word_ok = word.sym == want.word.sym && word.inc == want.word.inc;
     const bool post_ok = same_msg(post, want.post.msg) && floor == want.post.floor;

@@ -22,12 +22,20 @@ using bgn::Posterior;
 #define SCHDP_LANES 16
 #endif
 constexpr int kLanes = SCHDP_LANES;
-constexpr int kEntryBits = 13;
-constexpr int kMsgBits = 208;
-constexpr int kC2vBits = 141;
-constexpr int kCostBits = 7;
+
+// Field widths follow the model's maxima, as the RTL follows its localparams
+constexpr int bits_for(int max) { return max > 0 ? 1 + bits_for(max >> 1) : 0; }
 constexpr int kSymBits = 6;
-constexpr int kIncLsb = 96;
+constexpr int kCostBits = bits_for(bgn::kMsgCostMax);
+constexpr int kPostCostBits = bits_for(bgn::kPostCostMax);
+constexpr int kIncBits = bgn::kIncBits;
+constexpr int kEntryBits = kSymBits + kCostBits;
+constexpr int kMsgBits = bgn::kMsgLen * kEntryBits;
+constexpr int kPostEntryBits = kSymBits + kPostCostBits;
+constexpr int kPostMsgBits = bgn::kMsgLen * kPostEntryBits;
+constexpr int kIncLsb = bgn::kMsgLen * kSymBits;
+constexpr int kC2vBits = kIncLsb + (bgn::kMsgLen - 1) * kIncBits;
+constexpr int kIncMax = (1 << kIncBits) - 1;
 
 // BUS PACKING
 inline void put_bits(uint32_t* words, int lsb, int width, uint32_t value) {
@@ -55,31 +63,33 @@ uint32_t* words_of(VlWide<Words>& signal) {
 inline uint32_t* words_of(uint32_t& signal) { return &signal; }
 inline uint32_t* words_of(uint64_t& signal) { return reinterpret_cast<uint32_t*>(&signal); }
 
-inline void put_msg(uint32_t* words, int lsb, const Message& msg) {
+// Messages by default, posterior entries with entry_bits = kPostEntryBits
+inline void put_msg(uint32_t* words, int lsb, const Message& msg, int entry_bits = kEntryBits) {
   for (int e = 0; e < bgn::kMsgLen; ++e)
-    put_bits(words, lsb + e * kEntryBits, kEntryBits, (static_cast<uint32_t>(msg[e].cost) << kSymBits) | msg[e].sym);
+    put_bits(words, lsb + e * entry_bits, entry_bits, (static_cast<uint32_t>(msg[e].cost) << kSymBits) | msg[e].sym);
 }
 
-inline Message get_msg(const uint32_t* words, int lsb) {
+inline Message get_msg(const uint32_t* words, int lsb, int entry_bits = kEntryBits) {
   Message msg{};
   for (int e = 0; e < bgn::kMsgLen; ++e) {
-    const uint32_t field = get_bits(words, lsb + e * kEntryBits, kEntryBits);
+    const uint32_t field = get_bits(words, lsb + e * entry_bits, entry_bits);
     msg[e].sym = static_cast<uint8_t>(field & 63);
-    msg[e].cost = static_cast<uint8_t>(field >> kSymBits);
+    msg[e].cost = static_cast<uint16_t>(field >> kSymBits);
   }
   return msg;
 }
 
 inline void put_c2v(uint32_t* words, int lsb, const C2vWord& word) {
   for (int k = 0; k < bgn::kMsgLen; ++k) put_bits(words, lsb + k * kSymBits, kSymBits, word.sym[k]);
-  for (int k = 1; k < bgn::kMsgLen; ++k) put_bits(words, lsb + kIncLsb + (k - 1) * 3, 3, word.inc[k - 1]);
+  for (int k = 1; k < bgn::kMsgLen; ++k)
+    put_bits(words, lsb + kIncLsb + (k - 1) * kIncBits, kIncBits, word.inc[k - 1]);
 }
 
 inline C2vWord get_c2v(const uint32_t* words, int lsb) {
   C2vWord word;
   for (int k = 0; k < bgn::kMsgLen; ++k) word.sym[k] = static_cast<uint8_t>(get_bits(words, lsb + k * kSymBits, kSymBits));
   for (int k = 1; k < bgn::kMsgLen; ++k)
-    word.inc[k - 1] = static_cast<uint8_t>(get_bits(words, lsb + kIncLsb + (k - 1) * 3, 3));
+    word.inc[k - 1] = static_cast<uint8_t>(get_bits(words, lsb + kIncLsb + (k - 1) * kIncBits, kIncBits));
   return word;
 }
 
@@ -198,23 +208,23 @@ class Stimulus {
       case 2:
         // Symbols taken from the posterior, repeats allowed
         for (uint8_t& sym : word.sym) sym = post[below(16)].sym;
-        for (uint8_t& inc : word.inc) inc = static_cast<uint8_t>(below(8));
+        for (uint8_t& inc : word.inc) inc = static_cast<uint8_t>(below(kIncMax + 1));
         return word;
       case 3: {
         // Fill: the last symbols repeat at the largest steps
         const int kept = 1 + below(16);
         for (int k = 0; k < 16; ++k) word.sym[k] = k < kept ? post[below(16)].sym : word.sym[kept - 1];
-        for (int k = 1; k < 16; ++k) word.inc[k - 1] = static_cast<uint8_t>(k < kept ? below(8) : 7);
+        for (int k = 1; k < 16; ++k) word.inc[k - 1] = static_cast<uint8_t>(k < kept ? below(kIncMax + 1) : kIncMax);
         return word;
       }
       case 4:
         // Flat or steepest costs
         for (uint8_t& sym : word.sym) sym = static_cast<uint8_t>(below(64));
-        for (uint8_t& inc : word.inc) inc = chance(50) ? 0 : 7;
+        for (uint8_t& inc : word.inc) inc = chance(50) ? 0 : kIncMax;
         return word;
       default:
         for (uint8_t& sym : word.sym) sym = static_cast<uint8_t>(below(64));
-        for (uint8_t& inc : word.inc) inc = static_cast<uint8_t>(below(8));
+        for (uint8_t& inc : word.inc) inc = static_cast<uint8_t>(below(kIncMax + 1));
         return word;
     }
   }

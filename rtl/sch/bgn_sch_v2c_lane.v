@@ -29,21 +29,37 @@ module bgn_sch_v2c_lane (
   localparam integer RANK_W = BGN_NM_W;
 
   // DECOMPRESS, STAGE 1
-  // With 3-bit increments the running cost stays at or below 105, so the
-  // clamp at the message maximum is built only for wider increments
-  localparam INC_SATURATES = (ENTRIES - 1) * ((1 << INC_W) - 1) > BGN_COST_MAX;
+  // Increments are never negative, so clamping every partial sum at the
+  // message maximum equals clamping the plain prefix sum once. The prefix
+  // chain therefore carries no saturation and is one bit wider instead.
+  function automatic integer width_of;
+    input integer value;
+    integer w;
+    begin
+      width_of = 1;
+      for (w = 1; w < 31; w = w + 1) begin
+        if ((1 << w) <= value) begin
+          width_of = w + 1;
+        end
+      end
+    end
+  endfunction
 
-  reg     [COST_W-1:0] old_cost_s0[0:ENTRIES-1];
-  reg     [  COST_W:0] old_sum_s0;
-  integer              k;
+  localparam integer PREFIX_MAX = (ENTRIES - 1) * BGN_INC_MAX;
+  localparam integer PREFIX_W = (width_of(PREFIX_MAX) > COST_W) ? width_of(PREFIX_MAX) : COST_W + 1;
+
+  reg     [  COST_W-1:0] old_cost_s0  [0:ENTRIES-1];
+  reg     [PREFIX_W-1:0] old_prefix_s0[0:ENTRIES-1];
+  integer                k;
 
   always @(*) begin
-    old_cost_s0[0] = {COST_W{1'b0}};
+    old_prefix_s0[0] = {PREFIX_W{1'b0}};
+    old_cost_s0[0]   = {COST_W{1'b0}};
     for (k = 1; k < ENTRIES; k = k + 1) begin
-      old_sum_s0 = {1'b0, old_cost_s0[k-1]}
-          + {{(COST_W + 1 - INC_W) {1'b0}}, lane_c2v[INC_LSB+(k-1)*INC_W+:INC_W]};
-      old_cost_s0[k] = (INC_SATURATES && old_sum_s0 > BGN_COST_MAX[COST_W:0]) ?
-          BGN_COST_MAX[COST_W-1:0] : old_sum_s0[COST_W-1:0];
+      old_prefix_s0[k] = old_prefix_s0[k-1]
+          + {{(PREFIX_W - INC_W) {1'b0}}, lane_c2v[INC_LSB+(k-1)*INC_W+:INC_W]};
+      old_cost_s0[k] = (old_prefix_s0[k] > BGN_COST_MAX[PREFIX_W-1:0]) ?
+          BGN_COST_MAX[COST_W-1:0] : old_prefix_s0[k][COST_W-1:0];
     end
   end
 

@@ -3,7 +3,8 @@ module bgn_sch_vnu_chk #(
     parameter integer LANES       = 16,
     parameter integer LATENCY     = 3,
     parameter integer COST_W      = 7,
-    parameter integer POST_COST_W = 7
+    parameter integer POST_COST_W = 7,
+    parameter integer INC_W       = 4
 ) (
     input wire                                clk,
     input wire                                rst_n,
@@ -12,6 +13,7 @@ module bgn_sch_vnu_chk #(
     input wire [     LANES*16*(6+COST_W)-1:0] vnu_in_v2c,
     input wire [                         5:0] vnu_in_coef,
     input wire                                vnu_out_valid,
+    input wire [   LANES*(16*6+15*INC_W)-1:0] vnu_out_c2v,
     input wire [LANES*16*(6+POST_COST_W)-1:0] vnu_out_post,
     input wire [       LANES*POST_COST_W-1:0] vnu_out_floor,
     input wire [                 LANES*6-1:0] vnu_out_dec
@@ -23,6 +25,8 @@ module bgn_sch_vnu_chk #(
   localparam integer MSG_W = ENTRIES * ENTRY_W;
   localparam integer POST_ENTRY_W = SYM_W + POST_COST_W;
   localparam integer POST_MSG_W = ENTRIES * POST_ENTRY_W;
+  localparam integer INC_MAX = (1 << INC_W) - 1;
+  localparam integer C2V_W = ENTRIES * SYM_W + (ENTRIES - 1) * INC_W;
 
   // Messages and posteriors differ only in the cost width
   function automatic int cost_of(input [POST_MSG_W-1:0] msg, input integer entry_w,
@@ -52,6 +56,23 @@ module bgn_sch_vnu_chk #(
       for (int j = 0; j < k; j++) begin
         if (sym_of(msg, entry_w, k) == sym_of(msg, entry_w, j)) ok = 0;
       end
+    end
+    return ok;
+  endfunction
+
+  // Stored increments: zero for a repeated symbol (the compaction fill),
+  // otherwise the cost step clamped at INC_MAX
+  function automatic bit increments_ok(input [POST_MSG_W-1:0] c2v, input [C2V_W-1:0] word);
+    bit ok;
+    int step;
+    int want;
+    ok = 1;
+    for (int k = 1; k < ENTRIES; k++) begin
+      step = cost_of(c2v, ENTRY_W, k) - cost_of(c2v, ENTRY_W, k - 1);
+      if (sym_of(c2v, ENTRY_W, k) == sym_of(c2v, ENTRY_W, k - 1)) want = 0;
+      else if (step > INC_MAX) want = INC_MAX;
+      else want = step;
+      if (int'(word[ENTRIES*SYM_W+(k-1)*INC_W+:INC_W]) != want) ok = 0;
     end
     return ok;
   endfunction
@@ -100,6 +121,13 @@ module bgn_sch_vnu_chk #(
           post, POST_ENTRY_W, ENTRIES - 1
       ));
 
+      a_out_increments :
+      assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY vnu_out_valid && $past(
+          vnu_in_valid, LATENCY
+      ) |-> increments_ok(
+          $past(in_c2v, LATENCY), vnu_out_c2v[lane*C2V_W+:C2V_W]
+      ));
+
       a_out_dec :
       assert property (@(posedge clk) disable iff (!rst_n)
           vnu_out_valid |-> vnu_out_dec[lane*SYM_W+:SYM_W] == sym_of(
@@ -114,7 +142,8 @@ bind bgn_sch_vnu bgn_sch_vnu_chk #(
     .LANES      (LANES),
     .LATENCY    (SCH_VNU_LATENCY),
     .COST_W     (BGN_COST_W),
-    .POST_COST_W(BGN_POST_W)
+    .POST_COST_W(BGN_POST_W),
+    .INC_W      (BGN_INC_W)
 ) u_bgn_sch_vnu_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -123,6 +152,7 @@ bind bgn_sch_vnu bgn_sch_vnu_chk #(
     .vnu_in_v2c   (vnu_in_v2c),
     .vnu_in_coef  (vnu_in_coef),
     .vnu_out_valid(vnu_out_valid),
+    .vnu_out_c2v  (vnu_out_c2v),
     .vnu_out_post (vnu_out_post),
     .vnu_out_floor(vnu_out_floor),
     .vnu_out_dec  (vnu_out_dec)

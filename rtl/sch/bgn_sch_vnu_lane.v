@@ -32,7 +32,6 @@ module bgn_sch_vnu_lane (
   localparam integer POST_COST_W = BGN_POST_W;
   localparam integer POST_ENTRY_W = BGN_POST_ENTRY_W;
   localparam integer CLAMP_W = ((SUM_W > POST_COST_W) ? SUM_W : POST_COST_W) + 1;
-  localparam INC_SATURATES = (ENTRIES - 1) * ((1 << INC_W) - 1) > BGN_COST_MAX;
   localparam integer RANK_W = 5;
   localparam [INC_W-1:0] INC_MAX = {INC_W{1'b1}};
 
@@ -66,24 +65,47 @@ module bgn_sch_vnu_lane (
 
   // COMPRESS AND DECOMPRESS, STAGE 1
   // The update must see the costs as stored, so the increments are summed
-  // back at once. With 3-bit increments the sum stays at or below 105, so
-  // the clamp at the message maximum is built only for wider increments.
+  // back at once. A repeated symbol is compaction fill and gets a zero
+  // increment, so the fill reads back at the last kept cost. Increments are
+  // never negative, so the prefix sum is clamped once instead of per step.
+  function automatic integer width_of;
+    input integer value;
+    integer w;
+    begin
+      width_of = 1;
+      for (w = 1; w < 31; w = w + 1) begin
+        if ((1 << w) <= value) begin
+          width_of = w + 1;
+        end
+      end
+    end
+  endfunction
+
+  localparam integer PREFIX_MAX = (ENTRIES - 1) * BGN_INC_MAX;
+  localparam integer PREFIX_W = (width_of(PREFIX_MAX) > COST_W) ? width_of(PREFIX_MAX) : COST_W + 1;
+
   reg     [INC_W*(ENTRIES-1)-1:0] inc_s0;
-  reg     [           COST_W-1:0] dec_cost_s0[0:ENTRIES-1];
+  reg     [           COST_W-1:0] dec_cost_s0  [0:ENTRIES-1];
+  reg     [         PREFIX_W-1:0] dec_prefix_s0[0:ENTRIES-1];
   reg     [            SUM_W-1:0] step_s0;
-  reg     [            SUM_W-1:0] dec_sum_s0;
   integer                         i;
 
   always @(*) begin
-    dec_cost_s0[0] = {COST_W{1'b0}};
+    dec_prefix_s0[0] = {PREFIX_W{1'b0}};
+    dec_cost_s0[0]   = {COST_W{1'b0}};
     for (i = 1; i < ENTRIES; i = i + 1) begin
       step_s0 = {1'b0, c2v_cost_s0[i]} - {1'b0, c2v_cost_s0[i-1]};
-      inc_s0[(i-1)*INC_W+:INC_W] = (step_s0 > {{(SUM_W - INC_W) {1'b0}}, INC_MAX}) ?
-          INC_MAX : step_s0[INC_W-1:0];
-      dec_sum_s0 = {1'b0, dec_cost_s0[i-1]}
-          + {{(SUM_W - INC_W) {1'b0}}, inc_s0[(i-1)*INC_W+:INC_W]};
-      dec_cost_s0[i] = (INC_SATURATES && dec_sum_s0 > BGN_COST_MAX[SUM_W-1:0]) ?
-          BGN_COST_MAX[COST_W-1:0] : dec_sum_s0[COST_W-1:0];
+      if (c2v_sym_s0[i] == c2v_sym_s0[i-1]) begin
+        inc_s0[(i-1)*INC_W+:INC_W] = {INC_W{1'b0}};
+      end else if (step_s0 > {{(SUM_W - INC_W) {1'b0}}, INC_MAX}) begin
+        inc_s0[(i-1)*INC_W+:INC_W] = INC_MAX;
+      end else begin
+        inc_s0[(i-1)*INC_W+:INC_W] = step_s0[INC_W-1:0];
+      end
+      dec_prefix_s0[i] = dec_prefix_s0[i-1]
+          + {{(PREFIX_W - INC_W) {1'b0}}, inc_s0[(i-1)*INC_W+:INC_W]};
+      dec_cost_s0[i] = (dec_prefix_s0[i] > BGN_COST_MAX[PREFIX_W-1:0]) ?
+          BGN_COST_MAX[COST_W-1:0] : dec_prefix_s0[i][COST_W-1:0];
     end
   end
 
