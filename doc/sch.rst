@@ -97,14 +97,14 @@ port               dir   width       description
 =================  ====  ==========  ==============================================================
 v2c_in_valid       in    1
 v2c_in_post        in    3,328       posterior entries, lane l at [208l+207:208l], variable domain
-v2c_in_c2v         in    2,256       stored c2v of the edge, lane l at [141l+140:141l]
+v2c_in_c2v         in    2,496       stored c2v of the edge, lane l at [156l+155:156l]
 v2c_in_c2v_zero    in    1           the edge has no c2v yet, C_old is the all-zero message
 v2c_in_coef        in    6           h of the edge
 v2c_out_valid      out   1
 v2c_out_msg        out   3,328       v2c in the check domain, sorted, entry 0 at cost 0
 =================  ====  ==========  ==============================================================
 
-The stored c2v layout is symbol k at [6k+5:6k] (k = 0..15) and increment e_k at [96+3(k-1)+2:96+3(k-1)] (k = 1..15).
+The stored c2v layout is symbol k at [6k+5:6k] (k = 0..15) and increment e_k at [96+4(k-1)+3:96+4(k-1)] (k = 1..15). The widths in these tables are those of the default localparams (see the scheduler datapath note, section Widths), and the ports are declared from them.
 
 bgn_sch_vnu divides the returned c2v by h, compresses it, and forms the new posterior and decision (steps 2 and 3). Its latency is SCH_VNU_LATENCY.
 
@@ -116,7 +116,7 @@ vnu_in_c2v         in    3,328       c2v from the CNU, check domain
 vnu_in_v2c         in    3,328       v2c returned beside it, check domain
 vnu_in_coef        in    6           h of the edge
 vnu_out_valid      out   1
-vnu_out_c2v        out   2,256       compressed c2v, variable domain, stored layout
+vnu_out_c2v        out   2,496       compressed c2v, variable domain, stored layout
 vnu_out_post       out   3,328       new posterior entries
 vnu_out_floor      out   112         new posterior floors, lane l at [7l+6:7l]
 vnu_out_dec        out   96          decisions, lane l at [6l+5:6l]
@@ -190,7 +190,7 @@ cycle                          work
 =============================  ===============================================================
 1                              page read of the column (first touch only)
 2                              three windows cut from the page data, registered
-3                              demapper input
+3                              demapper input, posterior read controls registered per bank
 4                              posterior bank and c2v reads
 5                              posterior banks to lanes
 6                              v2c input, edge context written
@@ -223,7 +223,7 @@ array               instances     words x bits    address
 ==================  ============  ==============  ==========================================
 posterior head      16 (bank)     36 x 215        column j
 posterior body      16 (bank)     396 x 215       11 j + c / 16 - 1
-c2v store           16 (lane)     864 x 141       432 i + 36 g + k
+c2v store           16 (lane)     864 x 156       432 i + 36 g + k
 edge context        1             128 x 142       edge order, modulo 128
 ==================  ============  ==============  ==========================================
 
@@ -231,7 +231,7 @@ Symbol c of column j is in bank c mod 16, at row 12 j + c / 16 of the layout abo
 
 The c2v store of lane l holds the records of lane l's checks: record (i, g) for layer i and group g, edge k of the record at 432 i + 36 g + k, in edge order. A lane at or past the window's live count skips its c2v read, because its v2c message is replaced by the masked one before the CNU.
 
-Every bank and every c2v lane keeps its own registered copy of its write address, write enable and lane select, loaded in the cycle before the write with an enable of its own. The c2v read address is registered per lane in the same way, and a head bank is read only when its direct symbol is in row 0 or the window wraps. These copies keep each address net down to one bank's macros, since a single flop cannot drive the pins of all sixteen banks at 400 MHz before placement.
+Every bank and every c2v lane keeps its own registered copy of its write address, write enable and lane select, loaded in the cycle before the write with an enable of its own. The c2v read address is registered per lane in the same way. The posterior read address and enable of every bank are formed from the slot one stage before the read (``mem_rd_pre_*``) and registered, and a head bank is read only when its direct symbol is in row 0 or the window wraps. The edge context store counts its read address down one cycle ahead. So no adder lies between a register and the collision compare of a RAM wrapper, which feeds the macro write port. These copies keep each address net down to one bank's macros, since a single flop cannot drive the pins of all sixteen banks at 400 MHz before placement.
 
 The edge context holds each in-flight edge's column, window base, live lanes, coefficient, c2v address, layer, group, last-of-layer flag and the 16 previous decisions (entry 0 of the posterior read, or zero at a first touch). It is written in issue order, and a queue of the last edge of every check in the CNU gives the read address at ``cnu_out_first``, from which the write-back counts down.
 
@@ -260,12 +260,12 @@ The bound checker bgn_sch_chk asserts:
 
 bgn_sch_queue_chk asserts that no queue overflows or underflows.
 
-The unit testbench (``make test-sch``) runs bgn_sch with bgn_cnu and bgn_llr against the C++ model. The decoder results, the slot contents, the token rule and the throughput are its checks.
+The unit testbench (``make test-sch``) runs bgn_sch with bgn_cnu and bgn_llr against the C++ model. The decoder results, the slot contents, the token rule and the throughput are its checks. Die tables are loaded as the read model gives them, and one table gives the weakest level of each hard value the other sign, so a decode can start from demapped decisions that differ from the hard plane.
 
 Timing
 ~~~~~~
 
-``make synth-sch`` synthesizes bgn_sch at the slow corner and times it at 400 MHz, with the v2c and variable-node lanes read as black boxes and the blocks kept as hierarchy. The lanes are synthesized on their own (synth-sch_v2c_lane, synth-sch_vnu_lane). On the current RTL every block meets timing:
+``make synth-sch`` synthesizes bgn_sch at the slow corner and times it at 400 MHz, with the v2c and variable-node lanes read as black boxes and the blocks kept as hierarchy. The lanes are synthesized on their own (synth-sch_v2c_lane, synth-sch_vnu_lane). The table below is the last run of make synth-sch. It predates the registered posterior read controls, the 4-bit increments and the collision compare of the two-port wrapper, and has not been repeated since:
 
 =========  =========  ======  ===============  ======================
 block      cells      macros  cell area (um2)  worst setup slack (ps)
@@ -280,7 +280,7 @@ u_slot     39,446     0       5,841            +1,323.6
 bgn_sch    320,781    659     37,853           +833.6
 =========  =========  ======  ===============  ======================
 
-The macros add 178,414 um2. The worst path runs from the column register of the read pipeline through the body address adder to the read address of a body macro.
+The macros add 178,414 um2. In that run the worst path ran from the column register of the read pipeline through the body address adder to the read address of a body macro. With the collision compare in front of every macro write port, the whole-instance run then found the same path continuing into a body macro's write address at -421.2 ps. The read controls are now registered per bank, so that path starts at a flop next to the macro.
 
 Without placement, no buffer is inserted on a net between two blocks or on a flop that drives macro pins directly, so a single flop cannot drive the address pins of all sixteen banks. The write controls are therefore registered per bank and per c2v lane in the cycle before the write, the c2v read address is registered per lane, and the head read enable goes through per-bank logic. Each copy has its own enable, because Yosys merges flops with identical inputs.
 
