@@ -99,6 +99,7 @@ void test_fallback_default(Bench& bench) {
   std::vector<int> ids;
   ids.push_back(bench.add(fallback_job(bench, "fallback clean word, CRC broken", 0, 0, 0.0, 8, false, false)));
   ids.push_back(bench.add(fallback_job(bench, "fallback ber 0.0005", 0, 1, 0.0005)));
+  ids.push_back(bench.add(fallback_job(bench, "fallback ber 0.0012", 0, 1, 0.0012)));
   ids.push_back(bench.add(fallback_job(bench, "fallback ber 0.002", 0, 2, 0.002)));
   ids.push_back(bench.add(fallback_job(bench, "fallback ber 0.004", 0, 3, 0.004)));
   JobSpec erased = fallback_job(bench, "fallback erased page", 0, 0, 0.0);

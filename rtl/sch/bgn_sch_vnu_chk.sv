@@ -125,7 +125,7 @@ module bgn_sch_vnu_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) ##LATENCY vnu_out_valid && $past(
           vnu_in_valid, LATENCY
       ) |-> increments_ok(
-          $past(in_c2v, LATENCY), vnu_out_c2v[lane*C2V_W+:C2V_W]
+          POST_MSG_W'($past(vnu_in_c2v[lane*MSG_W+:MSG_W], LATENCY)), vnu_out_c2v[lane*C2V_W+:C2V_W]
       ));
 
       a_out_dec :
