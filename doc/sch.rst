@@ -280,6 +280,8 @@ u_slot     39,446     0       5,841            +1,323.6
 bgn_sch    320,781    659     37,853           +833.6
 =========  =========  ======  ===============  ======================
 
+The lanes were synthesized again on the current RTL, with 4-bit increments: synth-sch_v2c_lane gives 12,119 cells and +629.0 ps, and synth-sch_vnu_lane 28,613 cells and +722.0 ps.
+
 The macros add 178,414 um2. In that run the worst path ran from the column register of the read pipeline through the body address adder to the read address of a body macro. With the collision compare in front of every macro write port, the whole-instance run then found the same path continuing into a body macro's write address at -421.2 ps. The read controls are now registered per bank, so that path starts at a flop next to the macro.
 
 Without placement, no buffer is inserted on a net between two blocks or on a flop that drives macro pins directly, so a single flop cannot drive the address pins of all sixteen banks. The write controls are therefore registered per bank and per c2v lane in the cycle before the write, the c2v read address is registered per lane, and the head read enable goes through per-bank logic. Each copy has its own enable, because Yosys merges flops with identical inputs.
