@@ -18,7 +18,7 @@ A slot presented in cycle t leaves in cycle t + 3. The latencies are localparams
 Widths
 ------
 
-The cost widths inside the three units, and the ports of bgn_sch, bgn_cnu and bgn_llr, are declared from the shared definitions, so a wider posterior or a wider increment is a change of one localparam. The posterior has its own cost width, so that it can be made wider than a message without touching the check node. Two places keep numbered widths: the ports of the elementary check node (bgn_cnu_ecn) and the half sort of the demapper (5-bit magnitudes, 6-bit half costs). A wider message or bit LLR must change those as well.
+The cost widths inside the three units, and the ports of bgn_sch, bgn_cnu and bgn_llr, are declared from the shared definitions, so a wider posterior or a wider increment is a change of one localparam. The posterior has its own cost width, so that it can be made wider than a message without touching the check node. Two places keep numbered widths: the ports of the elementary check node (bgn_cnu_ecn) and the symbol sort of the demapper (bgn_llr_sym and bgn_llr_half, with 5-bit magnitudes and 6-bit half costs). A wider message or bit LLR must change those as well.
 
 ==================  =====  ==================================================================
 localparam          value  use
