@@ -29,13 +29,14 @@ $(BUILD)/synth-lib/%.lib: $(SYN_LIB_DIR)/%.lib
 synth-%: $(SYN_LIBS)
 	@test -n "$(SYN_TOP_$*)" || { echo "synth-$*: no unit $* in syn/*.mk" >&2; exit 1; }
 	@rm -rf $(BUILD)/synth-$* && mkdir -p $(BUILD)/synth-$*
-	@start=$$(date +%s); out=$(BUILD)/synth-$*; lists="$(SYN_FILELISTS_$*)"; \
+	@date +%s > $(BUILD)/synth-$*/start_time
+	@out=$(BUILD)/synth-$*; lists="$(SYN_FILELISTS_$*)"; \
 	if test -n "$(SYN_BLACKBOX_$*)"; then \
 	  for m in $(SYN_BLACKBOX_$*); do echo "--blackboxed-module $$m"; done > $$out/blackbox.f; \
 	  lists="$$out/blackbox.f $$lists"; \
 	fi; \
 	SYN_TOP=$(SYN_TOP_$*) SYN_FILELISTS="$$lists" SYN_DEFINES="$(SYN_DEFINES_$*)" SYN_KEEP="$(SYN_KEEP_$*)" \
-	  SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" TMPDIR=/tmp \
+	  SYN_BLACKBOX="$(SYN_BLACKBOX_$*)" SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" TMPDIR=/tmp \
 	  $(YOSYS) -q -l $$out/yosys.log -c syn/synth_unit.tcl \
 	  || { echo "synth-$*: synthesis failed, see $$out/yosys.log" >&2; exit 1; }; \
 	if test -n "$(SYN_BLACKBOX_$*)"; then \
@@ -46,8 +47,19 @@ synth-%: $(SYN_LIBS)
 	    skip != "" { next } \
 	    ($$1 in box) && $$2 == "#(" { skip = $$1; next } \
 	    { print }' $$out/netlist_params.v > $$out/netlist.v; \
+	  $(PYTHON) syn/box_lib.py $$out/boxes.v $(SYN_BLACKBOX_$*) > $$out/boxes.lib \
+	    || { echo "synth-$*: no Liberty cells for the black boxes" >&2; exit 1; }; \
 	fi; \
+	$(MAKE) --no-print-directory sta-$* || exit 1
+
+# Timing of a finished synthesis run, also on its own after a change of constraints.
+# SYN_BUDGETS_<unit> is lane (the top is a lane and takes the port budgets at its ports) or boxes
+# (the black-box lanes in the run take them at their pins), see syn/port_budgets.tcl.
+sta-%:
+	@test -s $(BUILD)/synth-$*/netlist.v || { echo "sta-$*: no netlist, run synth-$* first" >&2; exit 1; }
+	@out=$(BUILD)/synth-$*; start=$$(cat $$out/start_time 2>/dev/null || date +%s); \
 	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP_$*)" \
+	  SYN_BLACKBOX="$(SYN_BLACKBOX_$*)" SYN_BUDGETS="$(SYN_BUDGETS_$*)" \
 	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" $(STA) -no_init -no_splash -exit syn/sta_unit.tcl > $$out/sta.log 2>&1 \
 	  || { tail -20 $$out/sta.log; echo "synth-$*: timing failed" >&2; exit 1; }; \
 	echo "synth-$*: $$(( $$(date +%s) - start )) s" > $$out/run_time.txt; \

@@ -15,3 +15,63 @@ set bgn_output_delay_max $bgn_receive_ps
 # Hold is checked as if the far side launched or captured right at the clock edge
 set bgn_input_delay_min  0
 set bgn_output_delay_min 0
+
+# LANE PORT GROUPS
+# Every lane port other than clk and rst_n is listed with its group. A split port
+# takes the shares above, and a number instead gives the driver's share of that
+# port in picoseconds. A registered port goes straight into a flip-flop of the
+# lane (or comes straight out of one), so the lane side keeps only
+# bgn_register_ps and the other side gets the rest of the cycle. The lane run
+# checks that every registered port is one.
+set bgn_register_ps 300
+set bgn_lane_ports {
+  bgn_cnu_lane     cnu_flush      split
+  bgn_cnu_lane     cnu_in_valid   split
+  bgn_cnu_lane     cnu_in_first   split
+  bgn_cnu_lane     cnu_in_last    split
+  bgn_cnu_lane     cnu_in_msg     split
+  bgn_cnu_lane     cnu_out_valid  registered
+  bgn_cnu_lane     cnu_out_first  registered
+  bgn_cnu_lane     cnu_out_last   registered
+  bgn_cnu_lane     cnu_out_c2v    registered
+  bgn_cnu_lane     cnu_out_v2c    registered
+  bgn_sch_v2c_lane lane_post      split
+  bgn_sch_v2c_lane lane_c2v       split
+  bgn_sch_v2c_lane lane_c2v_zero  split
+  bgn_sch_v2c_lane lane_coef      registered
+  bgn_sch_v2c_lane lane_msg       registered
+  bgn_sch_vnu_lane lane_c2v       split
+  bgn_sch_vnu_lane lane_v2c       split
+  bgn_sch_vnu_lane lane_coef_inv  split
+  bgn_sch_vnu_lane lane_c2v_word  registered
+  bgn_sch_vnu_lane lane_post      registered
+  bgn_sch_vnu_lane lane_floor     registered
+  bgn_sch_vnu_lane lane_dec       registered
+}
+
+# Group of a lane port (bus bits go by their bus), or an empty string if it has none
+proc bgn_lane_port_group {module port} {
+  global bgn_lane_ports
+  regsub {\[[0-9]+\]$} $port {} base
+  foreach {entry_module entry_port group} $bgn_lane_ports {
+    if {$entry_module eq $module && $entry_port eq $base} {
+      return $group
+    }
+  }
+  return ""
+}
+
+# Share of the cycle taken by the side that drives a lane port
+proc bgn_lane_drive_ps {group direction} {
+  global bgn_clock_ps bgn_drive_ps bgn_register_ps
+  if {$group eq "split"} {
+    return $bgn_drive_ps
+  }
+  if {[string is integer -strict $group]} {
+    return $group
+  }
+  if {$direction eq "input"} {
+    return [expr {$bgn_clock_ps - $bgn_register_ps}]
+  }
+  return $bgn_register_ps
+}

@@ -1,6 +1,7 @@
 # OpenSTA setup check of a synthesized unit at 400 MHz, slow corner.
-# Environment: SYN_TOP, SYN_OUT, SYN_LIBS, SYN_MACRO_LIBS, optional SYN_IO_DELAY_PS and SYN_KEEP
-# (instances of the top kept as hierarchy, each reported with its worst path).
+# Environment: SYN_TOP, SYN_OUT, SYN_LIBS, SYN_MACRO_LIBS, optional SYN_IO_DELAY_PS, SYN_KEEP
+# (instances of the top kept as hierarchy, each reported with its worst path), SYN_BLACKBOX
+# (black-box modules, read from boxes.lib) and SYN_BUDGETS (lane or boxes, see port_budgets.tcl).
 set top $::env(SYN_TOP)
 set out $::env(SYN_OUT)
 set clock_ps 2500
@@ -9,8 +10,20 @@ if {[info exists ::env(SYN_IO_DELAY_PS)]} {
   set io_delay $::env(SYN_IO_DELAY_PS)
 }
 
+set budgets ""
+if {[info exists ::env(SYN_BUDGETS)]} {
+  set budgets $::env(SYN_BUDGETS)
+}
+set boxes {}
+if {[info exists ::env(SYN_BLACKBOX)]} {
+  set boxes $::env(SYN_BLACKBOX)
+}
+
 foreach lib [concat $::env(SYN_LIBS) $::env(SYN_MACRO_LIBS)] {
   read_liberty $lib
+}
+if {[llength $boxes] > 0} {
+  read_liberty $out/boxes.lib
 }
 read_verilog $out/netlist.v
 link_design $top
@@ -32,6 +45,118 @@ foreach port [all_inputs] {
   }
 }
 set_output_delay $io_delay -clock clk [all_outputs]
+
+# LANE PORT BUDGETS
+# A lane run takes the budgets at its own ports and the rest run at the pins of its
+# black-box lanes, so that a path through a lane port is timed on both sides. A port
+# without a group, or a registered port with logic in front of or behind its flip-flop,
+# fails the run. The counts go to sta_budgets.txt.
+proc budget_port {module name direction object where} {
+  global bgn_clock_ps bgn_input_delay_min bgn_output_delay_min budget_counts budget_objects
+  set group [bgn_lane_port_group $module $name]
+  if {$group eq ""} {
+    error "port $module.$name has no group in port_budgets.tcl"
+  }
+  set drive [bgn_lane_drive_ps $group $direction]
+  set receive [expr {$bgn_clock_ps - $drive}]
+  if {($where eq "port") == ($direction eq "input")} {
+    set_input_delay -max $drive -clock clk $object
+    set_input_delay -min $bgn_input_delay_min -clock clk $object
+  } else {
+    set_output_delay -max $receive -clock clk $object
+    set_output_delay -min $bgn_output_delay_min -clock clk $object
+  }
+  dict incr budget_counts "$module $group $direction"
+  dict lappend budget_objects "$module [regsub {\[[0-9]+\]$} $name {}] $direction $group" $object
+  return $group
+}
+
+set budget_counts [dict create]
+set budget_objects [dict create]
+if {$budgets eq "lane"} {
+  source syn/port_budgets.tcl
+  foreach port [concat [all_inputs] [all_outputs]] {
+    set name [get_full_name $port]
+    if {$name eq "clk" || $name eq "rst_n"} {
+      continue
+    }
+    set direction [get_property $port direction]
+    set group [budget_port $top $name $direction $port port]
+    if {$group ne "registered"} {
+      continue
+    }
+
+    # Registered ports: only buffers and inverters between the port and its flip-flops
+    if {$direction eq "input"} {
+      set paths [find_timing_paths -from $port -path_delay max -group_path_count 10000 -endpoint_path_count 1]
+    } else {
+      set paths [find_timing_paths -to $port -path_delay max -group_path_count 10000 -endpoint_path_count 1]
+    }
+    if {[llength $paths] == 0} {
+      error "registered port $top.$name has no timing path"
+    }
+    foreach path $paths {
+      set points [get_property $path points]
+      if {$direction eq "input"} {
+        set inner [lrange $points 1 end-1]
+        set register [get_cells -of_objects [get_property [lindex $points end] pin]]
+      } else {
+        set inner [lrange $points 2 end-1]
+        set register [get_cells -of_objects [get_property [lindex $points 0] pin]]
+      }
+      if {![string match "DFF*" [get_property $register ref_name]]} {
+        error "registered port $top.$name reaches [get_full_name $register], which is no flip-flop"
+      }
+      foreach point $inner {
+        set cell [get_cells -of_objects [get_property $point pin]]
+        set ref [get_property $cell ref_name]
+        if {![string match "BUF*" $ref] && ![string match "INV*" $ref] && ![string match "HB*" $ref]} {
+          error "registered port $top.$name passes through [get_full_name $cell] ($ref)"
+        }
+      }
+    }
+  }
+} elseif {$budgets eq "boxes"} {
+  source syn/port_budgets.tcl
+  foreach module $boxes {
+    set cells [get_cells -quiet -hierarchical -filter "ref_name == $module"]
+    if {[llength $cells] == 0} {
+      error "no instance of the black box $module"
+    }
+    foreach cell $cells {
+      foreach pin [get_pins -of_objects $cell] {
+        set name [get_property $pin lib_pin_name]
+        if {$name eq "clk" || $name eq "rst_n"} {
+          continue
+        }
+        budget_port $module $name [get_property $pin direction] $pin pin
+      }
+    }
+  }
+} elseif {$budgets ne ""} {
+  error "SYN_BUDGETS is $budgets, not lane or boxes"
+}
+
+# Worst slack on each side of every lane port, for choosing the shares
+if {$budgets ne ""} {
+  set f [open $out/sta_budgets.txt w]
+  puts $f "module port direction group pins worst_slack_ps"
+  foreach key [lsort [dict keys $budget_objects]] {
+    lassign $key module name direction group
+    set objects [dict get $budget_objects $key]
+    if {($budgets eq "lane") == ($direction eq "input")} {
+      set paths [find_timing_paths -from $objects -path_delay max -group_path_count 1 -endpoint_path_count 1]
+    } else {
+      set paths [find_timing_paths -to $objects -path_delay max -group_path_count 1 -endpoint_path_count 1]
+    }
+    set slack none
+    foreach path $paths {
+      set slack [format %.1f [get_property $path slack]]
+    }
+    puts $f "$module $name $direction $group [llength $objects] $slack"
+  }
+  close $f
+}
 
 # The synchronized reset reaches every asynchronous set and reset pin through an unbuffered
 # net before placement, so recovery and removal checks are left to the placed design. Paths through

@@ -33,6 +33,12 @@ foreach lib [concat $libs $::env(SYN_MACRO_LIBS)] {
 }
 read_slang {*}$read_args
 hierarchy -check -top $top
+
+# Port lists of the black-box modules, for the timing run
+if {[info exists ::env(SYN_BLACKBOX)] && [llength $::env(SYN_BLACKBOX)] > 0} {
+  write_verilog -blackboxes $out/boxes.v
+}
+
 foreach inst $keep {
   select -assert-count 1 $top/$inst
   setattr -set keep_hierarchy 1 $top/$inst

@@ -13,14 +13,18 @@ SYN_TOP_top-rest       := $(TOP_SYN_TOP)
 SYN_FILELISTS_top-rest := rtl/bgn_top.f
 SYN_BLACKBOX_top-rest  := $(foreach l,$(TOP_SYN_LANES),$(word 2,$(subst :, ,$(l))))
 SYN_KEEP_top-rest      := $(TOP_SYN_KEEP)
+SYN_BUDGETS_top-rest   := boxes
+
+# Each lane run takes the port budgets at its own ports
+$(foreach l,$(TOP_SYN_LANES),$(eval SYN_BUDGETS_$(word 1,$(subst :, ,$(l))) := lane))
 
 top_syn_lane_units := $(foreach l,$(TOP_SYN_LANES),$(word 1,$(subst :, ,$(l))))
 
 .PHONY: synth synth-top
 synth: synth-top
 
-# Paths through a lane's ports are cut at the black box in the rest run and see only the 0 ps port
-# delays in the lane's own run, so they are not timed end to end.
+# A path through a lane port is timed in two parts, against the budgets of syn/port_budgets.tcl at
+# the lane's pins in the rest run and at its ports in the lane run.
 synth-top: synth-top-rest $(addprefix synth-,$(top_syn_lane_units))
 	@$(PYTHON) syn/syn_report.py --lib-dir $(SYN_LIB_DIR) top=$(BUILD)/synth-top-rest \
 	  $(foreach l,$(TOP_SYN_LANES),$(word 2,$(subst :, ,$(l)))=$(BUILD)/synth-$(word 1,$(subst :, ,$(l)))) \
