@@ -10,10 +10,11 @@ Memories
 module         parameters             behaviour
 =============  =====================  ==========================================================================
 bgn_ram_1p     WIDTH, DEPTH, ADDR_W   one access a cycle (ram_ce, ram_we), read data on ram_rdata the cycle after a read, no write mask
-bgn_ram_1r1w   WIDTH, DEPTH, ADDR_W   one read and one write a cycle, read data the cycle after ram_rd_en, a read beside a write of the same word returns the old word
+bgn_ram_1r1w   WIDTH, DEPTH, ADDR_W,  one read and one write a cycle, read data the cycle after ram_rd_en, a read beside a write of the same word returns the old word
+               COLLISION_BUFFER       (with COLLISION_BUFFER off such a pair must never occur)
 =============  =====================  ==========================================================================
 
-Read data must be used only in the cycle after its read. The simulation model holds it until the next read, but the one-port macros change it on every access. Contents are never reset. The checkers assert that an enabled access has a known address below DEPTH.
+Read data must be used only in the cycle after its read. The simulation model holds it until the next read, but the one-port macros change it on every access. Contents are never reset. The checkers assert that an enabled access has a known address below DEPTH, and for a two-port RAM with COLLISION_BUFFER off that no read and write of one word meet.
 
 Arrays over 4,096 bits map to ASAP7 macros in synthesis, see the unit synthesis note (section Memories and clock gates).
 
@@ -66,7 +67,7 @@ make test-ramtile builds bgn_ram_1p and bgn_ram_1r1w with BGN_RAM_MACROS defined
 
 The library leaves that last case undefined. make test-ramtile-strict runs the same test with the plusarg ramtile_strict_collision, under which such a read returns random data.
 
-The testbench holds 28 shapes: every RAM shape of the instance, single macros, banks in depth with a partial last bank, width splits, a one-bit word, a spare address bit, and arrays of exactly 4,096 bits, which must stay in flip-flops. Each shape is written in address order, then gets random reads and writes that favour bank boundaries and recently used words. The two-port shapes then run column-order passes with writes trailing reads by 0 to 11 words, and finally every word is read back. Read data is compared only in the cycle after its read, and a read beside a write of the same word expects the old word. Per shape, the test also checks that:
+The testbench holds 31 shapes: every RAM shape of the instance, single macros, banks in depth with a partial last bank, width splits, a one-bit word, a spare address bit, and arrays of exactly 4,096 bits, which must stay in flip-flops. Three two-port shapes (36 x 1,152, 36 x 1,536 and 300 x 100) are built with COLLISION_BUFFER off, and their traffic drops the read of any cycle that would read and write one word, as their users do. Each shape is written in address order, then gets random reads and writes that favour bank boundaries and recently used words. The two-port shapes then run column-order passes with writes trailing reads by 0 to 11 words, and finally every word is read back. Read data is compared only in the cycle after its read, and a read beside a write of the same word expects the old word. Per shape, the test also checks that:
 
 * macros are used exactly when the array is over 4,096 bits, are of the wrapper's kind and hold every bit,
 * the macro type and count follow the tiling rule of the unit synthesis note, recomputed from the LEF outlines with a 2 um halo on every side,

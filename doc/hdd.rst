@@ -57,14 +57,14 @@ stage  work
 =====  ======================================================================================
 S0     column index to the code table read port
 S1     descriptor returns, rotation amounts Z - s and inverse coefficients
-S2     both layer syndromes rotated into column order (bgn_rot_col), coefficient basis formed
-S3     rotated syndromes scaled by the inverse coefficient, counts rotated, state or page read issued
+S2     both layer syndromes rotated into column order (bgn_rot_col), coefficient basis formed, page read issued during initialization
+S3     rotated syndromes scaled by the inverse coefficient, counts rotated, state read issued
 S4     votes, counts and update table, new decisions and a = 0 flags into the accumulators
 S5     state written, hard plane written during initialization
 S4+3   accumulator output complete, stop rules applied
 =====  ======================================================================================
 
-The rotators and the scaling each have a stage of their own. The coefficient basis is the inverse coefficient times x^0 to x^5. It is formed once per column, and each lane then scales with AND and XOR alone, without a field reduction of its own. The next pass issues its first column in the cycle after the stop rules, so a pass costs Nb + 7 cycles.
+The command unit registers the page and column of a page read before it reaches the page RAMs, so the read is issued at S2 and its word arrives at S4 with the state word. The rotators and the scaling each have a stage of their own. The coefficient basis is the inverse coefficient times x^0 to x^5. It is formed once per column, and each lane then scales with AND and XOR alone, without a field reduction of its own. The next pass issues its first column in the cycle after the stop rules, so a pass costs Nb + 7 cycles.
 
 The output sweep reads the state and hard-plane memories at O0, writes the slot and forms the flip bits at O1, counts them in two stages and adds them to the 16-bit flip counters at O3.
 

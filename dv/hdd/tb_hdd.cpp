@@ -244,7 +244,7 @@ class Bench {
     const Code& code = codes_[code_index];
     desc_next_ = col < kNbMax ? entry_bits(code.e[1][col]) << 15 | entry_bits(code.e[0][col]) : 0;
 
-    // page read, registered
+    // page read, two cycles from request to data
     page_read_ = top_->hdd_pg_rd_en;
     if (page_read_) {
       page_row_ = top_->hdd_pg_rd_addr;
@@ -363,8 +363,11 @@ class Bench {
     top_->eval();
     ++cycle;
     top_->reg_hdd_col_desc = desc_next_;
-    if (page_read_)
-      for (int w = 0; w < kColWords; ++w) top_->cmd_pg_rd_data[w] = page_ram_[page_row_][w];
+    // the command unit registers the page address, then reads its RAM
+    if (page_read_staged_)
+      for (int w = 0; w < kColWords; ++w) top_->cmd_pg_rd_data[w] = page_ram_[page_row_staged_][w];
+    page_read_staged_ = page_read_;
+    page_row_staged_ = page_row_;
   }
 
   std::mt19937_64& rng_;
@@ -388,6 +391,8 @@ class Bench {
   uint32_t desc_next_ = 0;
   bool page_read_ = false;
   int page_row_ = 0;
+  bool page_read_staged_ = false;
+  int page_row_staged_ = 0;
   int results_ = 0;
   std::map<std::string, int> outcomes_;
   long last_progress_ = 0;

@@ -27,13 +27,14 @@ using Word = std::vector<uint32_t>;
 struct Shape {
   int index = 0;
   bool two_port = false;
+  bool buffered = true;
   int width = 0;
   int depth = 0;
 
   long bits() const { return static_cast<long>(width) * depth; }
   int word_count() const { return (width + 31) / 32; }
   std::string name() const {
-    return std::string(two_port ? "1r1w " : "1p ") + std::to_string(depth) + "x" + std::to_string(width);
+    return std::string(two_port ? (buffered ? "1r1w " : "1r1w-nb ") : "1p ") + std::to_string(depth) + "x" + std::to_string(width);
   }
 };
 
@@ -188,8 +189,13 @@ class ShapeTest {
     if (recent_.size() > kRecentAddresses) recent_.pop_front();
   }
 
-  // One clock edge with the request, then the read data of a read at that edge
-  void cycle(const Request& request) {
+  // One clock edge with the request, then the read data of a read at that edge.
+  // A RAM without the collision buffer is never given a read and a write of one
+  // word, as its users guarantee, so such a read is dropped.
+  void cycle(const Request& asked) {
+    Request request = asked;
+    if (!shape_.buffered && request.read && request.write && request.read_addr == request.write_addr)
+      request.read = false;
     // Disabled ports and unused bits carry random values that must be ignored
     const bool one_port = !shape_.two_port;
     dut_.ram_ce = one_port && (request.read || request.write);
@@ -447,6 +453,7 @@ int main(int argc, char** argv) {
     Shape shape;
     shape.index = index;
     shape.two_port = dut->shape_two_port;
+    shape.buffered = dut->shape_buffered;
     shape.width = dut->shape_width;
     shape.depth = dut->shape_depth;
     g_shapes.push_back(shape);

@@ -10,6 +10,7 @@ module tb_ramtile #(
     input  wire [SEL_W-1:0] shape_sel,
     output wire [SEL_W-1:0] shape_count,
     output wire             shape_two_port,
+    output wire             shape_buffered,
     output wire [     15:0] shape_width,
     output wire [     15:0] shape_depth,
 
@@ -30,53 +31,58 @@ module tb_ramtile #(
 );
 
   // SHAPE TABLE
-  // Entry fields: two-port, address width, word width, depth
-  localparam integer SHAPES = 28;
+  // Entry fields: no collision buffer, two-port, address width, word width, depth
+  localparam integer SHAPES = 31;
 
-  function automatic [40:0] shape_entry;
+  function automatic [41:0] shape_entry;
     input integer index;
     begin
       case (index)
         // one-port: instance slot, single macros, banks, width splits, edges
-        0: shape_entry = {1'b0, 8'd6, 16'd1152, 16'd36};
-        1: shape_entry = {1'b0, 8'd8, 16'd32, 16'd256};
-        2: shape_entry = {1'b0, 8'd6, 16'd256, 16'd64};
-        3: shape_entry = {1'b0, 8'd12, 16'd39, 16'd4096};
-        4: shape_entry = {1'b0, 8'd10, 16'd64, 16'd1000};
-        5: shape_entry = {1'b0, 8'd7, 16'd300, 16'd100};
-        6: shape_entry = {1'b0, 8'd9, 16'd215, 16'd396};
-        7: shape_entry = {1'b0, 8'd10, 16'd141, 16'd864};
-        8: shape_entry = {1'b0, 8'd11, 16'd40, 16'd600};
-        9: shape_entry = {1'b0, 8'd8, 16'd17, 16'd256};
-        10: shape_entry = {1'b0, 8'd6, 16'd64, 16'd64};
-        11: shape_entry = {1'b0, 8'd13, 16'd1, 16'd8192};
+        0: shape_entry = {1'b0, 1'b0, 8'd6, 16'd1152, 16'd36};
+        1: shape_entry = {1'b0, 1'b0, 8'd8, 16'd32, 16'd256};
+        2: shape_entry = {1'b0, 1'b0, 8'd6, 16'd256, 16'd64};
+        3: shape_entry = {1'b0, 1'b0, 8'd12, 16'd39, 16'd4096};
+        4: shape_entry = {1'b0, 1'b0, 8'd10, 16'd64, 16'd1000};
+        5: shape_entry = {1'b0, 1'b0, 8'd7, 16'd300, 16'd100};
+        6: shape_entry = {1'b0, 1'b0, 8'd9, 16'd215, 16'd396};
+        7: shape_entry = {1'b0, 1'b0, 8'd10, 16'd141, 16'd864};
+        8: shape_entry = {1'b0, 1'b0, 8'd11, 16'd40, 16'd600};
+        9: shape_entry = {1'b0, 1'b0, 8'd8, 16'd17, 16'd256};
+        10: shape_entry = {1'b0, 1'b0, 8'd6, 16'd64, 16'd64};
+        11: shape_entry = {1'b0, 1'b0, 8'd13, 16'd1, 16'd8192};
         // two-port: instance memories
-        12: shape_entry = {1'b1, 8'd6, 16'd1536, 16'd36};
-        13: shape_entry = {1'b1, 8'd6, 16'd1152, 16'd36};
-        14: shape_entry = {1'b1, 8'd9, 16'd30, 16'd288};
-        15: shape_entry = {1'b1, 8'd6, 16'd256, 16'd64};
-        16: shape_entry = {1'b1, 8'd6, 16'd215, 16'd36};
-        17: shape_entry = {1'b1, 8'd9, 16'd215, 16'd396};
-        18: shape_entry = {1'b1, 8'd10, 16'd141, 16'd864};
-        19: shape_entry = {1'b1, 8'd7, 16'd142, 16'd128};
-        20: shape_entry = {1'b1, 8'd7, 16'd208, 16'd128};
+        12: shape_entry = {1'b0, 1'b1, 8'd6, 16'd1536, 16'd36};
+        13: shape_entry = {1'b0, 1'b1, 8'd6, 16'd1152, 16'd36};
+        14: shape_entry = {1'b0, 1'b1, 8'd9, 16'd30, 16'd288};
+        15: shape_entry = {1'b0, 1'b1, 8'd6, 16'd256, 16'd64};
+        16: shape_entry = {1'b0, 1'b1, 8'd6, 16'd215, 16'd36};
+        17: shape_entry = {1'b0, 1'b1, 8'd9, 16'd215, 16'd396};
+        18: shape_entry = {1'b0, 1'b1, 8'd10, 16'd141, 16'd864};
+        19: shape_entry = {1'b0, 1'b1, 8'd7, 16'd142, 16'd128};
+        20: shape_entry = {1'b0, 1'b1, 8'd7, 16'd208, 16'd128};
         // two-port: single macro, banks, width splits, edges
-        21: shape_entry = {1'b1, 8'd7, 16'd64, 16'd128};
-        22: shape_entry = {1'b1, 8'd7, 16'd46, 16'd96};
-        23: shape_entry = {1'b1, 8'd9, 16'd64, 16'd512};
-        24: shape_entry = {1'b1, 8'd9, 16'd100, 16'd300};
-        25: shape_entry = {1'b1, 8'd6, 16'd64, 16'd64};
-        26: shape_entry = {1'b1, 8'd9, 16'd6, 16'd432};
-        27: shape_entry = {1'b1, 8'd5, 16'd34, 16'd32};
-        default: shape_entry = 41'd0;
+        21: shape_entry = {1'b0, 1'b1, 8'd7, 16'd64, 16'd128};
+        22: shape_entry = {1'b0, 1'b1, 8'd7, 16'd46, 16'd96};
+        23: shape_entry = {1'b0, 1'b1, 8'd9, 16'd64, 16'd512};
+        24: shape_entry = {1'b0, 1'b1, 8'd9, 16'd100, 16'd300};
+        25: shape_entry = {1'b0, 1'b1, 8'd6, 16'd64, 16'd64};
+        26: shape_entry = {1'b0, 1'b1, 8'd9, 16'd6, 16'd432};
+        27: shape_entry = {1'b0, 1'b1, 8'd5, 16'd34, 16'd32};
+        // two-port without the collision buffer: read pages, fast-path state, banks
+        28: shape_entry = {1'b1, 1'b1, 8'd6, 16'd1152, 16'd36};
+        29: shape_entry = {1'b1, 1'b1, 8'd6, 16'd1536, 16'd36};
+        30: shape_entry = {1'b1, 1'b1, 8'd9, 16'd100, 16'd300};
+        default: shape_entry = 42'd0;
       endcase
     end
   endfunction
 
-  wire [40:0] selected_entry = shape_entry({{(32 - SEL_W) {1'b0}}, shape_sel});
+  wire [41:0] selected_entry = shape_entry({{(32 - SEL_W) {1'b0}}, shape_sel});
 
   assign shape_count    = SHAPES[SEL_W-1:0];
   assign shape_two_port = selected_entry[40];
+  assign shape_buffered = !selected_entry[41];
   assign shape_width    = selected_entry[31:16];
   assign shape_depth    = selected_entry[15:0];
 
@@ -86,7 +92,7 @@ module tb_ramtile #(
   genvar s;
   generate
     for (s = 0; s < SHAPES; s = s + 1) begin : g_shape
-      localparam [40:0] ENTRY = shape_entry(s);
+      localparam [41:0] ENTRY = shape_entry(s);
       localparam integer ADDR_W = {24'd0, ENTRY[39:32]};
       localparam integer WIDTH = {16'd0, ENTRY[31:16]};
       localparam integer DEPTH = {16'd0, ENTRY[15:0]};
@@ -98,7 +104,8 @@ module tb_ramtile #(
         bgn_ram_1r1w #(
             .WIDTH (WIDTH),
             .DEPTH (DEPTH),
-            .ADDR_W(ADDR_W)
+            .ADDR_W(ADDR_W),
+            .COLLISION_BUFFER(!ENTRY[41])
         ) u_ram (
             .clk        (clk),
             .ram_wr_en  (ram_wr_en && selected),

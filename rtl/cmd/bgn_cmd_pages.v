@@ -28,7 +28,9 @@ module bgn_cmd_pages (
 
   // FAST-PATH ADDRESS
   // The fast path keeps its flat page address, so the page is found by
-  // comparing against the page bases rather than by a divide.
+  // comparing against the page bases rather than by a divide. Page and
+  // column are registered before they reach the RAMs, so the fast path's
+  // read takes one cycle more than the other clients' reads.
   reg     [BGN_PAGE_W-1:0] hdd_page;
   reg     [ BGN_COL_W-1:0] hdd_col;
   reg     [           8:0] hdd_base;
@@ -45,6 +47,25 @@ module bgn_cmd_pages (
     hdd_col  = hdd_pg_rd_addr[BGN_COL_W-1:0] - hdd_base[BGN_COL_W-1:0];
   end
 
+  reg                  hdd_rd_q;
+  reg [BGN_PAGE_W-1:0] hdd_rd_page_q;
+  reg [ BGN_COL_W-1:0] hdd_rd_col_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdd_rd_q <= 1'b0;
+    end else begin
+      hdd_rd_q <= hdd_pg_rd_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hdd_pg_rd_en) begin
+      hdd_rd_page_q <= hdd_page;
+      hdd_rd_col_q  <= hdd_col;
+    end
+  end
+
   // CLIENT SELECT
   // Every page is read only by the client of the job that owns it, so the
   // client that names a page drives its address.
@@ -52,7 +73,7 @@ module bgn_cmd_pages (
   wire [BGN_PAGE_W-1:0] sch_page_a = sch_pg_rd_pages[BGN_PAGE_W+:BGN_PAGE_W];
   wire [BGN_PAGE_W-1:0] sch_page_b = sch_pg_rd_pages[2*BGN_PAGE_W+:BGN_PAGE_W];
 
-  wire [BGN_PAGES-1:0] hdd_hit = {{(BGN_PAGES - 1) {1'b0}}, hdd_pg_rd_en} << hdd_page;
+  wire [BGN_PAGES-1:0] hdd_hit = {{(BGN_PAGES - 1) {1'b0}}, hdd_rd_q} << hdd_rd_page_q;
   wire [BGN_PAGES-1:0] sch_hit = ({{(BGN_PAGES - 1) {1'b0}}, sch_pg_rd_en} << sch_hard)
       | ({{(BGN_PAGES - 1) {1'b0}}, sch_pg_rd_en} << sch_page_a)
       | ({{(BGN_PAGES - 1) {1'b0}}, sch_pg_rd_en} << sch_page_b);
@@ -66,13 +87,14 @@ module bgn_cmd_pages (
     for (page = 0; page < BGN_PAGES; page = page + 1) begin : g_page
       wire page_wr = gbx_wr_en && (gbx_wr_page == page);
       wire page_rd = hdd_hit[page] || sch_hit[page] || dma_hit[page];
-      wire [BGN_COL_W-1:0] page_rd_col = hdd_hit[page] ? hdd_col
+      wire [BGN_COL_W-1:0] page_rd_col = hdd_hit[page] ? hdd_rd_col_q
           : sch_hit[page] ? sch_pg_rd_col : dma_pg_rd_col;
 
       bgn_ram_1r1w #(
           .WIDTH (COL_W),
           .DEPTH (BGN_NB_MAX),
-          .ADDR_W(BGN_COL_W)
+          .ADDR_W(BGN_COL_W),
+          .COLLISION_BUFFER(1'b0)
       ) u_page_ram (
           .clk        (clk),
           .ram_wr_en  (page_wr),
@@ -101,8 +123,8 @@ module bgn_cmd_pages (
       sch_page_b_q <= {BGN_PAGE_W{1'b0}};
       dma_page_q   <= {BGN_PAGE_W{1'b0}};
     end else begin
-      if (hdd_pg_rd_en) begin
-        hdd_page_q <= hdd_page;
+      if (hdd_rd_q) begin
+        hdd_page_q <= hdd_rd_page_q;
       end
       if (sch_pg_rd_en) begin
         sch_hard_q   <= sch_hard;

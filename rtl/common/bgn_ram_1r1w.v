@@ -2,7 +2,12 @@
 module bgn_ram_1r1w #(
     parameter integer WIDTH  = 32,
     parameter integer DEPTH  = 64,
-    parameter integer ADDR_W = 6
+    parameter integer ADDR_W = 6,
+    // Only the macro tiling has the buffer, because the flip-flop array
+    // returns the old word on a collision by itself
+    /* verilator lint_off UNUSEDPARAM */
+    parameter [0:0]   COLLISION_BUFFER = 1'b1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire              clk,
     input  wire              ram_wr_en,
@@ -26,7 +31,8 @@ module bgn_ram_1r1w #(
       bgn_ram_1r1w_macro #(
           .WIDTH (WIDTH),
           .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .ADDR_W(ADDR_W),
+          .COLLISION_BUFFER(COLLISION_BUFFER)
       ) u_macro (
           .clk        (clk),
           .ram_wr_en  (ram_wr_en),

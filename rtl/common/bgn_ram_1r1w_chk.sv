@@ -2,7 +2,8 @@
 module bgn_ram_1r1w_chk #(
     parameter integer WIDTH  = 32,
     parameter integer DEPTH  = 64,
-    parameter integer ADDR_W = 6
+    parameter integer ADDR_W = 6,
+    parameter bit     COLLISION_BUFFER = 1'b1
 ) (
     input wire              clk,
     input wire              ram_wr_en,
@@ -38,12 +39,20 @@ module bgn_ram_1r1w_chk #(
   a_rd_addr_range :
   assert property (@(posedge clk) armed && ram_rd_en |-> 32'(ram_rd_addr) < DEPTH);
 
+  // SAME-WORD ACCESS
+  // Without the collision buffer a macro would return undefined data, so the
+  // users of such a RAM must keep a read and a write of one word apart
+  a_no_collision :
+  assert property (@(posedge clk) armed && !COLLISION_BUFFER && ram_wr_en && ram_rd_en
+      |-> ram_wr_addr != ram_rd_addr);
+
 endmodule
 
 bind bgn_ram_1r1w bgn_ram_1r1w_chk #(
     .WIDTH (WIDTH),
     .DEPTH (DEPTH),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .COLLISION_BUFFER(COLLISION_BUFFER)
 ) u_bgn_ram_1r1w_chk (
     .clk        (clk),
     .ram_wr_en  (ram_wr_en),

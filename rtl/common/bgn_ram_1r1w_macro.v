@@ -2,7 +2,8 @@
 module bgn_ram_1r1w_macro #(
     parameter integer WIDTH  = 64,
     parameter integer DEPTH  = 128,
-    parameter integer ADDR_W = 7
+    parameter integer ADDR_W = 7,
+    parameter [0:0]   COLLISION_BUFFER = 1'b1
 ) (
     input  wire              clk,
     input  wire              ram_wr_en,
@@ -60,33 +61,54 @@ module bgn_ram_1r1w_macro #(
   // The entry moves to the macros when the next colliding write takes its
   // place. The buffer is part of the array and is not reset, like the macro
   // contents, because any start value only stands for an unwritten word.
-  reg buf_valid_q;
-  reg [ADDR_W-1:0] buf_addr_q;
-  reg [WIDTH-1:0] buf_data_q;
-  reg rd_hit_q;
+  // A RAM whose users never read and write one word in the same cycle leaves
+  // it out, which takes the address compare off the macro write port.
+  wire              macro_wr_en;
+  wire [ADDR_W-1:0] macro_wr_addr;
+  wire [ WIDTH-1:0] macro_wr_data;
+  wire              macro_rd_en;
+  wire              rd_hit;
+  wire [ WIDTH-1:0] buf_rd_data;
 
-  wire collide = ram_wr_en && ram_rd_en && (ram_wr_addr == ram_rd_addr);
-  wire rd_hit = ram_rd_en && buf_valid_q && (ram_rd_addr == buf_addr_q);
-  wire park = collide && !rd_hit;
-  wire wr_hit = ram_wr_en && buf_valid_q && (ram_wr_addr == buf_addr_q);
+  generate
+    if (COLLISION_BUFFER) begin : g_buffer
+      reg buf_valid_q;
+      reg [ADDR_W-1:0] buf_addr_q;
+      reg [WIDTH-1:0] buf_data_q;
 
-  // A parked write pushes the old entry out to the macros. A direct write of
-  // the buffered word leaves the entry stale.
-  always @(posedge clk) begin
-    if (park) begin
-      buf_valid_q <= 1'b1;
-      buf_addr_q  <= ram_wr_addr;
-      buf_data_q  <= ram_wr_data;
-    end else if (wr_hit) begin
-      buf_valid_q <= 1'b0;
+      wire collide = ram_wr_en && ram_rd_en && (ram_wr_addr == ram_rd_addr);
+      wire park = collide && !rd_hit;
+      wire wr_hit = ram_wr_en && buf_valid_q && (ram_wr_addr == buf_addr_q);
+
+      assign rd_hit = ram_rd_en && buf_valid_q && (ram_rd_addr == buf_addr_q);
+
+      // A parked write pushes the old entry out to the macros. A direct write of
+      // the buffered word leaves the entry stale.
+      always @(posedge clk) begin
+        if (park) begin
+          buf_valid_q <= 1'b1;
+          buf_addr_q  <= ram_wr_addr;
+          buf_data_q  <= ram_wr_data;
+        end else if (wr_hit) begin
+          buf_valid_q <= 1'b0;
+        end
+      end
+
+      assign macro_wr_en   = ram_wr_en && (!park || buf_valid_q);
+      assign macro_wr_addr = park ? buf_addr_q : ram_wr_addr;
+      assign macro_wr_data = park ? buf_data_q : ram_wr_data;
+      assign buf_rd_data   = buf_data_q;
+    end else begin : g_direct
+      assign rd_hit        = 1'b0;
+      assign macro_wr_en   = ram_wr_en;
+      assign macro_wr_addr = ram_wr_addr;
+      assign macro_wr_data = ram_wr_data;
+      assign buf_rd_data   = {WIDTH{1'b0}};
     end
-  end
+  endgenerate
 
   // MACRO REQUESTS
-  wire macro_wr_en = ram_wr_en && (!park || buf_valid_q);
-  wire [ADDR_W-1:0] macro_wr_addr = park ? buf_addr_q : ram_wr_addr;
-  wire [WIDTH-1:0] macro_wr_data = park ? buf_data_q : ram_wr_data;
-  wire macro_rd_en = ram_rd_en && !rd_hit;
+  assign macro_rd_en = ram_rd_en && !rd_hit;
 
   // ADDRESS SPLIT
   wire [EXT_ADDR_W-1:0] wr_addr_ext = {{(EXT_ADDR_W - ADDR_W) {1'b0}}, macro_wr_addr};
@@ -94,6 +116,7 @@ module bgn_ram_1r1w_macro #(
   wire [BANK_W-1:0] wr_bank;
   wire [BANK_W-1:0] rd_bank;
   reg [BANK_W-1:0] rd_bank_q;
+  reg rd_hit_q;
   wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, macro_wr_data};
   wire [PAD_W-1:0] bank_rd_data[0:BANKS-1];
 
@@ -119,7 +142,7 @@ module bgn_ram_1r1w_macro #(
     end
   end
 
-  assign ram_rd_data = rd_hit_q ? buf_data_q : bank_rd_data[rd_bank_q][WIDTH-1:0];
+  assign ram_rd_data = (COLLISION_BUFFER && rd_hit_q) ? buf_rd_data : bank_rd_data[rd_bank_q][WIDTH-1:0];
 
   // TILES
   genvar bank;

@@ -132,7 +132,8 @@ module bgn_dma_soft (
         bgn_ram_1r1w #(
             .WIDTH (BGN_GF_BITS),
             .DEPTH (BGN_BANK_DEPTH),
-            .ADDR_W(ROW_W)
+            .ADDR_W(ROW_W),
+            .COLLISION_BUFFER(1'b0)
         ) u_bank_ram (
             .clk        (clk),
             .ram_wr_en  (sch_slot_wr_en[bank] && (sch_slot_wr_slot == slot)),

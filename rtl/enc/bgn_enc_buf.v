@@ -51,7 +51,8 @@ module bgn_enc_buf #(
   bgn_ram_1r1w #(
       .WIDTH (WIDTH),
       .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .COLLISION_BUFFER(1'b0)
   ) u_ram (
       .clk        (clk),
       .ram_wr_en  (push),

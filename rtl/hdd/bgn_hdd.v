@@ -187,9 +187,29 @@ module bgn_hdd (
       .col_flag_s4 (flag_s4)
   );
 
-  // The initialization pass reads the page where an iteration reads state
-  assign hdd_pg_rd_en   = valid_s3 && init_s3;
-  assign hdd_pg_rd_addr = ctx_page_base_q + {{(BGN_PAGE_ADDR_W - COL_ADDR_W) {1'b0}}, col_s3};
+  // PAGE READ (S2)
+  // The initialization pass reads the page where an iteration reads state.
+  // The command unit registers the page address ahead of its RAMs, so the
+  // request leaves one stage early and the word still arrives at S4.
+  reg                  page_rd_s2;
+  reg [COL_ADDR_W-1:0] page_col_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_rd_s2 <= 1'b0;
+    end else begin
+      page_rd_s2 <= valid_s1 && init_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s1) begin
+      page_col_s2 <= col_s1;
+    end
+  end
+
+  assign hdd_pg_rd_en   = page_rd_s2;
+  assign hdd_pg_rd_addr = ctx_page_base_q + {{(BGN_PAGE_ADDR_W - COL_ADDR_W) {1'b0}}, page_col_s2};
 
   // STATE WRITE (S5)
   reg                  valid_s5;
@@ -224,7 +244,8 @@ module bgn_hdd (
   bgn_ram_1r1w #(
       .WIDTH (STATE_W),
       .DEPTH (BGN_NB_MAX),
-      .ADDR_W(COL_ADDR_W)
+      .ADDR_W(COL_ADDR_W),
+      .COLLISION_BUFFER(1'b0)
   ) u_state_ram (
       .clk        (clk),
       .ram_wr_en  (valid_s5),
@@ -238,7 +259,8 @@ module bgn_hdd (
   bgn_ram_1r1w #(
       .WIDTH (DEC_W),
       .DEPTH (BGN_NB_MAX),
-      .ADDR_W(COL_ADDR_W)
+      .ADDR_W(COL_ADDR_W),
+      .COLLISION_BUFFER(1'b0)
   ) u_hard_ram (
       .clk        (clk),
       .ram_wr_en  (valid_s5 && init_s5),

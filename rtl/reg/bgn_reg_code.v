@@ -228,8 +228,10 @@ module bgn_reg_code (
           client_code[g*BGN_CODE_IDX_W+:BGN_CODE_IDX_W], client_col
       );
 
-      // An idle client may leave any column index on its port, so only real columns are read
-      wire client_rd = (client_col < NB_MAX);
+      // An idle client may leave any column index on its port, so only real columns are read.
+      // The read also skips a row that the host writes in that cycle, which only an idle
+      // client can name, so the copy needs no collision buffer.
+      wire client_rd = (client_col < NB_MAX) && !(tbl_entry_wr && (client_row == tbl_wr_row));
       wire [BGN_COLDESC_W-1:0] client_raw;
       reg [1:0] client_written_q;
 
@@ -244,7 +246,8 @@ module bgn_reg_code (
       bgn_ram_1r1w #(
           .WIDTH (BGN_COLDESC_W),
           .DEPTH (ROWS),
-          .ADDR_W(ROW_W)
+          .ADDR_W(ROW_W),
+          .COLLISION_BUFFER(1'b0)
       ) u_client_ram (
           .clk        (clk),
           .ram_wr_en  (tbl_entry_wr),
