@@ -33,6 +33,23 @@ The fakeregfile library does not define a read of the word that is written at th
 
 A macro is therefore accessed only in a cycle with a request to the wrapper, and read data holds until the next read as before. The buffer adds WIDTH + ADDR_W + 2 flip-flops to every tiled two-port RAM and is not reset, like the macro contents. It also puts a comparison of the read and write addresses and a 2:1 select in front of the macro write port, which adds to the path of a late write address.
 
+The buffer is the parameter COLLISION_BUFFER of bgn_ram_1r1w and bgn_ram_1r1w_macro, on by default. A RAM whose users never read and write one word in the same cycle turns it off, and then the macro write port takes the request as it comes. For such a RAM the bound checker asserts that a read and a write of one word never meet (a_no_collision), so every simulation that holds the RAM checks the claim. The flip-flop form returns the old word either way, so the parameter changes nothing below 4,096 bits.
+
+======================================  ==========  ============================================================
+RAM                                     buffer      reason
+======================================  ==========  ============================================================
+bgn_cmd read pages (u_page_ram)         off         a page is written only while it is filled and read only by the job that owns it
+bgn_hdd state and hard plane            off         the column written at S5 is always two columns behind the one read at S3, and the output sweep waits for the last write
+bgn_dma soft slots (u_bank_ram)         off         the scheduler writes a slot that the reader does not hold
+bgn_enc beat buffer                     off         read and write pointers are equal only when the buffer is empty or full
+bgn_reg client copies of the code table off         a client read of the row that the host writes in that cycle is skipped, and only an idle client can name such a row
+bgn_reg host copy of the code table     on          the loader and the bus can read a row while the bus writes it
+bgn_cmd deadline RAM                    on          a tag is read by the sweep while it is allocated, by design (flip-flops)
+bgn_cnu lanes, bgn_sch (all)            on          owned by the soft engine, not changed here
+======================================  ==========  ============================================================
+
+test-ramtile and test-ramtile-strict include three shapes without the buffer (the read pages, the fast-path state and a banked shape). Their traffic never puts a read beside a write of the same word, as the units guarantee.
+
 Adding a unit
 -------------
 
@@ -63,7 +80,20 @@ Whole instance
 
 ``make synth-top``, or its alias ``make synth``, synthesizes bgn_top with every unit of ``rtl/bgn_top.f`` and their RAM macros, with the unit script and constraints above. A flat run would be several million cells, so the repeated lanes (bgn_cnu_lane, bgn_sch_v2c_lane, bgn_sch_vnu_lane, sixteen of each) are synthesized alone by synth-cnu, synth-sch_v2c_lane and synth-sch_vnu_lane, and synth-top-rest reads them as black boxes. The rest run keeps the ten units under the top as hierarchy, so that its statistics and its timing name them, and times the paths between them. syn/syn_report.py then adds the lane figures once for every black-box instance and prints a line per unit and one for the instance.
 
-Note that a path which enters or leaves a lane is cut at the black box in the rest run and sees only the 0 ps port delays in the lane run, so it is not timed end to end. The slack of a unit is that of the worst path ending in one of its cells.
+The slack of a unit is that of the worst path ending in one of its cells.
+
+Lane port budgets
+-----------------
+
+A path that enters or leaves a lane is timed in two parts, which meet at the lane port. syn/port_budgets.tcl splits the 2,500 ps cycle there between the side that drives the port and the side that receives it, and the two shares of every port add up to one cycle. The lane runs apply the budgets at the lane's own ports (SYN_BUDGETS_<unit> = lane), and the rest run applies them at the pins of every black-box lane instance (SYN_BUDGETS_top-rest = boxes). In the rest run a lane input pin gets an output delay of the lane's share and a lane output pin an input delay of the lane's share. OpenSTA gives the pins of an undefined module no direction, and such a pin starts no path, so the rest run reads a Liberty file with one timing-free cell per lane (boxes.lib, written by syn/box_lib.py from the port lists that Yosys writes).
+
+Every lane port other than ``clk`` and ``rst_n`` has a group in syn/port_budgets.tcl:
+
+* split ports take 1,250 ps on each side (bgn_input_delay_max and bgn_output_delay_max),
+* a number gives the driver's share of that port in picoseconds, where one side needs far more than half,
+* registered ports go straight into or out of a flip-flop of the lane, so the lane side keeps 300 ps and the other side 2,200 ps.
+
+The timing run fails when a lane port or black-box pin has no group, and when a registered port passes any cell other than a buffer or inverter on its way to or from its flip-flop. Each run writes sta_budgets.txt with the worst slack on its side of every port group, which is what the shares are chosen from. The layout flow reads the same file for its own constraints.
 
 Two runs have been made on the instance with the soft engine. The rest run took 4,614 s and 4,746 s on a shared machine.
 
@@ -79,3 +109,17 @@ The first run found two kinds of failing path. In bgn_sch a register of the writ
 The second run misses by -791.3 ps. Its worst path starts at the fast path's page read address, which bgn_hdd forms with an adder after its last register, runs through the page decode of bgn_cmd and the collision compare, and ends at the write address of a page macro. The worst path of bgn_sch runs from a read-column register with 68 loads through the posterior body address adders and the collision compare into a body macro. Three nets on each path drive 16 to 68 loads unbuffered and take 500 to 600 ps apiece. We expect both to close with a register after the page decode and after the body address adders, and buffering at placement would recover most of the rest. Neither has been run.
 
 The per-unit figures of the second run are in the README. Every other unit meets 400 MHz in it, with the least margin in bgn_reg (+418.0 ps) and bgn_hdd (+501.2 ps).
+
+Since the second run, bgn_cmd registers the page and column of the fast path's read before its page RAMs and decodes the page from that register, and bgn_hdd issues the read one stage earlier, so the adder of bgn_hdd, the page search and the macro address are three separate paths. The page RAMs and the other RAMs listed under Memories and clock gates no longer have the collision compare in front of their write ports. The scheduler is timed as it stands on this branch, without the register on the posterior body write address that its own branch adds.
+
+A third run was started on this RTL with the lane budgets. Under the load of the shared machine its rest run had not left generic synthesis after 90 minutes, so no instance figure exists for it yet. The three lane runs finished and give these figures with their port budgets:
+
+==================  ===================  =======  ===============  ======================================
+make target         top                  cells    area (um2)       worst setup slack (ps)
+==================  ===================  =======  ===============  ======================================
+synth-sch_v2c_lane  bgn_sch_v2c_lane     11,956   1,585.0          +65.4 (-584.6 with a 1,250 ps split)
+synth-sch_vnu_lane  bgn_sch_vnu_lane     28,357   3,671.8          +131.9 (-568.1 with a 1,250 ps split)
+synth-cnu           bgn_cnu_lane         215,729  29,572.9         +200.7 (8 macros, 2,201.5 um2)
+==================  ===================  =======  ===============  ======================================
+
+Every lane output comes straight from a register, and the run confirms it. The v2c and variable-node lanes spend most of the cycle on their ``lane_c2v`` input before the first register, the v2c lane in the prefix sum of the cost increments and the variable-node lane in the check-domain lookup. The drivers of those ports are a macro read with its bank select (v2c) and a register of the write-back queue (variable-node), so we give the drivers 600 ps and 550 ps. Whether the drivers fit those shares is what the rest run must show.

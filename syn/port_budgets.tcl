@@ -36,11 +36,11 @@ set bgn_lane_ports {
   bgn_cnu_lane     cnu_out_c2v    registered
   bgn_cnu_lane     cnu_out_v2c    registered
   bgn_sch_v2c_lane lane_post      split
-  bgn_sch_v2c_lane lane_c2v       split
+  bgn_sch_v2c_lane lane_c2v       600
   bgn_sch_v2c_lane lane_c2v_zero  split
   bgn_sch_v2c_lane lane_coef      registered
   bgn_sch_v2c_lane lane_msg       registered
-  bgn_sch_vnu_lane lane_c2v       split
+  bgn_sch_vnu_lane lane_c2v       550
   bgn_sch_vnu_lane lane_v2c       split
   bgn_sch_vnu_lane lane_coef_inv  split
   bgn_sch_vnu_lane lane_c2v_word  registered
