@@ -66,14 +66,14 @@ make target       top           cells     area (um2)    worst setup slack (ps)  
 synth-llr         bgn_llr       205,040   25,306        +802.1                  1,604 s
 synth-col_acc     bgn_col_acc   118,937   14,078        +1,682.0                239 s
 synth-cmd         bgn_cmd       124,786   14,193        +970.9                  1,320 s
-synth-reg         bgn_reg       23,319    3,011         +1,216.0                45 s
+synth-reg         bgn_reg       22,158    2,860         +1,157.6                251 s
 ================  ============  ========  ============  ======================  ========
 
 Every unit in the table meets 400 MHz at the slow corner without changes. bgn_llr has 10,663 flip-flops. Its worst path runs from the die table through the LLR lookup and the half sort into the first pipeline register. The run times were measured on a shared machine and vary with its load.
 
 The area column leaves out the RAM macros. bgn_cmd holds 144 fakeregfile_64x64 macros (33,023 um2), 18 for each of the eight read pages, and bgn_reg holds 15 fakeregfile_128x64 macros (4,128 um2) for the five copies of the code table.
 
-Before the page register and without it, the worst path of bgn_cmd started at ``hdd_pg_rd_addr``, found the page and column, and ran through the collision compare of the macro wrapper into the write address of a page macro (+272.9 ps in 232 s, 197,500 cells). With the register and without the buffer on the page RAMs, the unit has 124,786 cells and its worst path is a flip-flop with 146 loads that holds its value through its own enable select, where the unbuffered load takes 1,260 ps. The run time of 1,320 s reflects the load of the machine. Note that ABC does not see the load of a macro pin, so a net that drives many macro pins stays unbuffered until placement. The worst path of bgn_reg runs from the status of a completion in the statistics event stage through the saturating add of its counter.
+Before the page register and without it, the worst path of bgn_cmd started at ``hdd_pg_rd_addr``, found the page and column, and ran through the collision compare of the macro wrapper into the write address of a page macro (+272.9 ps in 232 s, 197,500 cells). With the register and without the buffer on the page RAMs, the unit has 124,786 cells and its worst path is a flip-flop with 146 loads that holds its value through its own enable select, where the unbuffered load takes 1,260 ps. The run time of 1,320 s reflects the load of the machine. Note that ABC does not see the load of a macro pin, so a net that drives many macro pins stays unbuffered until placement. The worst path of bgn_reg now ends at the host copy of the code table, which keeps its collision buffer. Before the client copies lost theirs it ran from the status of a completion in the statistics event stage through the saturating add of its counter (+1,216.0 ps, 23,319 cells).
 
 Whole instance
 --------------
