@@ -19,3 +19,17 @@ set_input_delay -min $bgn_input_delay_min -clock clk $inputs
 # OUTPUTS
 set_output_delay -max $bgn_output_delay_max -clock clk [all_outputs]
 set_output_delay -min $bgn_output_delay_min -clock clk [all_outputs]
+
+# LANE PORTS
+# A lane takes the shares of its port groups, as in the whole-instance synthesis
+foreach port [concat $inputs [all_outputs]] {
+  set group [bgn_lane_port_group $::env(DESIGN_NAME) [get_full_name $port]]
+  if {$group eq ""} {
+    continue
+  }
+  if {[get_property $port direction] eq "input"} {
+    set_input_delay -max [bgn_lane_drive_ps $group input] -clock clk $port
+  } else {
+    set_output_delay -max [expr {$bgn_clock_ps - [bgn_lane_drive_ps $group output]}] -clock clk $port
+  }
+}
