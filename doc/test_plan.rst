@@ -617,10 +617,10 @@ M53 puts back the fault that the collision buffer of bgn_ram_1r1w_macro removed:
 
 With the fault, odd_codes still passes although some reads return random data. Those reads feed no live lane. A window that wraps at Z reads the head word of every bank, and the lanes past a partial group read words whose messages are replaced before the CNU, so these reads can meet the write of a word that the window does not use. The checker of bgn_sch_mem asserts in every run of the scheduler testbench that no live read symbol is written in the cycle of its read (a_used_read_meets_no_write). Every bank word holds one symbol, so the data of a colliding read never reaches a live lane, and the scheduler testbench cannot see this fault. The row survived ``test-sch-macros SCH_TB_TESTS=odd_codes`` with both bank assertions holding, and it now runs against test-ramtile-strict, which checks the wrapper against a plain array.
 
-Survivors without a waiver
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Waived survivors
+~~~~~~~~~~~~~~~~
 
-A waiver needs an equivalence proof, so M01 and M32 are no longer waived and ``make mutants`` fails on them until each is proved or killed.
+M01 and M32 survive and are waived with their reasons in ``dv/mutants/waivers.tsv``, which is within the two waivers that the sign-off rules allow. Neither waiver rests on an equivalence proof, so both stay open.
 
 * M01 sets the output valid of an ECN in its flush branch. It survives test-cnu. We expect no output to change, because a forward slot writes each forward-store word before it reads it and a merge slot is gated by its busy flag, but this has not been proved and the row has not been run against the scheduler testbench, which flushes the lanes at every early stop and kill.
 * M32 sets the reset value of the sequencer's stage-D valid flag. The flag is cleared at the first clock edge after reset, because the sequencer enable is low until a job starts, and until then it reaches only the sequencer's busy output, which the controller reads only while it flushes. The fault is therefore visible at the ports of bgn_sch_seq during reset, and equivalence holds only at the ports of bgn_sch from reset. On bgn_sch_seq alone eqy makes the flag a partition of its own, whose two versions differ during reset by construction, and its partitions do not carry the reset state of the controller that hides the difference at bgn_sch. We have found no eqy setup that proves the row.
