@@ -286,8 +286,10 @@ module bgn_sch_mem_chk (
     input wire       clk,
     input wire       rst_n,
     input wire [7:0] mem_z,
+    input wire       mem_rd_pre_valid,
+    input wire [5:0] mem_rd_pre_col,
+    input wire [7:0] mem_rd_pre_base,
     input wire       mem_rd_en,
-    input wire [5:0] mem_rd_col,
     input wire [7:0] mem_rd_base,
     input wire [4:0] mem_rd_live,
     input wire       mem_wr_pre_valid,
@@ -323,6 +325,24 @@ module bgn_sch_mem_chk (
   a_write_after_request :
   assert property (@(posedge clk) disable iff (checks_off) mem_wr_en |-> wr_pre_q);
 
+  // READ OF THIS CYCLE
+  // The banks also take their read addresses from the request of the cycle before.
+  logic rd_pre_q;
+  logic [5:0] rd_col_q;
+  logic [7:0] rd_base_q;
+
+  always_ff @(posedge clk) begin
+    rd_pre_q <= mem_rd_pre_valid;
+    if (mem_rd_pre_valid) begin
+      rd_col_q  <= mem_rd_pre_col;
+      rd_base_q <= mem_rd_pre_base;
+    end
+  end
+
+  a_read_after_request :
+  assert property (@(posedge clk) disable iff (checks_off)
+    mem_rd_en |-> rd_pre_q && rd_base_q == mem_rd_base);
+
   // USED READ OF A WORD BEING WRITTEN
   // Every bank word holds one symbol, so a colliding macro read can only reach a
   // live lane if a live read symbol is also a live written symbol of the column.
@@ -332,7 +352,7 @@ module bgn_sch_mem_chk (
 
   always_comb begin
     used_collision = 1'b0;
-    if (mem_rd_en && mem_wr_en && mem_z != 8'd0 && mem_rd_col == wr_col_q) begin
+    if (mem_rd_en && mem_wr_en && mem_z != 8'd0 && rd_col_q == wr_col_q) begin
       for (int rd_lane = 0; rd_lane < LANES; rd_lane++) begin
         for (int wr_lane = 0; wr_lane < LANES; wr_lane++) begin
           if (rd_lane < int'(mem_rd_live) && wr_lane < int'(wr_live_q) &&
@@ -354,8 +374,10 @@ bind bgn_sch_mem bgn_sch_mem_chk u_bgn_sch_mem_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .mem_z           (mem_z),
+    .mem_rd_pre_valid(mem_rd_pre_valid),
+    .mem_rd_pre_col  (mem_rd_pre_col),
+    .mem_rd_pre_base (mem_rd_pre_base),
     .mem_rd_en       (mem_rd_en),
-    .mem_rd_col      (mem_rd_col),
     .mem_rd_base     (mem_rd_base),
     .mem_rd_live     (mem_rd_live),
     .mem_wr_pre_valid(mem_wr_pre_valid),
