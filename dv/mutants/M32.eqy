@@ -1,9 +1,10 @@
 # The controller, the sequencer, the read pipeline and the write-back are flattened
-# into bgn_sch. The other units are black boxes, so their inputs are proved equal
-# and their outputs taken as equal. The read pipeline and the write-back stay in,
-# because a black-box pin on the run flag would cut the flag off from the state.
+# into bgn_sch. The other units, the queues and the write-back store are black
+# boxes, so their inputs are proved equal and their outputs taken as equal. The
+# read pipeline and the write-back stay in, because a black-box pin on the run
+# flag would cut the flag off from the controller state.
 [gold]
-read_slang -Irtl/include -f rtl/common/common.f -f rtl/sch/sch.f --top bgn_sch --blackboxed-module bgn_sch_v2c --blackboxed-module bgn_sch_mem --blackboxed-module bgn_sch_vnu --blackboxed-module bgn_sch_syn --blackboxed-module bgn_sch_slot
+read_slang -Irtl/include -f rtl/common/common.f -f rtl/sch/sch.f --top bgn_sch --blackboxed-module bgn_sch_v2c --blackboxed-module bgn_sch_mem --blackboxed-module bgn_sch_vnu --blackboxed-module bgn_sch_syn --blackboxed-module bgn_sch_slot --blackboxed-module bgn_sch_queue --blackboxed-module bgn_ram_1r1w
 hierarchy -top bgn_sch
 proc
 flatten
@@ -11,7 +12,7 @@ memory_map
 opt_clean
 
 [gate]
-read_slang -Imutant/rtl/include -f mutant/rtl/common/common.f -f mutant/rtl/sch/sch.f --top bgn_sch --blackboxed-module bgn_sch_v2c --blackboxed-module bgn_sch_mem --blackboxed-module bgn_sch_vnu --blackboxed-module bgn_sch_syn --blackboxed-module bgn_sch_slot
+read_slang -Imutant/rtl/include -f mutant/rtl/common/common.f -f mutant/rtl/sch/sch.f --top bgn_sch --blackboxed-module bgn_sch_v2c --blackboxed-module bgn_sch_mem --blackboxed-module bgn_sch_vnu --blackboxed-module bgn_sch_syn --blackboxed-module bgn_sch_slot --blackboxed-module bgn_sch_queue --blackboxed-module bgn_ram_1r1w
 hierarchy -top bgn_sch
 proc
 flatten
