@@ -168,6 +168,33 @@ Accuracy target
 
 ``make fer`` compares the bit-exact and float EMS decoders (message length 16, 8 iterations) on BPSK/AWGN and on the NAND soft-read model. It first runs a grid of points with ``FER_SEARCH`` frames (default 300), takes the bracket from the last point where both decoders lie above a FER of 1e-2 to the first point where both lie below, runs the bracket with ``FER_FRAMES`` frames (default 5,000) and widens it by a grid point when the full runs do not bracket both crossings. It then prints the crossing of each decoder by log-linear interpolation and the gap. For the NAND model the gap is given in dB of the cell-voltage sigma (20 log10 of the sigma ratio). ``FER_THREADS`` sets the threads (default every core).
 
-The requirement is a gap of at most 0.1 dB on each channel with 5,000 frames per point. It is not established for the new arithmetic. A run with the bracket given directly (``make fer FER_THREADS=3 FER_SEARCH=0 FER_AWGN_POINTS="4.575 4.675" FER_NAND_POINTS="0.0762 0.0742"``) was started on the shared machine and was stopped before its first point had finished, after about 25 CPU minutes. We estimate one AWGN point of 5,000 frames for both decoders at about 40 CPU minutes.
+The requirement is a gap of at most 0.1 dB on each channel with 5,000 frames per point. The run below (``make fer FER_THREADS=5``, default points and frame counts) meets it on both channels. The bit-exact decoder crosses FER 1e-2 at a worse channel than float on both, so the gap is negative. It took about 70 minutes of wall time on the shared machine.
+
+BPSK over AWGN:
+
+======  =======================  =======================  ===========================
+Eb/N0   bit-exact frame errors   float frame errors       iterations (bit-exact, float)
+======  =======================  =======================  ===========================
+4.50    79 / 300                 88 / 300                 6.62, 6.66
+4.55    26 / 300                 39 / 300                 5.96, 5.99
+4.60    100 / 5,000              165 / 5,000              5.09, 5.18
+4.65    19 / 5,000               41 / 5,000               4.52, 4.58
+======  =======================  =======================  ===========================
+
+FER 1e-2 is crossed at 4.621 dB (bit-exact) and 4.643 dB (float), a gap of -0.022 dB.
+
+NAND soft reads (cell sigma):
+
+======  =======================  =======================  ===========================
+sigma   bit-exact frame errors   float frame errors       iterations (bit-exact, float)
+======  =======================  =======================  ===========================
+0.0780  220 / 300                226 / 300                7.63, 7.62
+0.0770  79 / 300                 91 / 300                 6.41, 6.52
+0.0760  188 / 5,000              302 / 5,000              4.80, 4.90
+0.0750  16 / 5,000               43 / 5,000               3.81, 3.85
+0.0740  5 / 5,000                15 / 5,000               3.19, 3.19
+======  =======================  =======================  ===========================
+
+FER 1e-2 is crossed at sigma 0.0755 (bit-exact) and 0.0751 (float), a gap of -0.044 dB.
 
 The figures of the earlier arithmetic (AWGN 4.6 dB at 5,000 frames: 416 bit-exact frame errors against 165 for float) no longer apply.
