@@ -101,7 +101,7 @@ posterior cost  7      127
 c2v increment   4      15
 ==============  =====  ===============================
 
-``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB, and the chosen and wider widths at 4.6 dB, each until 50 frame errors. On a shared machine only the first five rows at 4.5 dB finished before the run was stopped, 1,000 frames each on the same frames:
+``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB, and the chosen and wider widths at 4.6 dB, each until 50 frame errors. A second run finished every row at 4.5 dB, 1,000 frames each on the same frames, and was stopped before the 4.6 dB rows to free the machine:
 
 ==============================  ============  ==========  ==========
 setting                         frame errors  SER         iterations
@@ -112,12 +112,17 @@ inc 5, cost 7, post 7, llr 6    335 / 1000    2.80e-03    6.87
 inc 4, cost 8, post 7, llr 6    248 / 1000    2.00e-03    6.69
 inc 4, cost 7, post 8, llr 6    248 / 1000    2.00e-03    6.69
 inc 4, cost 7, post 7, llr 7    98 / 1000     4.75e-04    6.04
+inc 3, cost 7, post 7, llr 6    109 / 1000    5.36e-04    6.11
+inc 2, cost 7, post 7, llr 6    287 / 1000    4.76e-04    6.72
+inc 4, cost 6, post 7, llr 6    248 / 1000    2.00e-03    6.69
 ==============================  ============  ==========  ==========
 
 * A wider cost or posterior changes no frame. The posterior clamp does not act at this point.
 * A 7-bit LLR (four steps per nat) gains a great deal, because the input is then quantized more finely. It is not a change of the message arithmetic, and the die table stays 6 bits wide.
 * A 5-bit increment loses 87 more frames than the 4-bit one, outside the 95% band (about 2.7 points either side). Widening the increment therefore hurts. The cap of 15 acts as a scaling of the check messages against the channel, which helps min-sum, and a cap of 31 removes most of it. The chosen width is kept, and the rule that one bit more never hurts does not hold for the increment.
-* 4.5 dB lies near a FER of 2.5e-1 rather than 1e-1, and the point near 1e-2 (4.6 dB) and the narrower settings did not run.
+* A 3-bit increment (cap 7) decodes far better than the chosen 4 bits at this point (109 against 248), and a 2-bit one worse again. Within the cap the increment width sets the scaling of the check messages, so the best width depends on the table scale. We keep 4 bits because a cap of 7 flattens every c2v step above 7 and loses the hard-input decodes at magnitude 24 (see the hard-input sweep of the earlier arithmetic). A scale that does not depend on the increment width, applied where the c2v meets the posterior, would separate the two and is not built.
+* A narrower cost (6 bits) changes no frame either.
+* 4.5 dB lies near a FER of 2.5e-1 rather than 1e-1, and the point near 1e-2 (4.6 dB) did not run, so widening is shown at one point only.
 
 Hard-input table magnitude
 --------------------------
