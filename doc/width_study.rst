@@ -120,7 +120,7 @@ inc 4, cost 6, post 7, llr 6    248 / 1000    2.00e-03    6.69
 * A wider cost or posterior changes no frame. The posterior clamp does not act at this point.
 * A 7-bit LLR (four steps per nat) gains a great deal, because the input is then quantized more finely. It is not a change of the message arithmetic, and the die table stays 6 bits wide.
 * A 5-bit increment loses 87 more frames than the 4-bit one, outside the 95% band (about 2.7 points either side). Widening the increment therefore hurts. The cap of 15 acts as a scaling of the check messages against the channel, which helps min-sum, and a cap of 31 removes most of it. The chosen width is kept, and the rule that one bit more never hurts does not hold for the increment.
-* A 3-bit increment (cap 7) decodes far better than the chosen 4 bits at this point (109 against 248), and a 2-bit one worse again. Within the cap the increment width sets the scaling of the check messages, so the best width depends on the table scale. We keep 4 bits because a cap of 7 flattens every c2v step above 7 and loses the hard-input decodes at magnitude 24 (see the hard-input sweep of the earlier arithmetic). A scale that does not depend on the increment width, applied where the c2v meets the posterior, would separate the two and is not built.
+* A 3-bit increment (cap 7) decodes far better than the chosen 4 bits at this point (109 against 248), and a 2-bit one worse again. Within the cap the increment width sets the scaling of the check messages, so the best width depends on the table scale. We keep 4 bits because a cap of 7 flattens every c2v step above 7 and should lose the hard-input decodes at magnitude 24, as traced above (not measured with the new fill rule). A scale that does not depend on the increment width, applied where the c2v meets the posterior, would separate the two and is not built.
 * A narrower cost (6 bits) changes no frame either.
 * 4.5 dB lies near a FER of 2.5e-1 rather than 1e-1, and the point near 1e-2 (4.6 dB) did not run, so widening is shown at one point only.
 
