@@ -54,7 +54,7 @@ Plan review
      - QREQn falls in the cycle a header is accepted. The accept logic saw an empty tracker and stopped the instance with a live tag.
      - high
      - The command port closes at the next header boundary and the accept is decided a cycle later on registered state, denied if a header was taken or TVALID is high.
-     - Bound checker of the power unit and the top-level directed test qchannel_header (make test-top), which lets QREQn fall with a header offered. SymbiYosys proof not built yet.
+     - Bound checker of the power unit and the top-level directed test qchannel_header (make test-top), which lets QREQn fall with a header offered. SymbiYosys proves the accept rule on the power unit (make prove).
    * - 9
      - User data is the 4,096-byte sector, so 250 MB/s needs 6,553 cycles per codeword, and an exposed layer turnaround gives 6,860.
      - high
