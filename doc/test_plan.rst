@@ -210,7 +210,7 @@ pwr-cover      ``bgn_pwr_fv``               smtbmc, yices           up to 24, al
 
 The target fails unless every run ends in a pass, so a counterexample, an undecided induction or an unreached cover fails it. Logs go to ``build/formal/``. ``make prove`` takes about 40 s of wall time, most of it the tracker's base case, and 36 s with ``-j2``.
 
-With the new checker assertions bound, ``make test-top`` passed 25 of 25 tests on the final RTL. Of ``make test-top-random``, only seed_abort_rain has run to the end with them, and passed. The other five random seeds and ``make perf-power`` have not been run to the end with these assertions.
+With the new checker assertions bound, ``make test-top``, ``make test-top-random`` (its two CI seeds), ``make test-top-soft``, ``make perf-power`` and ``make perf-soft`` pass on the release RTL. Of the seeds that moved to ``make regress``, only seed_abort_rain has run with these assertions, and passed.
 
 As a check that the proofs can fail, the mutant rows of the two units were applied to copies by hand and run through the proofs. M13 and M16 of the tracker fail ``a_kill_only_active`` and ``a_kill_rises_owed`` in the base case, M29 fails ``a_stopped_quiet`` and ``a_stopped_no_token``, and M30 fails ``a_active_follows``. M15, which breaks the deadline arithmetic, passes the tracker proof, as expected from what that proof leaves out (see below).
 
