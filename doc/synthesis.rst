@@ -153,7 +153,7 @@ syn/pnr/constraint.sdc reads the port budgets of syn/port_budgets.tcl and applie
 
 * a 2,500 ps clock on ``clk``, ideal until CTS and propagated after it,
 * on every input, ``rst_n`` included, a maximum delay of the driving side's share (1,250 ps) and a minimum delay of 0 ps,
-* on every output, a maximum delay of the receiving side's share (1,250 ps) and a minimum delay of 0 ps.
+* on every output, a maximum delay of the receiving side's share (1,250 ps) and a minimum delay of 0 ps,
 * on a lane's ports, the maximum delays of their port groups in syn/port_budgets.tcl instead, as in the whole-instance synthesis.
 
 The units receive the reset already synchronized in bgn_top, so ``rst_n`` is an ordinary budgeted input here. It is buffered by the placement repair, and the recovery and removal checks of every asynchronous set and reset pin are part of the setup and hold figures. The SDC has no timing exception.
