@@ -68,8 +68,8 @@ Plan review
    * - 11
      - c2v messages were stored with all 16 entries per edge (2.74 Mbit), not in the required compressed form.
      - medium
-     - Per-check records of 16 symbols and 15 saturating 3-bit cost increments (141 bits). The model uses the same format bit for bit.
-     - Model test test_ems_check, compression round trips (make test-model). The width study (make widths) is run by hand, outside CI and make regress.
+     - Per-check records of 16 symbols and 15 saturating cost increments of ``BGN_INC_W`` bits (4 bits, 156 bits a record). A repeated symbol (the compaction fill) gets a zero increment. The model uses the same format bit for bit.
+     - Model test test_ems_check, compression round trips (make test-model). The variable-node unit test (make test-sch-vnu) checks the compressor against the model, and test-sch and test-top-soft compare every soft decode with the model. The width study (make widths) is run by hand, outside CI and make regress.
 
 Second review
 -------------
@@ -101,5 +101,5 @@ Second review
    * - 15
      - The loader accepted only multiples of 16 for Z, 11 of the 161 sizes the requirements allow, and the soft engine's banking could not serve a wrapping window of any other size.
      - medium
-     - Every Z from 32 to 192 is legal. The fast path, the command unit and the output path handle any Z. The soft engine will mask the unused lanes of the last group, split a wrapping window that hits a bank twice into two slots, and track three source groups in its scoreboard.
+     - Every Z from 32 to 192 is legal. The fast path, the command unit and the output path handle any Z. The soft engine masks the unused lanes of the last group, keeps row 0 of every posterior bank apart so that a wrapping window is read and written in one slot, takes two slot writes for such a window in the soft slots, and tracks three source groups in its scoreboard.
      - Top-level directed test odd_z (make test-top), and soft decodes on Z = 100 and Z = 37 with 4 to 36 columns in soft_odd_codes (make test-top-soft).
