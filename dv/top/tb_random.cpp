@@ -245,6 +245,7 @@ static std::vector<TestInfo> build() {
   register_random(tests);
   register_soft(tests);
   register_power(tests);
+  register_closure(tests);
   return tests;
 }
 

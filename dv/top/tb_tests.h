@@ -18,6 +18,7 @@ void register_directed(std::vector<TestInfo>& tests);
 void register_random(std::vector<TestInfo>& tests);
 void register_soft(std::vector<TestInfo>& tests);
 void register_power(std::vector<TestInfo>& tests);
+void register_closure(std::vector<TestInfo>& tests);
 
 // SHARED STIMULUS
 void setup_default(Env& env, bool early_stop_disable);

@@ -1,0 +1,444 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+#include <string>
+
+#include "tb_tests.h"
+
+namespace tb {
+
+static void expect_status(Env& env, int id, int status, const char* what) {
+  const Job& job = env.sb.job(id);
+  if (job.state != Job::kDone || job.status_seen != status) {
+    char text[160];
+    std::snprintf(text, sizeof text, "%s: job %d completed %s, expected %s", what, id,
+                  job.state == Job::kDone ? status_name(job.status_seen) : "nothing", status_name(status));
+    env.fail(text);
+  }
+}
+
+static void expect_cover(Env& env, const char* bin, const char* why) {
+  const auto found = env.coverage.bins().find(bin);
+  if (found == env.coverage.bins().end() || !found->second)
+    env.fail(std::string("cover bin ") + bin + " not reached: " + why);
+}
+
+// Draws words at error rates spread evenly in log from ber_low to ber_high until the model's
+// result is the wanted one, then queues the word.
+static int wanted_job(Env& env, int code, bool soft, int die, double ber_low, double ber_high, double weak,
+                      const std::function<bool(const bgn::Result&)>& wanted, const char* what) {
+  int seen[12] = {};
+  for (int attempt = 0; attempt < 300; ++attempt) {
+    const auto sent = env.codeword_plane(code, env.random_sector(code));
+    auto hard = sent;
+    Channel channel;
+    if (ber_low > 0.0)
+      channel.ber = std::exp(std::uniform_real_distribution<double>(std::log(ber_low), std::log(ber_high))(env.rng));
+    env.apply_channel(code, hard, channel);
+    std::vector<uint8_t> soft_a, soft_b;
+    if (soft) env.make_soft_planes(code, sent, hard, weak, soft_a, soft_b);
+    bgn::Result expect = bgn::decode_job(env.code(code), env.regs, soft, hard, soft ? &soft_a : nullptr,
+                                         soft ? &soft_b : nullptr, env.soft_engine, die);
+    if (wanted(expect))
+      return env.decode_job_known(code, env.take_tag(), soft, std::move(hard), std::move(soft_a), std::move(soft_b),
+                                  die, std::move(expect));
+    ++seen[expect.status % 12];
+  }
+  std::string counts;
+  for (int status = 0; status < 12; ++status)
+    if (seen[status]) counts += std::string(" ") + status_name(status) + " " + std::to_string(seen[status]);
+  env.fail(std::string("no word found for ") + what + ", the model gave" + counts);
+}
+
+static bool decoded_soft(const bgn::Result& r) { return r.status == bgn::kStOkSoft && r.path == bgn::kPathSoft && r.iterations > 0; }
+static bool decoded_fast(const bgn::Result& r) { return r.status == bgn::kStOkFast && r.iterations > 0; }
+
+static void need_encoder(Env& env) {
+  if (!env.encoder) env.fail("the encoder is not in this build");
+}
+
+static void need_soft_engine(Env& env) {
+  if (!env.soft_engine) env.fail("the soft engine is not in this build");
+}
+
+// ENCODE JOBS STOPPED BEFORE THEIR READS
+// The first encode job's read address is held off, so no job behind it can issue a read. One job
+// of the line is stopped there, by an abort or by its cycle limit, and must complete once, with no
+// read and no frame. The others encode normally once the reads flow again, and so does a job on
+// another tag.
+enum class Stop { kHeader, kApb, kLimit };
+
+// Returns what the stopped job did against the rule, empty when it kept it
+static std::string stop_in_line(Env& env, int length, int target, Stop how, int delay) {
+  env.dram.config.ar_ready = 0.0;
+  const uint64_t bursts = env.dram.read_bursts;
+  std::vector<int> line;
+  line.push_back(env.encode_job(0, env.take_tag()));
+  env.run_until([&] { return env.sb.job(line[0]).state == Job::kActive && env.top->m_axi_arvalid; }, 4000,
+                "the first encode job's read address");
+  for (int k = 1; k < length; ++k) {
+    if (k == target && how == Stop::kLimit) env.set_cycle_limit(static_cast<uint32_t>(delay));
+    line.push_back(env.encode_job(0, env.take_tag()));
+    env.run_until([&] { return env.sb.job(line[k]).state == Job::kActive; }, 4000, "the encode header");
+    if (k == target && how == Stop::kLimit) env.set_cycle_limit(0);
+  }
+  // The scoreboard's job list grows with every frame, so the stopped job is looked up by its id
+  const int id = line[target];
+  const int tag = env.sb.job(id).tag;
+  env.sb.job(id).must_abort = how != Stop::kLimit;
+  env.sb.job(id).must_timeout = how == Stop::kLimit;
+  if (how != Stop::kLimit) {
+    env.run_until([&] { return env.cycle() >= env.sb.job(id).accept_cycle + delay; }, 4000, "the abort point");
+    if (how == Stop::kHeader) env.abort_header(tag);
+    if (how == Stop::kApb) env.apb_abort(tag);
+  }
+  env.run(delay + 300);
+  if (env.dram.read_bursts != bursts) env.fail("a read burst was accepted while ARREADY was held low");
+  env.dram.config.ar_ready = 1.0;
+  for (int job_id : line) env.wait_job(job_id);
+
+  expect_status(env, id, how == Stop::kLimit ? bgn::kStTimeout : bgn::kStAborted, "stopped encode job");
+  for (int other_id : line)
+    if (other_id != id) expect_status(env, other_id, bgn::kStOkEncode, "encode job beside the stopped one");
+  const int reuse = env.encode_job(0, tag);
+  const int other = env.encode_job(0, env.take_tag());
+  env.wait_job(reuse);
+  env.wait_job(other);
+  expect_status(env, reuse, bgn::kStOkEncode, "encode job on the stopped tag");
+  expect_status(env, other, bgn::kStOkEncode, "encode job on another tag");
+
+  const Job& stopped = env.sb.job(id);
+  if (!stopped.reads_issued && !stopped.enc_frame) return "";
+  char text[160];
+  std::snprintf(text, sizeof text, "job %d of %d stopped %d edges after its header with no read on the port: %d read bursts, %s",
+                target + 1, length, delay, stopped.reads_issued,
+                stopped.enc_frame ? (stopped.enc_bad ? "bad frame" : "good frame") : "no frame");
+  return text;
+}
+
+// The last of six, beyond the jobs that the encoder takes in ahead of the held one
+static void test_encode_stop_queued(Env& env) {
+  need_encoder(env);
+  setup_default(env, false);
+  for (Stop how : {Stop::kHeader, Stop::kApb, Stop::kLimit}) {
+    const std::string broken = stop_in_line(env, 6, 5, how, 64);
+    if (!broken.empty()) env.fail(broken);
+  }
+  env.finish();
+  expect_cover(env, "stop.timeout.encode.before_read", "no read issued before the limit");
+  env.check_statistics();
+}
+
+// The second job, which the encoder may have taken in, stopped from 0 to 300 edges after its header
+static void stop_taken_in(Env& env, Stop how) {
+  need_encoder(env);
+  setup_default(env, false);
+  std::string broken;
+  int count = 0, tries = 0;
+  for (int delay = how == Stop::kLimit ? 1 : 0; delay <= 300; delay += 20, ++tries) {
+    const std::string result = stop_in_line(env, 2, 1, how, delay);
+    if (!result.empty()) {
+      env.note(result);
+      if (!count++) broken = result;
+    }
+  }
+  env.finish();
+  env.check_statistics();
+  if (count) env.fail(std::to_string(count) + " of " + std::to_string(tries) + " stops broke the rule, first: " + broken);
+}
+
+static void test_encode_abort_taken_in(Env& env) { stop_taken_in(env, Stop::kHeader); }
+static void test_encode_timeout_taken_in(Env& env) { stop_taken_in(env, Stop::kLimit); }
+
+// ENCODE JOB STOPPED LATE, READ ERRORS AND A WIDE CODE
+static void test_encode_stop_late(Env& env) {
+  need_encoder(env);
+  setup_default(env, false);
+  const auto& code = bgn::default_code();
+  const int frame_beats = (code.n() * 6 + 255) / 256;
+
+  // Aborted while reading slow read data: a full frame marked bad, then ABORTED
+  env.dram.config.r_latency_max = 200;
+  env.dram.config.r_gap = 0.8;
+  for (int by_apb = 0; by_apb < 2; ++by_apb) {
+    const int id = env.encode_job(0, env.take_tag());
+    env.run_until([&] { return env.sb.job(id).reads_issued > 0; }, 4000, "the first read burst");
+    env.run(env.uniform(5, 60));
+    if (by_apb)
+      env.apb_abort(env.sb.job(id).tag);
+    else
+      env.abort_header(env.sb.job(id).tag);
+    env.sb.job(id).must_abort = true;
+    env.wait_job(id);
+    if (!env.sb.job(id).enc_frame || !env.sb.job(id).enc_bad) env.fail("aborted encode job sent no bad frame");
+  }
+  env.dram.config.r_latency_max = 0;
+  env.dram.config.r_gap = 0.0;
+
+  // Abort with the last beat already offered: the frame stays good and the job completes OK_ENCODE
+  uint64_t beats_taken = 0;
+  env.monitors.push_back([&] {
+    if (env.top->m_enc_tvalid && env.top->m_enc_tready && ++beats_taken == static_cast<uint64_t>(frame_beats) - 1)
+      env.enc.ready_chance = 0.0;
+  });
+  const int last = env.encode_job(0, env.take_tag());
+  env.run_until([&] { return env.top->m_enc_tvalid && env.top->m_enc_tlast; }, 4000, "the last encoder beat");
+  env.abort_header(env.sb.job(last).tag);
+  env.run_until([&] { return env.cmd.idle(); }, 200, "the abort header");
+  env.run(30);
+  if (env.sb.job(last).state == Job::kDone) env.fail("encode job completed before its last beat was taken");
+  env.enc.ready_chance = 1.0;
+  env.wait_job(last);
+  env.monitors.clear();
+  expect_status(env, last, bgn::kStOkEncode, "abort with the last beat offered");
+  if (env.sb.job(last).enc_bad) env.fail("frame marked bad by an abort that came after its last beat");
+
+  // DECERR on a read, then a 36-column code
+  const int bad = env.encode_job(0, env.take_tag());
+  env.dram.inject_read_error(env.sb.job(bad).buffer + 2048, 3);
+  env.load_code(1, random_code(env, 36, 150, true));
+  const int wide = env.encode_job(1, env.take_tag());
+  const int clean = env.encode_job(0, env.take_tag());
+  env.finish();
+  expect_status(env, bad, bgn::kStDmaError, "encode job with a DECERR read");
+  if (!env.sb.job(bad).enc_bad) env.fail("DECERR read did not mark the frame bad");
+  expect_status(env, wide, bgn::kStOkEncode, "encode job on 36 columns");
+  expect_status(env, clean, bgn::kStOkEncode, "encode job after the error");
+  env.check_statistics();
+}
+
+// DIE TABLE ENTRY OF -32 IN A SOFT DECODE
+// The strong-one levels are written as -32, which is stored as -31 and is the largest cost a read
+// bit can give. Soft jobs read through them must match the model bit for bit.
+static void test_soft_table_floor(Env& env) {
+  need_soft_engine(env);
+  setup_default(env, false);
+  const int die = 6;
+  static const int8_t kFloor[10] = {31, 12, 6, 2, -32, -32, -6, -2, 10, -10};
+  env.load_llr_table(die, kFloor);
+  for (int k : {4, 5}) {
+    const uint32_t stored = env.read_reg(llr_reg(die, k));
+    if (stored != 0x21) {
+      char text[96];
+      std::snprintf(text, sizeof text, "LLR entry %d written as -32 reads 0x%02x, expected 0x21", k, stored);
+      env.fail(text);
+    }
+  }
+  if (env.regs.llr[die][4] != -31) env.fail("the model table does not hold -31");
+
+  std::vector<int> ids;
+  ids.push_back(wanted_job(env, 0, true, die, 0.001, 0.003, 0.1, decoded_soft, "a soft decode with the -32 table"));
+  ids.push_back(wanted_job(env, 0, true, die, 0.0012, 0.002, 0.15, decoded_soft, "a soft decode with the -32 table"));
+  ids.push_back(wanted_job(env, 0, true, die, 0.0, 0.0, 0.1,
+                           [](const bgn::Result& r) { return r.status == bgn::kStOkSoft && r.iterations == 0; },
+                           "a clean soft word"));
+  env.finish();
+
+  // Every word must have read bits through the -31 entries
+  for (int id : ids) {
+    const Job& job = env.sb.job(id);
+    const auto llrs = bgn::job_bit_llrs(env.code(0), env.regs, die, true, job.hard, &job.soft_a, &job.soft_b);
+    int strongest = 0;
+    for (const auto& symbol : llrs)
+      for (int8_t bit : symbol) strongest += bit == -31;
+    if (!strongest) env.fail("no bit of a soft word read through the -31 entries");
+    expect_status(env, id, bgn::kStOkSoft, "soft job on the -32 table");
+  }
+  env.check_statistics();
+}
+
+// FULL PARITY BLOCK WITH LOOP SHIFT 0
+// With d = 0 the parity loop has length 1, so the block is invertible exactly when g is not 1.
+static bgn::Code loop_zero_code(Env& env, int nb, int z, bool invertible) {
+  bgn::Code code = random_code(env, nb, z, true);
+  bgn::Entry& a = code.e[0][nb - 2];
+  bgn::Entry& b = code.e[0][nb - 1];
+  const bgn::Entry& c = code.e[1][nb - 2];
+  const bgn::Entry& e = code.e[1][nb - 1];
+  b.shift = static_cast<uint16_t>(((a.shift + e.shift - c.shift) % z + z) % z);
+  for (int coef = env.uniform(1, 63), tries = 0; tries < 63; coef = coef % 63 + 1, ++tries) {
+    b.coef = static_cast<uint8_t>(coef);
+    if ((bgn::parity_loop(code).g != 1) == invertible) break;
+  }
+  const bgn::ParityLoop loop = bgn::parity_loop(code);
+  if (loop.d != 0 || loop.length != 1 || (loop.g != 1) != invertible)
+    env.fail("could not build a full-parity code with d = 0");
+  const int want = invertible ? bgn::kLoadOk : bgn::kLoadNotInvertible;
+  if (bgn::check_code_reason(code) != want) env.fail("the model's loader rules disagree with the d = 0 code");
+  return code;
+}
+
+static void test_full_parity_loop_zero(Env& env) {
+  need_soft_engine(env);
+  need_encoder(env);
+  setup_default(env, false);
+  static const int8_t kGraded[10] = {24, 12, 6, 2, -24, -12, -6, -2, 10, -10};
+  const int die = 2;
+  env.load_llr_table(die, kGraded);
+
+  // The loader refuses g = 1 and accepts the others, and CODE_ERROR follows a refused code
+  if (env.load_code(3, loop_zero_code(env, 6, 64, false)) != bgn::kLoadNotInvertible)
+    env.fail("a d = 0 code with g = 1 was not refused as not invertible");
+  const int refused = env.raw_header(kOpEncode, env.take_tag(), 3, 0);
+  env.load_code(1, loop_zero_code(env, 8, 64, true));
+  env.load_code(2, loop_zero_code(env, 5, 45, true));
+
+  std::vector<int> encodes;
+  for (int c = 1; c <= 2; ++c) {
+    encodes.push_back(env.encode_job(c, env.take_tag()));
+    encodes.push_back(env.encode_job(c, env.take_tag()));
+    wanted_job(env, c, false, 0, 0.001, 0.006, 0.0, decoded_fast, "a fast decode on the d = 0 code");
+    wanted_job(env, c, true, die, 0.003, 0.03, 0.1, decoded_soft, "a soft decode on the d = 0 code");
+    wanted_job(env, c, false, 0, 0.002, 0.02, 0.0,
+               [](const bgn::Result& r) { return r.status == bgn::kStOkSoft && r.path == bgn::kPathSoft; },
+               "a fallback on the d = 0 code");
+  }
+  env.finish();
+  expect_status(env, refused, bgn::kStCodeError, "encode job on the refused code");
+
+  // H c = 0 on every frame, which the scoreboard found equal to the model's codeword
+  for (int id : encodes) {
+    const Job& job = env.sb.job(id);
+    expect_status(env, id, bgn::kStOkEncode, "encode job on the d = 0 code");
+    if (!job.enc_frame || job.enc_bad) env.fail("encode job on the d = 0 code sent no good frame");
+    const bgn::Code& code = env.code(job.code);
+    const auto symbols = bgn::plane_to_symbols(code, job.enc_plane);
+    if (!bgn::is_codeword(code, symbols)) env.fail("encoded word fails H c = 0");
+    auto data = bgn::symbols_to_data(code, symbols);
+    if (!bgn::data_crc_ok(data) || !std::equal(job.sector.begin(), job.sector.end(), data.begin()))
+      env.fail("encoded word does not carry its sector and CRC");
+  }
+
+  // Loopback of the encoded words through the fast path
+  std::vector<int> loops;
+  for (int id : encodes) {
+    const Job job = env.sb.job(id);
+    loops.push_back(env.decode_job_from(job.code, env.take_tag(), false, job.enc_plane, {}, {}, 0, ~0ull, Shape()));
+  }
+  env.finish();
+  for (int id : loops) {
+    expect_status(env, id, bgn::kStOkFast, "loopback of an encoded word");
+    if (env.sb.job(id).expect.iterations) env.fail("encoded word needs iterations in the model");
+  }
+  env.check_statistics();
+}
+
+// SOFT FRAMES STOPPED WHILE LOADING, AND WRITE ERRORS ON THE SOFT PATH
+static void test_soft_stop_loading(Env& env) {
+  need_soft_engine(env);
+  setup_default(env, false);
+  const auto& code = bgn::default_code();
+
+  // APB abort with the stream held in plane A
+  int id = env.decode_job(0, env.take_tag(), true, light_channel(code, 4));
+  env.run_until([&] { return env.cmd.beat_in_frame() >= 400; }, 4000, "beat 400 of the soft frame");
+  env.cmd.hold = true;
+  env.run(20);
+  env.apb_abort(env.sb.job(id).tag);
+  env.sb.job(id).must_abort = true;
+  env.sb.job(id).abort_path = bgn::kPathParser;
+  env.run(40);
+  env.cmd.hold = false;
+  env.wait_job(id);
+
+  // Cycle limit of 200 against a frame of 864 beats
+  env.set_cycle_limit(200);
+  id = env.decode_job(0, env.take_tag(), true, light_channel(code, 4));
+  env.sb.job(id).must_timeout = true;
+  env.sb.job(id).abort_path = bgn::kPathParser;
+  env.run_until([&] { return env.sb.job(id).state != Job::kBuilt; }, 4000, "the soft header");
+  env.set_cycle_limit(0);
+  env.wait_job(id);
+
+  // Clean soft words, one written with SLVERR
+  const int clean = wanted_job(env, 0, true, 0, 0.0, 0.0, 0.1,
+                               [](const bgn::Result& r) { return r.status == bgn::kStOkSoft && r.iterations == 0; },
+                               "a clean soft word");
+  const int soft_error = wanted_job(env, 0, true, 0, 0.0, 0.0, 0.1,
+                                    [](const bgn::Result& r) { return r.status == bgn::kStOkSoft; }, "a clean soft word");
+  env.dram.inject_write_error(env.sb.job(soft_error).buffer + 1024, 2);
+
+  // A fallback that decodes, written with DECERR
+  const int fallback_error = wanted_job(env, 0, false, 0, 0.001, 0.003, 0.0,
+                                        [](const bgn::Result& r) { return r.status == bgn::kStOkSoft; },
+                                        "a fallback that decodes");
+  env.dram.inject_write_error(env.sb.job(fallback_error).buffer + 3000, 3);
+  env.finish();
+  expect_status(env, clean, bgn::kStOkSoft, "clean soft word");
+  expect_status(env, soft_error, bgn::kStDmaError, "soft word written with SLVERR");
+  expect_status(env, fallback_error, bgn::kStDmaError, "fallback written with DECERR");
+  if (env.sb.job(soft_error).path_seen != bgn::kPathSoft || env.sb.job(fallback_error).path_seen != bgn::kPathSoft)
+    env.fail("DMA_ERROR of a soft-path job not on the soft path");
+  env.check_statistics();
+}
+
+// EVENTS THAT MEET IN ONE CYCLE, AND A DEEP WRITE QUEUE
+static void test_completion_races(Env& env) {
+  setup_default(env, false);
+  const auto& code = bgn::default_code();
+
+  // APB abort of a tag whose completion is queued: ignored, the completion leaves unchanged
+  env.cpl.stall = true;
+  int id = env.decodable_job(0, env.take_tag(), 3);
+  env.run_until([&] { return env.top->m_cpl_tvalid != 0; }, 20000, "the stalled completion");
+  env.apb_abort(env.sb.job(id).tag);
+  env.run(20);
+  env.cpl.stall = false;
+  env.wait_job(id);
+  expect_status(env, id, bgn::kStOkFast, "job with an abort after its completion was queued");
+
+  // A header for the tag offered in the cycle its completion is accepted is a duplicate
+  env.cpl.stall = true;
+  id = env.decodable_job(0, env.take_tag(), 3);
+  env.run_until([&] { return env.top->m_cpl_tvalid != 0; }, 20000, "the stalled completion");
+  env.cmd.hold = true;
+  const int duplicate = env.decode_job(0, env.sb.job(id).tag, false, Channel());
+  env.run(10);
+  env.cmd.hold = false;
+  env.cpl.stall = false;
+  env.wait_job(id);
+  env.run_until([&] { return env.sb.job(duplicate).state != Job::kBuilt; }, 200, "the header");
+  if (env.sb.job(duplicate).state != Job::kDuplicate || env.cmd.last_header_cycle != env.sb.job(id).done_cycle)
+    env.fail("header offered with the completion was not taken in that cycle as a duplicate");
+  expect_cover(env, "event.duplicate_at_completion", "header and completion in one cycle");
+
+  // Write responses up to 1,500 cycles late under clean words back to back
+  env.dram.config.b_latency_max = 1500;
+  for (int i = 0; i < 4; ++i) env.decode_job(0, env.take_tag(), false, Channel());
+  env.wait_idle();
+  if (env.dram.max_writes_outstanding < kAxiOutstanding) {
+    char text[96];
+    std::snprintf(text, sizeof text, "at most %d write bursts outstanding under late responses",
+                  env.dram.max_writes_outstanding);
+    env.fail(text);
+  }
+  env.dram.config.b_latency_max = 0;
+
+  // Write address held off for 300 cycles with write data ready
+  env.dram.config.aw_ready = 0.0;
+  id = env.decodable_job(0, env.take_tag(), 3);
+  env.run_until([&] { return env.top->m_axi_awvalid != 0; }, 20000, "the first write address");
+  env.run(300);
+  env.dram.config.aw_ready = 1.0;
+  env.wait_job(id);
+  env.decode_job(0, env.take_tag(), false, light_channel(code, 3));
+  env.finish();
+  env.check_statistics();
+}
+
+// REGISTRY
+void register_closure(std::vector<TestInfo>& tests) {
+  tests.push_back({"encode_stop_queued", "encode", {"seed_reads_held_off"}, test_encode_stop_queued});
+  tests.push_back({"encode_stop_late", "encode", {"seed_slow_read_data"}, test_encode_stop_late});
+  tests.push_back({"completion_races", "directed", {"seed_same_cycle"}, test_completion_races});
+  tests.push_back({"soft_table_floor", "soft", {"seed_table_at_minus_32"}, test_soft_table_floor});
+  tests.push_back({"full_parity_loop_zero", "soft", {"seed_loop_shift_zero"}, test_full_parity_loop_zero});
+  tests.push_back({"soft_stop_loading", "soft", {"seed_soft_frame_cut"}, test_soft_stop_loading});
+
+  // Known issues, outside CI
+  tests.push_back({"encode_abort_taken_in", "known", {"seed_abort_behind_held_read"}, test_encode_abort_taken_in});
+  tests.push_back({"encode_timeout_taken_in", "known", {"seed_limit_behind_held_read"}, test_encode_timeout_taken_in});
+}
+
+}  // namespace tb
