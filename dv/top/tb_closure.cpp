@@ -194,6 +194,26 @@ static void test_encode_stop_late(Env& env) {
   expect_status(env, last, bgn::kStOkEncode, "abort with the last beat offered");
   if (env.sb.job(last).enc_bad) env.fail("frame marked bad by an abort that came after its last beat");
 
+  // Encode frames with stray data beats, stopped while the beats load: ABORTED or TIMEOUT on the
+  // parser path, or the LENGTH_ERROR that the frame would have had
+  int stray = env.raw_header(kOpEncode, env.take_tag(), 0, 300);
+  env.run_until([&] { return env.sb.job(stray).state == Job::kActive && env.cmd.beat_in_frame() >= 100; }, 4000,
+                "beat 100 of the stray frame");
+  env.cmd.hold = true;
+  env.run(10);
+  env.apb_abort(env.sb.job(stray).tag);
+  env.run(20);
+  env.cmd.hold = false;
+  env.wait_job(stray);
+  env.set_cycle_limit(60);
+  stray = env.raw_header(kOpEncode, env.take_tag(), 0, 300);
+  env.run_until([&] { return env.sb.job(stray).state != Job::kBuilt; }, 4000, "the stray header");
+  env.set_cycle_limit(0);
+  env.wait_job(stray);
+  for (const Job& job : env.sb.jobs())
+    if (job.op == kOpEncode && job.length_error && job.path_seen != bgn::kPathParser)
+      env.fail("encode frame with data beats completed off the parser path");
+
   // DECERR on a read, then a 36-column code
   const int bad = env.encode_job(0, env.take_tag());
   env.dram.inject_read_error(env.sb.job(bad).buffer + 2048, 3);
@@ -427,11 +447,54 @@ static void test_completion_races(Env& env) {
   env.check_statistics();
 }
 
+// STOPS AROUND THE LAST BEAT OF A FRAME
+// A clean hard frame, sent at full rate, is aborted over APB or reaches its cycle limit at each
+// edge from a few before its last beat to a few after, while the parser may still hold it.
+static void test_stop_at_last_beat(Env& env) {
+  setup_default(env, false);
+  env.apb_master.idle_max = 0;
+  const int beats = (bgn::default_code().n() * 6 + 127) / 128;
+  const auto plane = env.codeword_plane(0, env.random_sector(0));
+  for (int offset = -6; offset <= 10; ++offset) {
+    const int id = env.decode_job_from(0, env.take_tag(), false, plane, {}, {}, 0, ~0ull, Shape());
+    env.run_until([&] { return env.sb.job(id).state == Job::kActive; }, 4000, "the header");
+    const uint64_t last = env.sb.job(id).accept_cycle + beats;
+    env.run_until([&] { return env.cycle() + 2 >= last + offset; }, 4000, "the abort point");
+    env.apb_abort(env.sb.job(id).tag);
+
+    // Three beats before the end the frame is still loading when the mark lands
+    if (offset <= -3) {
+      env.sb.job(id).must_abort = true;
+      env.sb.job(id).abort_path = bgn::kPathParser;
+    }
+    env.wait_job(id);
+  }
+  for (int offset = -6; offset <= 40; offset += 2) {
+    env.set_cycle_limit(static_cast<uint32_t>(beats + offset));
+    const int id = env.decode_job_from(0, env.take_tag(), false, plane, {}, {}, 0, ~0ull, Shape());
+    env.run_until([&] { return env.sb.job(id).state != Job::kBuilt; }, 4000, "the header");
+    env.set_cycle_limit(0);
+    env.wait_job(id);
+  }
+  env.apb_master.idle_max = 3;
+
+  // Every job ended once, stopped or with the model's result, and the next one decodes
+  int stopped = 0;
+  for (const Job& job : env.sb.jobs())
+    if (job.op == kOpDecodeHard) stopped += job.status_seen == bgn::kStAborted || job.status_seen == bgn::kStTimeout;
+  if (!stopped) env.fail("no stop landed around the last beat");
+  const int after = env.decode_job(0, env.take_tag(), false, light_channel(bgn::default_code(), 4));
+  env.finish();
+  expect_status(env, after, env.sb.job(after).expect.status, "job after the stops");
+  env.check_statistics();
+}
+
 // REGISTRY
 void register_closure(std::vector<TestInfo>& tests) {
   tests.push_back({"encode_stop_queued", "encode", {"seed_reads_held_off"}, test_encode_stop_queued});
   tests.push_back({"encode_stop_late", "encode", {"seed_slow_read_data"}, test_encode_stop_late});
   tests.push_back({"completion_races", "directed", {"seed_same_cycle"}, test_completion_races});
+  tests.push_back({"stop_at_last_beat", "directed", {"seed_last_beat_window"}, test_stop_at_last_beat});
   tests.push_back({"soft_table_floor", "soft", {"seed_table_at_minus_32"}, test_soft_table_floor});
   tests.push_back({"full_parity_loop_zero", "soft", {"seed_loop_shift_zero"}, test_full_parity_loop_zero});
   tests.push_back({"soft_stop_loading", "soft", {"seed_soft_frame_cut"}, test_soft_stop_loading});
