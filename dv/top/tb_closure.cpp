@@ -393,6 +393,73 @@ static void test_soft_stop_loading(Env& env) {
   env.check_statistics();
 }
 
+// SHORT SOFT-PATH OUTCOMES
+// Every soft-path outcome cell with words that end at once or after one EMS iteration.
+static std::vector<uint8_t> wrong_codeword(Env& env, int code) {
+  const bgn::Code& c = env.code(code);
+  std::vector<uint8_t> data = env.random_sector(code);
+  const uint32_t crc = bgn::crc32c(data);
+  for (int b = 0; b < 4; ++b) data.push_back(static_cast<uint8_t>(crc >> (8 * b)));
+  data[env.uniform(0, static_cast<int>(data.size()) - 5)] ^= static_cast<uint8_t>(1 << env.uniform(0, 7));
+  return bgn::symbols_to_plane(bgn::encode_symbols(c, bgn::data_to_symbols(c, data)));
+}
+
+static void test_soft_short_outcomes(Env& env) {
+  need_soft_engine(env);
+  setup_default(env, false);
+  env.set_ems_iter(1);
+  const auto& code = bgn::default_code();
+  const int beats = (code.n() * 6 + 127) / 128;
+  const std::vector<uint8_t> none(bgn::plane_bytes(code), 0);
+
+  // Parser outcomes of soft frames
+  const int no_code = env.raw_header(kOpDecodeSoft, env.take_tag(), 5, 3 * beats);
+  const int short_frame = env.raw_header(kOpDecodeSoft, env.take_tag(), 0, 3 * beats - 1);
+
+  // Erased, and wrong codewords read clean as soft and as hard jobs
+  Channel erased;
+  erased.erased = true;
+  const int soft_erased = env.decode_job(0, env.take_tag(), true, erased);
+  const auto wrong = wrong_codeword(env, 0);
+  const int soft_wrong = env.decode_job_from(0, env.take_tag(), true, wrong, none, none, 0, ~0ull, Shape());
+  const int hard_wrong = env.decode_job_from(0, env.take_tag(), false, wrong, {}, {}, 0, ~0ull, Shape());
+
+  // One EMS iteration leaves a noisy soft word UNCORRECTABLE and a noisy fallback REREAD
+  const int soft_fail = wanted_job(env, 0, true, 0, 0.004, 0.01, 0.3,
+                                   [](const bgn::Result& r) { return r.status == bgn::kStUncorrectable && !r.crc_flag; },
+                                   "a soft word that one iteration leaves undecoded");
+  const int reread = wanted_job(env, 0, false, 0, 0.004, 0.01, 0.0,
+                                [](const bgn::Result& r) { return r.status == bgn::kStReread && r.path == bgn::kPathSoft; },
+                                "a fallback that one iteration leaves undecoded");
+  env.finish();
+  env.set_ems_iter(8);
+
+  struct Want {
+    int id, status, path, crc, iterations;
+    const char* what;
+  };
+  const Want wants[] = {{no_code, bgn::kStCodeError, bgn::kPathParser, 0, 0, "soft frame on an invalid code"},
+                        {short_frame, bgn::kStLengthError, bgn::kPathParser, 0, 0, "soft frame one beat short"},
+                        {soft_erased, bgn::kStErased, bgn::kPathSoft, 0, 0, "erased soft page"},
+                        {soft_wrong, bgn::kStUncorrectable, bgn::kPathSoft, 1, 0, "wrong codeword as a soft job"},
+                        {hard_wrong, bgn::kStUncorrectable, bgn::kPathSoft, 1, 0, "wrong codeword as a hard job"},
+                        {soft_fail, bgn::kStUncorrectable, bgn::kPathSoft, 0, 1, "noisy soft word"},
+                        {reread, bgn::kStReread, bgn::kPathSoft, 0, 1, "noisy fallback"}};
+  for (const Want& want : wants) {
+    const Job& job = env.sb.job(want.id);
+    const int crc = (job.completion >> 14) & 1;
+    const int iterations = (job.completion >> 16) & 31;
+    expect_status(env, want.id, want.status, want.what);
+    if (job.path_seen != want.path || crc != want.crc || iterations != want.iterations) {
+      char text[160];
+      std::snprintf(text, sizeof text, "%s: path %d, crc %d, %d iterations, expected path %d, crc %d, %d iterations",
+                    want.what, job.path_seen, crc, iterations, want.path, want.crc, want.iterations);
+      env.fail(text);
+    }
+  }
+  env.check_statistics();
+}
+
 // EVENTS THAT MEET IN ONE CYCLE, AND A DEEP WRITE QUEUE
 static void test_completion_races(Env& env) {
   setup_default(env, false);
@@ -498,6 +565,7 @@ void register_closure(std::vector<TestInfo>& tests) {
   tests.push_back({"soft_table_floor", "soft", {"seed_table_at_minus_32"}, test_soft_table_floor});
   tests.push_back({"full_parity_loop_zero", "soft", {"seed_loop_shift_zero"}, test_full_parity_loop_zero});
   tests.push_back({"soft_stop_loading", "soft", {"seed_soft_frame_cut"}, test_soft_stop_loading});
+  tests.push_back({"soft_short_outcomes", "soft", {"seed_one_iteration"}, test_soft_short_outcomes});
 
   // Known issues, outside CI
   tests.push_back({"encode_abort_taken_in", "known", {"seed_abort_behind_held_read"}, test_encode_abort_taken_in});
