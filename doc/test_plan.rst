@@ -83,10 +83,14 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - power
      - the power tests below: the idle drop of every clock enable, every enable off while stopped, and SOFT_CYCLES at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, with the same figure at the full command rate
      - built
+   * - ``make test-top-known``
+     - known
+     - tests that fail on the release RTL, listed under Known issues below
+     - fails
 
 The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
 
-Every group above is in ``make test``. The long random seeds named in ``TOP_REGRESS`` run only in ``make regress`` (see CI and regression below).
+Every group above except known is in ``make test``. The long random seeds named in ``TOP_REGRESS`` run only in ``make regress`` (see CI and regression below).
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -145,6 +149,40 @@ random_soft_reset      seed_soft_reset_rain            the same with a reset eve
 The early-stop case was found with the model: default code, sector from ``std::mt19937_64`` with the stored seed (one byte per draw), the stored bit positions of the hard plane flipped, soft planes zero and the reset die table. The test recomputes it with the model and fails when the model no longer stops at layer 0 with a later change. The throughput seed of ``perf-soft`` is ``seed_soft_stream`` (16 codewords, the first 4 not counted).
 
 Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` and ``seed_abort_rain`` (300 frames each) and ``seed_reset_storm`` and ``seed_reset_drizzle`` (200 frames each with a reset every 15). The throughput seed is ``seed_full_stream`` (40 codewords, the first 8 not counted).
+
+Cover closure tests
+~~~~~~~~~~~~~~~~~~~
+
+These tests aim at the cover bins that the partial coverage run left at zero (see Cover holes). They are in ``dv/top/tb_closure.cpp`` and run in the directed, encode and soft groups. Besides the field-by-field check of every completion against the model, each test asserts the case it was written for (a status, a path, a bin reached), so a timing change that misses the case fails the test instead of passing it. The run times are wall time of one process with ``make test-top-named`` on a loaded machine (load about 16 on 8 cores), most of it the model drawing words.
+
+=====================  ========  ======================  ====================  ================================================================================
+test                   group     seed                    run                   checks
+=====================  ========  ======================  ====================  ================================================================================
+encode_stop_queued     encode    seed_reads_held_off     5,323 cycles, 0.9 s   ARREADY held low under a line of six encode jobs, so none can issue a read; the sixth is stopped by an abort header, an APB abort and a cycle limit of 64 in turn, and completes ABORTED or TIMEOUT once, with no read and no frame; the other five, a job on the stopped tag and one on another tag encode against the model
+encode_stop_late       encode    seed_slow_read_data     3,891 cycles, 0.7 s   encode jobs aborted by header and over APB while reading slow read data send a full frame marked bad; an abort that meets the last beat already offered leaves the frame good and OK_ENCODE; encode frames with 300 stray data beats stopped while loading end on the parser path; a DECERR read gives DMA_ERROR and a bad frame; an encode job on a 36-column code
+completion_races       directed  seed_same_cycle         8,119 cycles, 1.1 s   an APB abort of a tag whose completion is queued is ignored; a header offered in the cycle its tag's completion is accepted is dropped as a duplicate; four clean words with write responses up to 1,500 cycles late reach 16 open write bursts; AWREADY held low for 300 cycles
+stop_at_last_beat      directed  seed_last_beat_window   15,082 cycles, 1.3 s  a clean hard frame aborted over APB from 6 edges before its last beat to 10 after (ABORTED on the parser path up to 3 before), and cycle limits from 6 below the frame length to 40 above; every job ends once, and a decodable job follows
+soft_table_floor       soft      seed_table_at_minus_32  11,567 cycles, 9.4 s  die entries 4 and 5 written as -32 read back as -31; two soft words that need iterations and a clean one decode OK_SOFT through them, each with bits at -31
+full_parity_loop_zero  soft      seed_loop_shift_zero    2,495 cycles, 1.1 s   full-parity codes with loop shift d = 0 loaded over APB (Nb 8 with Z = 64, Nb 5 with Z = 45), and one with g = 1 refused with reason 9 (an encode job on it ends CODE_ERROR); on each code two encode jobs, a fast decode, a soft decode and a fallback against the model; every encoded word has H c = 0 in the model and carries its sector and CRC, and decodes in zero iterations when sent back
+soft_stop_loading      soft      seed_soft_frame_cut     10,842 cycles, 5.5 s  a soft frame aborted over APB in plane A and one timed out at a limit of 200 of its 864 beats, both ABORTED or TIMEOUT on the parser path; a clean soft word; a clean soft word written with SLVERR and a fallback written with DECERR, both DMA_ERROR on the soft path
+soft_short_outcomes    soft      seed_one_iteration      7,191 cycles, 2.1 s   at EMS_ITER 1: soft frames with CODE_ERROR and LENGTH_ERROR, an erased soft page, a wrong codeword read clean as a soft and as a hard job (UNCORRECTABLE with the CRC flag in zero iterations on the soft path), a soft word left UNCORRECTABLE and a fallback left REREAD, each with its path, CRC flag and iteration count
+=====================  ========  ======================  ====================  ================================================================================
+
+Run one after the other, the eight take 22.6 s.
+
+Known issues
+~~~~~~~~~~~~
+
+``make test-top-known`` runs the group known. Its tests fail on the release RTL and stay out of ``make test`` and ``make regress`` until the RTL is fixed.
+
+=======================  ==============================  ==========================================================================================
+test                     seed                            finding
+=======================  ==============================  ==========================================================================================
+encode_abort_taken_in    seed_abort_behind_held_read     Two encode jobs with ARREADY held low, so the second can issue no read. The second is aborted by a header 0 to 300 edges (step 20) after its own header. The interface specification requires it to complete ABORTED at once, without a frame. From 40 edges on (14 of 16 stops) it reads its whole buffer once ARREADY rises, sends a full frame marked bad and only then completes ABORTED.
+encode_timeout_taken_in  seed_limit_behind_held_read     The same with cycle limits of 1 to 281: all 15 jobs read their buffer and send a bad frame before they complete TIMEOUT.
+=======================  ==============================  ==========================================================================================
+
+The encoder takes a job in at dispatch, which also hands its read request to the read engine, and the encoder note (section Abort and timeout) lets a job killed after dispatch run to the end. At the ports no read of the job has been issued, so the interface specification decides, and the RTL must change. encode_stop_queued covers the case that the RTL does keep, a job that the encoder has not taken in.
 
 Power tests
 ~~~~~~~~~~~
@@ -391,9 +429,9 @@ stop_cut_an_enable, stop_cut_engine_enable         a Q-channel accept that turne
 token_granted                                      a soft token granted
 =================================================  ==========================================================================
 
-Two top-level tests were written for bins that no CI test aims at: ``timeout_stages`` (TIMEOUT in the fast path's output pass and in the encoder before and during its reads) and ``small_codes`` (three-column codes at Z = 32 and Z = 48 on every path, and soft and fallback words stopped at each soft stage), both described with the directed and soft tests. Both pass against the model on the coverage build (``timeout_stages`` in 15,596 cycles, ``small_codes`` in 57,524), so they are in the directed and soft groups of ``make test``. ``timeout_stages`` reached stop.timeout.fast.writing and stop.timeout.encode.reading, but its encode job queued behind a slow one was also reading when its limit ran out, so encode.before_read is still open.
+Two top-level tests were written for bins that no CI test aims at: ``timeout_stages`` (TIMEOUT in the fast path's output pass and in the encoder before and during its reads) and ``small_codes`` (three-column codes at Z = 32 and Z = 48 on every path, and soft and fallback words stopped at each soft stage), both described with the directed and soft tests. Both pass against the model on the coverage build (``timeout_stages`` in 15,596 cycles, ``small_codes`` in 57,524), so they are in the directed and soft groups of ``make test``. ``timeout_stages`` reached stop.timeout.fast.writing and stop.timeout.encode.reading, but its encode job queued behind a slow one was also reading when its limit ran out. encode_stop_queued now reaches encode.before_read, with the reads held off at the port.
 
-The bins have not been counted over a complete coverage run yet (see Code coverage), so the holes and their reasons are still to be listed here.
+The bins have not been counted over a complete coverage run yet (see Code coverage). The cover closure tests were counted from the bin lists at the end of their logs on the plain build, which hold 77 distinct bins over the eight tests.
 
 Code coverage
 -------------
@@ -441,17 +479,17 @@ Every line that the partial run left uncovered is listed below. Elaboration-only
 =============================  ==========================================  =====================================================================================
 file                           lines                                       reason
 =============================  ==========================================  =====================================================================================
-rtl/cmd/bgn_cmd_pool.v         184-185                                     a page freed by the parser while its syndrome result is still pending; no test times a frame error or abort to that window
+rtl/cmd/bgn_cmd_pool.v         184-185                                     a page freed by the parser while its syndrome result is still pending; stop_at_last_beat times aborts and cycle limits to that window, but has not run under coverage
 rtl/common/bgn_crc32c_256.v    17,19-31,34-35                              constant function beat_matrix, evaluated only at elaboration
 rtl/common/bgn_gf_inv.v        12,15-23,25-27,30,34,36-43                  constant functions field_mul and inverse_table, evaluated only at elaboration
-rtl/enc/bgn_enc_disp.v         350-352,402-404                             a full-parity code whose loop shift d is 0 (L = 1); no test builds one, and whether the loader accepts it was not checked
+rtl/enc/bgn_enc_disp.v         350-352,402-404                             a full-parity code whose loop shift d is 0 (L = 1); full_parity_loop_zero loads and encodes two such codes, but has not run under coverage
 rtl/enc/bgn_enc_disp.v         377                                         default arm of a case that names every state
 rtl/enc/bgn_enc_front.v        252-254                                     a column whose leftover bits do not fit the next beat, which depends on Z; none of the encoded codes of the partial run produced it, and the random group and the encoder testbench did not run
 rtl/enc/bgn_enc_pack.v         78-80                                       a parity beat that starts exactly on a full data word, which depends on Z; as for bgn_enc_front.v
 rtl/enc/bgn_enc_solve.v        375                                         default arm of a case that names every state
 rtl/hdd/bgn_hdd.v              375                                         default arm of a case that names every state
 rtl/hdd/bgn_hdd_out.v          188                                         default arm of a case that names every state
-rtl/llr/bgn_llr.v              45-46                                       a die table entry of -32 used by a soft decode; the registers test writes -32 but no soft job reads it
+rtl/llr/bgn_llr.v              45-46                                       a raw die table entry of -32; the registers store a write of -32 as -31, so from the ports bgn_llr may never see -32, and soft_table_floor (soft decodes through entries written as -32) has not run under coverage
 rtl/llr/bgn_llr_sym.v          26,28-35,43,46-56,58,66,68-76,171,173-187   constant functions cand_count, cand_pos, cand_table and incomparable_mask, evaluated only at elaboration
 rtl/sch/bgn_sch_ctl.v          137-138,144-145,198-201                     a kill in the cycle of dispatch, during the column copy or while waiting for an output slot; the soft group, which aborts at random points, did not run
 rtl/sch/bgn_sch_ctl.v          177                                         default arm of a case that names every state
@@ -460,31 +498,35 @@ rtl/sch/bgn_sch_ctl.v          177                                         defau
 Cover holes
 ~~~~~~~~~~~
 
-The bins that the partial run left at zero, and why:
+The bins that the partial run left at zero, and the test that reaches each now or why none can. The tests named for the soft cells already reached them in ``make test-top-soft``, which the partial run left out. The cover closure tests reach them again in short runs.
 
 =============================================  ===========================================================================================
-bin                                            reason
+bin                                            reached by, or reason
 =============================================  ===========================================================================================
 backpressure.b                                 unreachable: the output path holds BREADY high outside reset, and the DRAM model drops its responses in reset
-event.write_data_before_address                the output path never sent W data ahead of its address in these tests; the port allows it, so the bin is kept
-stop.abort.parser.loading                      counted as parser.queued by the build that ran (see Results); abort_stages stops a job while it loads
-stop.timeout.parser.loading                    as above, for the loading case of the timeout test
-stop.timeout.encode.before_read                the encode job that timeout_stages queues behind a slow one had begun reading when its limit of 200 ran out; a limit of a few cycles is needed
-outcome.encode.TIMEOUT.parser                  as above
-abort.apb.lost_to_completion                   only the random group sends APB aborts at jobs near completion, and it did not finish
-code.encode.nb36, dram_error.read.decerr       encode jobs on the 36-column code and read errors with DECERR come from the random group, which did not finish
-event.abort_path_encode                        encode jobs are aborted only by the random group, which did not finish
-outcome.encode.ABORTED.encode, .parser         as above
-stop.abort.encode.before_read, .reading        as above
-event.duplicate_at_completion                  a duplicate in the cycle its tag completes comes from the random group's tag churn, which did not finish
-event.write_bursts_outstanding_16              16 open write bursts need a long B latency under steady writes, which only the random group gives
-outcome.soft.* (five cells)                    the soft group did not run: soft_decode gives CODE_ERROR, LENGTH_ERROR, ERASED and UNCORRECTABLE_CRC, random_soft gives DMA_ERROR
-outcome.hard.DMA_ERROR.soft                    DMA errors on fallbacks come from random_soft, which did not run
-outcome.hard.UNCORRECTABLE_CRC.soft            the fallback test, which did not run
-zero_iterations.*.UNCORRECTABLE_CRC.soft       soft_decode and fallback send wrong codewords read clean; the soft group did not run
-outcome.soft.ABORTED.parser, .TIMEOUT.parser   no test stops a soft job while its frame loads; random_soft may, and it did not run
+event.write_data_before_address                not reachable by stimulus: the output path sends W data only after its address is accepted, even with AWREADY held low for 300 cycles and WREADY high (completion_races). The port allows it, so the bin is kept
+stop.abort.parser.loading                      abort_stages, stop_at_last_beat, soft_stop_loading (the partial run counted it as parser.queued, see Results)
+stop.timeout.parser.loading                    timeout, soft_stop_loading
+stop.timeout.encode.before_read                encode_stop_queued
+outcome.encode.TIMEOUT.parser                  encode_stop_late (an encode frame with stray data beats timed out while loading)
+abort.apb.lost_to_completion                   completion_races
+code.encode.nb36, dram_error.read.decerr       encode_stop_late
+event.abort_path_encode                        encode_stop_queued, encode_stop_late
+outcome.encode.ABORTED.encode, .parser         encode_stop_queued and encode_stop_late (.parser by the stray frame)
+stop.abort.encode.before_read, .reading        encode_stop_queued, encode_stop_late
+event.duplicate_at_completion                  completion_races, which asserts it
+event.write_bursts_outstanding_16              completion_races, which asserts 16 open write bursts
+outcome.soft.* (five cells)                    soft_decode and random_soft; soft_short_outcomes (CODE_ERROR, LENGTH_ERROR, ERASED, UNCORRECTABLE_CRC) and soft_stop_loading (DMA_ERROR)
+outcome.hard.DMA_ERROR.soft                    random_soft, soft_stop_loading
+outcome.hard.UNCORRECTABLE_CRC.soft            fallback, soft_short_outcomes
+zero_iterations.*.UNCORRECTABLE_CRC.soft       soft_decode and fallback, soft_short_outcomes
+outcome.soft.ABORTED.parser, .TIMEOUT.parser   soft_stop_loading
 c_seed_from_store, c_held_back (RTL)           cover properties of the check-node lane checker; the check-node testbench and the soft group did not run
 =============================================  ===========================================================================================
+
+After the testbench took the stage of a stop at the edge where it landed, stop.abort.parser.queued and stop.timeout.parser.queued are reached only by encode frames with stray data beats (encode_stop_late). The testbench names the stage of an encode job by its reads, so a parser-path stop of such a frame counts as queued. For decode frames stop_at_last_beat shows that a stop landing at or after the last beat is reported by the fast path, so the parser holds no loaded decode job.
+
+Two stage attributions are one edge or one sweep early, and stop_at_last_beat shows both as notes (``stop outside the stage cross``) that count no bin. An APB abort takes its stage at the edge where the write completes, one edge before the tag is marked, so an abort that completes in the cycle before the last beat can be reported by the fast path. A cycle limit takes its stage where the limit runs out, and the sweeper may land the timeout up to 32 cycles later, after the last beat. The interface specification allows either path in both cases.
 
 Results
 -------
