@@ -159,7 +159,7 @@ These tests aim at the cover bins that the partial coverage run left at zero (se
 test                   group     seed                    run                   checks
 =====================  ========  ======================  ====================  ================================================================================
 encode_stop_queued     encode    seed_reads_held_off     5,323 cycles, 0.9 s   ARREADY held low under a line of six encode jobs, so none can issue a read; the sixth is stopped by an abort header, an APB abort and a cycle limit of 64 in turn, and completes ABORTED or TIMEOUT once, with no read and no frame; the other five, a job on the stopped tag and one on another tag encode against the model
-encode_stop_late       encode    seed_slow_read_data     3,891 cycles, 0.7 s   encode jobs aborted by header and over APB while reading slow read data send a full frame marked bad; an abort that meets the last beat already offered leaves the frame good and OK_ENCODE; encode frames with 300 stray data beats stopped while loading end on the parser path; a DECERR read gives DMA_ERROR and a bad frame; an encode job on a 36-column code
+encode_stop_late       encode    seed_slow_read_data     3,891 cycles, 0.7 s   encode jobs aborted by header and over APB while reading slow read data send a full frame marked bad; an abort that meets the last beat already offered leaves the frame good and OK_ENCODE; encode frames with 300 stray data beats stopped while loading end ABORTED or TIMEOUT on the parser path; a DECERR read gives DMA_ERROR and a bad frame; an encode job on a 36-column code
 completion_races       directed  seed_same_cycle         8,119 cycles, 1.1 s   an APB abort of a tag whose completion is queued is ignored; a header offered in the cycle its tag's completion is accepted is dropped as a duplicate; four clean words with write responses up to 1,500 cycles late reach 16 open write bursts; AWREADY held low for 300 cycles
 stop_at_last_beat      directed  seed_last_beat_window   15,082 cycles, 1.3 s  a clean hard frame aborted over APB from 6 edges before its last beat to 10 after (ABORTED on the parser path up to 3 before), and cycle limits from 6 below the frame length to 40 above; every job ends once, and a decodable job follows
 soft_table_floor       soft      seed_table_at_minus_32  11,567 cycles, 9.4 s  die entries 4 and 5 written as -32 read back as -31; two soft words that need iterations and a clean one decode OK_SOFT through them, each with bits at -31

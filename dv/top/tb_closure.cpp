@@ -51,7 +51,9 @@ static int wanted_job(Env& env, int code, bool soft, int die, double ber_low, do
   env.fail(std::string("no word found for ") + what + ", the model gave" + counts);
 }
 
-static bool decoded_soft(const bgn::Result& r) { return r.status == bgn::kStOkSoft && r.path == bgn::kPathSoft && r.iterations > 0; }
+static bool decoded_soft(const bgn::Result& r) {
+  return r.status == bgn::kStOkSoft && r.path == bgn::kPathSoft && r.iterations > 0;
+}
 static bool decoded_fast(const bgn::Result& r) { return r.status == bgn::kStOkFast && r.iterations > 0; }
 
 static void need_encoder(Env& env) {
@@ -111,8 +113,8 @@ static std::string stop_in_line(Env& env, int length, int target, Stop how, int 
   const Job& stopped = env.sb.job(id);
   if (!stopped.reads_issued && !stopped.enc_frame) return "";
   char text[160];
-  std::snprintf(text, sizeof text, "job %d of %d stopped %d edges after its header with no read on the port: %d read bursts, %s",
-                target + 1, length, delay, stopped.reads_issued,
+  std::snprintf(text, sizeof text,
+                "job %d of %d stopped %d edges after its header with no read on the port: %d read bursts, %s", target + 1, length, delay, stopped.reads_issued,
                 stopped.enc_frame ? (stopped.enc_bad ? "bad frame" : "good frame") : "no frame");
   return text;
 }
@@ -145,7 +147,8 @@ static void stop_taken_in(Env& env, Stop how) {
   }
   env.finish();
   env.check_statistics();
-  if (count) env.fail(std::to_string(count) + " of " + std::to_string(tries) + " stops broke the rule, first: " + broken);
+  if (count)
+    env.fail(std::to_string(count) + " of " + std::to_string(tries) + " stops broke the rule, first: " + broken);
 }
 
 static void test_encode_abort_taken_in(Env& env) { stop_taken_in(env, Stop::kHeader); }
@@ -194,25 +197,26 @@ static void test_encode_stop_late(Env& env) {
   expect_status(env, last, bgn::kStOkEncode, "abort with the last beat offered");
   if (env.sb.job(last).enc_bad) env.fail("frame marked bad by an abort that came after its last beat");
 
-  // Encode frames with stray data beats, stopped while the beats load: ABORTED or TIMEOUT on the
-  // parser path, or the LENGTH_ERROR that the frame would have had
+  // Encode frames with stray data beats, stopped while the beats load, end as any frame that is
+  // still loading: ABORTED or TIMEOUT on the parser path
   int stray = env.raw_header(kOpEncode, env.take_tag(), 0, 300);
   env.run_until([&] { return env.sb.job(stray).state == Job::kActive && env.cmd.beat_in_frame() >= 100; }, 4000,
                 "beat 100 of the stray frame");
   env.cmd.hold = true;
   env.run(10);
   env.apb_abort(env.sb.job(stray).tag);
+  env.sb.job(stray).must_abort = true;
+  env.sb.job(stray).abort_path = bgn::kPathParser;
   env.run(20);
   env.cmd.hold = false;
   env.wait_job(stray);
   env.set_cycle_limit(60);
   stray = env.raw_header(kOpEncode, env.take_tag(), 0, 300);
+  env.sb.job(stray).must_timeout = true;
+  env.sb.job(stray).abort_path = bgn::kPathParser;
   env.run_until([&] { return env.sb.job(stray).state != Job::kBuilt; }, 4000, "the stray header");
   env.set_cycle_limit(0);
   env.wait_job(stray);
-  for (const Job& job : env.sb.jobs())
-    if (job.op == kOpEncode && job.length_error && job.path_seen != bgn::kPathParser)
-      env.fail("encode frame with data beats completed off the parser path");
 
   // DECERR on a read, then a 36-column code
   const int bad = env.encode_job(0, env.take_tag());
@@ -376,7 +380,8 @@ static void test_soft_stop_loading(Env& env) {
                                [](const bgn::Result& r) { return r.status == bgn::kStOkSoft && r.iterations == 0; },
                                "a clean soft word");
   const int soft_error = wanted_job(env, 0, true, 0, 0.0, 0.0, 0.1,
-                                    [](const bgn::Result& r) { return r.status == bgn::kStOkSoft; }, "a clean soft word");
+                                    [](const bgn::Result& r) { return r.status == bgn::kStOkSoft; },
+                                    "a clean soft word");
   env.dram.inject_write_error(env.sb.job(soft_error).buffer + 1024, 2);
 
   // A fallback that decodes, written with DECERR
@@ -426,10 +431,14 @@ static void test_soft_short_outcomes(Env& env) {
 
   // One EMS iteration leaves a noisy soft word UNCORRECTABLE and a noisy fallback REREAD
   const int soft_fail = wanted_job(env, 0, true, 0, 0.004, 0.01, 0.3,
-                                   [](const bgn::Result& r) { return r.status == bgn::kStUncorrectable && !r.crc_flag; },
+                                   [](const bgn::Result& r) {
+                                     return r.status == bgn::kStUncorrectable && !r.crc_flag;
+                                   },
                                    "a soft word that one iteration leaves undecoded");
   const int reread = wanted_job(env, 0, false, 0, 0.004, 0.01, 0.0,
-                                [](const bgn::Result& r) { return r.status == bgn::kStReread && r.path == bgn::kPathSoft; },
+                                [](const bgn::Result& r) {
+                                  return r.status == bgn::kStReread && r.path == bgn::kPathSoft;
+                                },
                                 "a fallback that one iteration leaves undecoded");
   env.finish();
   env.set_ems_iter(8);
