@@ -431,7 +431,7 @@ token_granted                                      a soft token granted
 
 Two top-level tests were written for bins that no CI test aims at: ``timeout_stages`` (TIMEOUT in the fast path's output pass and in the encoder before and during its reads) and ``small_codes`` (three-column codes at Z = 32 and Z = 48 on every path, and soft and fallback words stopped at each soft stage), both described with the directed and soft tests. Both pass against the model on the coverage build (``timeout_stages`` in 15,596 cycles, ``small_codes`` in 57,524), so they are in the directed and soft groups of ``make test``. ``timeout_stages`` reached stop.timeout.fast.writing and stop.timeout.encode.reading, but its encode job queued behind a slow one was also reading when its limit ran out. encode_stop_queued now reaches encode.before_read, with the reads held off at the port.
 
-The bins have not been counted over a complete coverage run yet (see Code coverage). The cover closure tests were counted from the bin lists at the end of their logs on the plain build. Over the logs of ``make test-top``, ``make test-top-encode`` and the eight closure tests, 112 of the 132 bins are hit. Two of the other 20 cannot be reached (see Cover holes), and 18 are aimed at by soft and power tests that were not rerun here: soft stops at every soft stage, Z = 32 and Nb = 3 on the soft path and the encoder, late and withheld grants, event.abort_path_soft and event.stop_cut_engine_enable.
+The bins have not been counted over a complete coverage run yet (see Code coverage). The cover closure tests were counted from the bin lists at the end of their logs on the plain build. Over the logs of ``make test-top``, ``make test-top-encode`` and the eight closure tests, 112 of the 132 bins are hit. With the logs of small_codes, soft_timeout, soft_abort, fast_enable_drop and soft_enable_drop added, 130 are hit, and the two left are the ones that cannot be reached (see Cover holes). The other tests of the soft and power groups were not rerun for this count.
 
 Code coverage
 -------------
@@ -498,7 +498,7 @@ rtl/sch/bgn_sch_ctl.v          177                                         defau
 Cover holes
 ~~~~~~~~~~~
 
-The bins that the partial run left at zero, and the test that reaches each now or why none can. The soft tests named for the soft cells are written for them but were not rerun here. The cover closure tests reach every cell of this table in short runs, as their logs show, except the two that cannot be reached.
+The bins that the partial run left at zero, and the test that reaches each now or why none can. The soft tests named for the soft cells are written for them but were not rerun for this table. The cover closure tests reach every bin of this table in short runs, as their logs show, except the two that cannot be reached.
 
 =============================================  ===========================================================================================
 bin                                            reached by, or reason

@@ -149,7 +149,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC, but only bgn_pwr has been routed (DRC clean). It fails setup by 234.9 ps at the slow corner because its clock enables are combinational from unit inputs (`sch_res_valid` to `pwr_out_en`, also `pwr_hdd_en` and `pwr_enc_en`), so a port-to-port path gets both port shares and no time inside the unit. Register-to-register setup has +2,163.5 ps. bgn_sch_v2c_lane reached clock-tree synthesis (-1.1 ps setup at WC, -1.2 ps hold at BC) before the 4-bit increment and with an even port split. bgn_reg and the v2c lane on this release (with its port groups) were started and had not finished detailed routing when they were stopped. The first detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_sch_vnu_lane, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - The gate-level check from X (the synthesized netlist in Icarus) is not built.
-- make coverage has not completed a full run. The top-model coverage build took about 70 minutes on a loaded machine, most of it compiling one generated file of 27,052 coverage points at -O1, and the random and soft groups were not run under coverage. From the partial run (40 data files, before the last testbench changes) line coverage is 97% to 100% per unit except common (69.5%) and llr (64.0%), where Verilator counts lines of functions that run only at elaboration. The report applies the 90% bar to the lines that the test plan does not list, and that list also holds reachable lines that lack a test. 105 of 132 cover bins were hit. The cover closure tests of the test plan (eight short tests in make test) now aim at every other hole that the ports can reach, among them an encode job stopped before its reads, a die-table entry of -32 used by soft jobs and full-parity codes with loop shift d = 0, but no coverage run has counted them yet. Two bins cannot be hit: a stalled write response, because BREADY is high whenever the output path is out of reset, and write data ahead of its address, because the output path never sends it.
+- make coverage has not completed a full run. The top-model coverage build took about 70 minutes on a loaded machine, most of it compiling one generated file of 27,052 coverage points at -O1, and the random and soft groups were not run under coverage. From the partial run (40 data files, before the last testbench changes) line coverage is 97% to 100% per unit except common (69.5%) and llr (64.0%), where Verilator counts lines of functions that run only at elaboration. The report applies the 90% bar to the lines that the test plan does not list, and that list also holds reachable lines that lack a test. 105 of 132 cover bins were hit. The cover closure tests of the test plan (eight short tests in make test) now aim at every other hole that the ports can reach, among them an encode job stopped before its reads, a die-table entry of -32 used by soft jobs and full-parity codes with loop shift d = 0. On the plain build their logs, with those of test-top, test-top-encode and five soft and power tests, hit 130 of the 132 bins, but no coverage run has counted them yet. Two bins cannot be hit: a stalled write response, because BREADY is high whenever the output path is out of reset, and write data ahead of its address, because the output path never sends it.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
