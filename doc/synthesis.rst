@@ -35,18 +35,18 @@ A macro is therefore accessed only in a cycle with a request to the wrapper, and
 
 The buffer is the parameter COLLISION_BUFFER of bgn_ram_1r1w and bgn_ram_1r1w_macro, on by default. A RAM whose users never read and write one word in the same cycle turns it off, and then the macro write port takes the request as it comes. For such a RAM the bound checker asserts that a read and a write of one word never meet (a_no_collision), so every simulation that holds the RAM checks the claim. The flip-flop form returns the old word either way, so the parameter changes nothing below 4,096 bits.
 
-======================================  ==========  ============================================================
-RAM                                     buffer      reason
-======================================  ==========  ============================================================
-bgn_cmd read pages (u_page_ram)         off         a page is written only while it is filled and read only by the job that owns it
-bgn_hdd state and hard plane            off         the column written at S5 is always two columns behind the one read at S3, and the output sweep waits for the last write
-bgn_dma soft slots (u_bank_ram)         off         the scheduler writes a slot that the reader does not hold
-bgn_enc beat buffer                     off         read and write pointers are equal only when the buffer is empty or full
-bgn_reg client copies of the code table off         a client read of the row that the host writes in that cycle is skipped, and only an idle client can name such a row
-bgn_reg host copy of the code table     on          the loader and the bus can read a row while the bus writes it
-bgn_cmd deadline RAM                    on          a tag is read by the sweep while it is allocated, by design (flip-flops)
-bgn_cnu lanes, bgn_sch (all)            on          owned by the soft engine, not changed here
-======================================  ==========  ============================================================
+=========================================  ==========  ============================================================
+RAM                                        buffer      reason
+=========================================  ==========  ============================================================
+bgn_cmd read pages (u_page_ram)            off         a page is written only while it is filled and read only by the job that owns it
+bgn_hdd state and hard plane               off         the column written at S5 is always two columns behind the one read at S3, and the output sweep waits for the last write
+bgn_dma soft slots (u_bank_ram)            off         the scheduler writes a slot that the reader does not hold
+bgn_enc beat buffer                        off         read and write pointers are equal only when the buffer is empty or full
+bgn_reg client copies of the code table    off         a client read of the row that the host writes in that cycle is skipped, and only an idle client can name such a row
+bgn_reg host copy of the code table        on          the loader and the bus can read a row while the bus writes it
+bgn_cmd deadline RAM                       on          a tag is read by the sweep while it is allocated, by design (flip-flops)
+bgn_cnu lanes, bgn_sch (all)               on          owned by the soft engine, not changed here
+=========================================  ==========  ============================================================
 
 test-ramtile and test-ramtile-strict include three shapes without the buffer (the read pages, the fast-path state and a banked shape). Their traffic never puts a read beside a write of the same word, as the units guarantee.
 
@@ -112,17 +112,54 @@ The per-unit figures of the second run are in the README. Every other unit meets
 
 Since the second run, bgn_cmd registers the page and column of the fast path's read before its page RAMs and decodes the page from that register, and bgn_hdd issues the read one stage earlier, so the adder of bgn_hdd, the page search and the macro address are three separate paths. The page RAMs and the other RAMs listed under Memories and clock gates no longer have the collision compare in front of their write ports. The scheduler is timed as it stands on this branch, without the register on the posterior body write address that its own branch adds.
 
-A third run was started on this RTL with the lane budgets. Under the load of the shared machine its rest run had not left generic synthesis after 90 minutes, so no instance figure exists for it yet. The three lane runs finished and give these figures with their port budgets:
+A third run was made on this RTL with the lane budgets, with the three lane runs and the rest run started together (make -j4 synth-top). Its figures:
+
+=========  ===========  ======  ================  =================  =========================  ===========
+run        cells        macros  cell area (um2)   macro area (um2)   worst setup slack (ps)     TNS (ps)
+=========  ===========  ======  ================  =================  =========================  ===========
+third      6,098,135    1,076   805,730.8         267,657.8          -239.9 (bgn_reg)           -26,516.3
+=========  ===========  ======  ================  =================  =========================  ===========
+
+Per unit, with the lanes counted in the unit that holds them:
+
+=========  ===========  ======  ======================
+unit       cells        macros  worst setup slack (ps)
+=========  ===========  ======  ======================
+bgn_reg    22,100       15      -239.9
+bgn_cmd    124,770      144     +297.5
+bgn_pwr    137          0       +1,636.2
+bgn_syn    129,782      0       +1,293.0
+bgn_hdd    328,813      42      +1,093.7
+bgn_dma    517,506      84      +986.4
+bgn_enc    264,091      4       +953.6
+bgn_sch    1,050,034    659     +29.0 (v2c lane), +162.7 outside the lanes
+bgn_cnu    3,451,679    128     +200.7 (lane)
+bgn_llr    209,209      0       +702.6
+=========  ===========  ======  ======================
 
 ==================  ===================  =======  ===============  ======================================
 make target         top                  cells    area (um2)       worst setup slack (ps)
 ==================  ===================  =======  ===============  ======================================
-synth-sch_v2c_lane  bgn_sch_v2c_lane     11,956   1,585.0          +65.4 (-584.6 with a 1,250 ps split)
-synth-sch_vnu_lane  bgn_sch_vnu_lane     28,357   3,671.8          +131.9 (-568.1 with a 1,250 ps split)
+synth-sch_v2c_lane  bgn_sch_v2c_lane     12,119   1,614.2          +29.0
+synth-sch_vnu_lane  bgn_sch_vnu_lane     28,613   3,713.0          +199.9
 synth-cnu           bgn_cnu_lane         215,729  29,572.9         +200.7 (8 macros, 2,201.5 um2)
 ==================  ===================  =======  ===============  ======================================
 
-Every lane output comes straight from a register, and the run confirms it. The v2c and variable-node lanes spend most of the cycle on their ``lane_c2v`` input before the first register, the v2c lane in the prefix sum of the cost increments and the variable-node lane in the check-domain lookup. The drivers of those ports are a macro read with its bank select (v2c) and a register of the write-back queue (variable-node), so we give the drivers 600 ps and 550 ps. Whether the drivers fit those shares is what the rest run must show.
+Every failing endpoint of the third run is in bgn_reg, on one path. It starts at a tag register of the command unit's tracker, runs through the per-code busy reduction over the 32 tags (``cmd_code_busy``), the write check of the register access, and the collision compare of the host copy of the code table, and ends at the write address of a fakeregfile_128x64 macro (arrival 2,689.9 ps). A high-slew net in the busy reduction takes about 600 ps of it before placement. The fix keeps ``cmd_code_busy`` away from the table write, as described in the register unit.
+
+Every lane port is timed on both sides in this run. The rest side of each port group has these worst slacks (sta_budgets.txt): the v2c lanes' ``lane_c2v`` input +162.7 ps with the driver's 600 ps share, the variable-node lanes' ``lane_c2v`` +449.2 ps with 550 ps, ``lane_coef_inv`` +612.8 ps, ``lane_post`` +896.2 ps, every CNU lane input above +1,096 ps, and every registered lane output above +1,249 ps. The CNU lanes' ``cnu_out_last`` pins start no path in the rest run, because nothing outside the lane reads them.
+
+Run time and memory of the third run, on the eight-core machine with other work running beside it:
+
+============================  ==========  ============
+step                          wall time   peak memory
+============================  ==========  ============
+lane runs, three in parallel  6.2 min     not measured
+rest run, Yosys               75 min      6.5 GB
+rest run, OpenSTA             26 min      14.5 GB
+============================  ==========  ============
+
+The first OpenSTA run of the rest netlist was stopped by the kernel at 12.4 GB when other work held the remaining memory, and ``make sta-top-rest`` repeated the timing step on the same netlist. A rest run must therefore be planned with about 15 GB free for its timing step, and no layout beside it.
 
 Layout
 ======

@@ -99,7 +99,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | bgn_cmd | 400 MHz, slow corner | 124,786 cells, slack +970.9 ps | synth-cmd |
 | bgn_reg | 400 MHz, slow corner | 22,158 cells, slack +1,157.6 ps | synth-reg |
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +200.7 ps | synth-cnu |
-| whole instance with the soft engine, before placement | 400 MHz, slow corner | not measured on this release: two runs on this RTL did not finish in the time (see Known issues); best earlier figure -791.3 ps | synth-top |
+| whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 
@@ -145,7 +145,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - An encode job that is aborted or times out after the encoder has taken it in, but before any of its reads has reached the AXI port, also reads its whole buffer and sends a full frame marked bad before it completes. The interface specification requires it to complete at once without a frame. The tests encode_abort_taken_in and encode_timeout_taken_in fail on it and run only in make test-top-known, outside make test.
 - The variable-node update's own testbench runs 4 lanes, because its flat 16-lane Verilator build does not finish in time. The 16-lane unit runs in the scheduler and top-level tests through the lane library.
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
-- The whole instance has no synthesis figure on this release. make synth-top was run twice before this release (-791.3 ps in bgn_cmd and -421.2 ps in bgn_sch at best) and twice on this RTL with the lane budgets. The first of those was stopped under the load of the machine, and the second had not finished its rest run when it was stopped. Both failing paths were fixed in the RTL since: bgn_cmd registers the fast path's page and column before its page decode (make synth-cmd +970.9 ps), and bgn_sch registers its posterior read controls per bank (make synth-sch +885.3 ps, with the collision compare). Paths that cross a lane port are now timed on both sides with the shares of `syn/port_budgets.tcl`, but the drivers' shares of 600 ps and 550 ps at the v2c and variable-node lanes' `lane_c2v` inputs are not yet confirmed by a rest run, and the lane runs with budgets (make synth-sch_v2c_lane +65.4 ps, make synth-sch_vnu_lane +131.9 ps) were made before the 4-bit increment.
+- make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC, but only bgn_pwr has been routed (DRC clean). It fails setup by 234.9 ps at the slow corner because its clock enables are combinational from unit inputs (`sch_res_valid` to `pwr_out_en`, also `pwr_hdd_en` and `pwr_enc_en`), so a port-to-port path gets both port shares and no time inside the unit. Register-to-register setup has +2,163.5 ps. bgn_sch_v2c_lane reached clock-tree synthesis (-1.1 ps setup at WC, -1.2 ps hold at BC) before the 4-bit increment and with an even port split. bgn_reg and the v2c lane on this release (with its port groups) were started and had not finished detailed routing when they were stopped. The first detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_sch_vnu_lane, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - The gate-level check from X (the synthesized netlist in Icarus) is not built.
