@@ -13,26 +13,45 @@ COV_FIRST := test-top-soft test-top-random test-sch
 COV_TESTS  = $(foreach target,$(COV_FIRST),$(filter $(target),$(TEST_TARGETS))) \
              $(filter-out $(COV_FIRST) test-model test-galois,$(TEST_TARGETS))
 
+COV_SIM_PAR ?= 2
+
+# The coverage setup of the top model registers some 27,000 points. In one function that file
+# took most of an hour at -O1, so coverage builds split the generated functions and files and
+# compile the cold files (construction, coverage setup) at -O0. The evaluation code stays at -O1.
+COV_SPLIT    := --output-split 4000 --output-split-cfuncs 1000
+COV_OPT_FROM := -CFLAGS "-O1 -std=c++17"
+COV_OPT_TO   := -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
 ifeq ($(COVERAGE),1)
-VFLAGS_LIB += $(COV_FLAGS)
-VFLAGS     += $(COV_FLAGS) $(abspath dv/cov/cov_dump.sv dv/cov/cov_write.cpp)
+ifeq ($(findstring $(COV_OPT_FROM),$(VFLAGS_LIB)),)
+$(error coverage: VFLAGS_LIB no longer holds $(COV_OPT_FROM))
+endif
+VFLAGS_LIB := $(subst $(COV_OPT_FROM),$(COV_OPT_TO),$(VFLAGS_LIB)) $(COV_FLAGS) $(COV_SPLIT)
+VFLAGS     := $(VFLAGS_LIB) --exe $(abspath dv/cov/cov_dump.sv dv/cov/cov_write.cpp)
+SCH_TB_JOBS := $(JOBS)
 export BGN_COV_DIR := $(abspath $(BUILD))/data
 endif
 
 # Coverage counting slows every model, so the wall-clock limits of the top-level and scheduler runs are raised
-COV_RUN := $(MAKE) -k -j$(COV_PAR) BUILD=$(COV_BUILD) COVERAGE=1 TOP_PAR=2 SCH_TB_PAR=2 \
+COV_RUN := $(MAKE) -k -j$(COV_PAR) BUILD=$(COV_BUILD) COVERAGE=1 TOP_PAR=$(COV_SIM_PAR) SCH_TB_PAR=$(COV_SIM_PAR) \
            TOP_TIMEOUT=7200 SCH_TB_TIMEOUT=2700
 
 .PHONY: coverage coverage-models coverage-report
 
-# The top model alone, to build it ahead of a run
+# The two longest builds, the top model and the scheduler testbench. They go first, because
+# make would otherwise start the small unit builds ahead of them.
+COV_MODELS := $(COV_BUILD)/top-sim/Vbgn_top $(COV_BUILD)/test-sch/Vtb_sch_top
+
 coverage-models:
-	$(COV_RUN) $(COV_BUILD)/top-sim/Vbgn_top
+	$(COV_RUN) $(COV_MODELS)
 
 coverage:
 	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA)
-	@start=$$(date +%s); $(COV_RUN) $(COV_TESTS); status=$$?; \
-	echo "coverage: test targets took $$(( ($$(date +%s) - start) / 60 )) minutes, exit $$status"; \
+	@start=$$(date +%s); $(COV_RUN) $(COV_MODELS); status=$$?; \
+	echo "coverage: top and scheduler models took $$(( $$(date +%s) - start )) s, exit $$status"; \
+	[ $$status -eq 0 ] || exit 1; \
+	start=$$(date +%s); $(COV_RUN) $(COV_TESTS); status=$$?; \
+	echo "coverage: test targets took $$(( $$(date +%s) - start )) s, exit $$status"; \
 	$(MAKE) --no-print-directory coverage-report; report=$$?; \
 	[ $$status -eq 0 ] && [ $$report -eq 0 ] || { echo "coverage: failures above"; exit 1; }
 

@@ -8,13 +8,14 @@ SCH_TB_DEPS    := $(SCH_TB_SRCS) dv/sch/tb_sch_bench.h dv/sch/tb_sch_top.v $(cal
                   $(wildcard rtl/sch/*.f rtl/sch/*.v rtl/sch/*.sv rtl/llr/*.f rtl/llr/*.v rtl/llr/*.sv)
 SCH_TB_TIMEOUT ?= 900
 SCH_TB_PAR     ?= 4
+SCH_TB_JOBS    ?= 4
 SCH_TB_TESTS   ?= soft_default fallback_default odd_codes back_to_back abort token iterations layer_stop throughput
 
 # The lanes link the shared lane libraries.
 $(SCH_TB_BIN): $(SCH_TB_DEPS) $(MODEL_LIB)
 	@for f in $(SCH_TB_LISTS); do test -f $$f || { echo "test-sch: file list $$f not found"; exit 1; }; done
 	@mkdir -p $(SCH_TB_DIR)
-	$(VERILATOR) $(VFLAGS) -j 4 --top-module tb_sch_top --Mdir $(SCH_TB_DIR)/obj -o $(abspath $(SCH_TB_BIN)) \
+	$(VERILATOR) $(VFLAGS) -j $(SCH_TB_JOBS) --top-module tb_sch_top --Mdir $(SCH_TB_DIR)/obj -o $(abspath $(SCH_TB_BIN)) \
 	  $(call lane_sources,$(SCH_TB_LISTS)) dv/sch/tb_sch_top.v \
 	  -CFLAGS "-I$(abspath $(MODEL_DIR))" -LDFLAGS "$(abspath $(MODEL_LIB))" \
 	  $(abspath $(SCH_TB_SRCS)) > $(SCH_TB_DIR)/build.log 2>&1 \
