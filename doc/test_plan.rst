@@ -391,100 +391,97 @@ stop_cut_an_enable, stop_cut_engine_enable         a Q-channel accept that turne
 token_granted                                      a soft token granted
 =================================================  ==========================================================================
 
-Two top-level tests were written for bins that no CI test aims at: ``timeout_stages`` (TIMEOUT in the fast path's output pass and in the encoder before and during its reads) and ``small_codes`` (three-column codes at Z = 32 and Z = 48 on every path, and soft and fallback words stopped at each soft stage), both described with the directed and soft tests. Both pass against the model on the coverage build (``timeout_stages`` in 15,596 cycles, ``small_codes`` in 57,524), so they are in the directed and soft groups of ``make test``. ``timeout_stages`` reached stop.timeout.fast.writing and stop.timeout.encode.reading, but its encode job queued behind a slow one was also reading when its limit ran out, so encode.before_read is still open.
-
-The bins have not been counted over a complete coverage run yet (see Code coverage), so the holes and their reasons are still to be listed here.
+Two top-level tests were written for bins that no CI test aims at: ``timeout_stages`` (TIMEOUT in the fast path's output pass and in the encoder before and during its reads) and ``small_codes`` (three-column codes at Z = 32 and Z = 48 on every path, and soft and fallback words stopped at each soft stage), both described with the directed and soft tests. Both are in the directed and soft groups of ``make test``. ``make coverage`` counts every bin over all CI tests, and the bins it leaves at zero are listed under Code coverage with their reasons.
 
 Code coverage
 -------------
 
 ``make coverage`` rebuilds every simulation model under ``build/cov`` with Verilator line coverage (``--coverage-line``, which also gives the branch points of every if, else and case item) and user coverage (``--coverage-user``), runs the simulation targets of ``make test`` there (all but ``test-model`` and ``test-galois``, which simulate no RTL), merges the data files with ``verilator_coverage`` and prints the figures with ``dv/cov/cov_report.py``. It stays outside CI. Every model writes its data from a final block that ``dv/cov/cov_dump.sv`` binds to each testbench top, into a file named after the model, test and seed.
 
-A line of ``rtl/<unit>`` counts when it lies in a line or branch point of Verilator, and it is hit when any point that holds it was hit in any instance by any test. Bound checkers (``*_chk.sv``) and the RAM macro mappings (``bgn_ram_1p_macro.v`` and ``bgn_ram_1r1w_macro.v``, which only synthesis and ``test-ramtile`` read) are left out. Toggle and expression coverage are not measured. The branch column counts the branch points that were taken.
+The top model registers about 27,000 coverage points. Verilator puts their setup into one function, and that file alone took most of an hour to compile at -O1. Coverage builds therefore split the generated functions and files (``--output-split 4000 --output-split-cfuncs 1000``) and compile the cold files, which hold construction and the coverage setup, at -O0. The evaluation code stays at -O1. The lane libraries are built with coverage too, so the check-node, v2c and variable-node lanes count in the top model and in the scheduler testbench. The top and scheduler models are built first, because make would otherwise start the small unit builds ahead of them, and the test targets then run ``COV_PAR`` at a time (3 by default) with ``COV_SIM_PAR`` simulations each (2 by default).
 
-The report fails when a test or seed of the run has no data file, when a line of the merged data cannot be parsed, when a unit is below 90% of the lines that the tables below do not list, and when an uncovered line is not listed. Each row of the tables gives a file, its uncovered lines and the reason they are not reached.
+A line of ``rtl/<unit>`` counts when it lies in a line or branch point of Verilator, and it is hit when any point that holds it was hit in any instance of any model by any test. Branch points are merged the same way by their source position. Bound checkers (``*_chk.sv``) and the RAM macro mappings (``bgn_ram_1p_macro.v``, ``bgn_ram_1r1w_macro.v`` and their tiling functions in ``bgn_ram_tiling.vh``, which only synthesis and ``test-ramtile`` read) are left out. Toggle and expression coverage are not measured.
+
+The report fails when a test or seed of ``make test`` has no data file, when a line of the merged data cannot be parsed, when an uncovered line is in neither table below, and when a unit is below 90% of its reachable lines or branch points. Lines in the table of unreachable lines, and branch points that lie only on such lines, are taken out of the bar. Lines in the table of open lines are reachable and still lack a test, so they stay in the bar and the report prints them.
 
 Results
 ~~~~~~~
 
-``make coverage`` has not completed a run. The coverage build of the top model took about 70 minutes on the shared machine (load about 50 on 8 cores, two compile jobs), and one generated file of 5.4 MB, which registers 27,052 coverage points in a single function, was still compiling at ``-O1`` after 42 minutes. It was compiled at ``-O0`` by hand in under a minute and the model linked from it. The make target itself still compiles that file at ``-O1``.
+``make coverage JOBS=2 COV_PAR=2 COV_SIM_PAR=1`` was run on six cores of the shared machine (``taskset -c 2-7``, load 15 to 18 from other work), so at most two compile jobs or two simulations ran at a time. All 75 runs passed and wrote their data files. The top and scheduler models took 1,229 s to build (the top model 1,051 s) and the test targets 2,660 s, 65 minutes together. That run reused the lane libraries and the smaller unit models of a first run, which had built them in about 20 minutes with two jobs, so we expect about 85 minutes from an empty build folder. That figure was not measured in one piece.
 
-On that build we ran the make targets of the run (``BUILD=build/cov COVERAGE=1 TOP_PAR=2``) for the top level. All 25 tests of ``test-top`` (``timeout_stages`` included), both of ``test-top-encode``, ``perf-fast``, 9 of the 10 tests of ``perf-power`` and ``small_codes`` passed, and ``test-common`` was run by hand with its own command. ``test-top-random`` had not finished a seed after 18 minutes, and ``test-top-soft``, ``perf-soft`` and the other unit testbenches were not run, so ``make coverage-report`` fails on their missing data files. Over the 40 data files that were written, ``cov_report.py`` gives:
+=======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
+unit     lines hit    line %  unreachable  reachable %  branches     branch %   unreachable  reachable %
+=======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
+cmd      332 of 334   99.4    0            99.4         111 of 112   99.1       0            99.1
+cnu      210 of 210   100.0   0            100.0        84 of 84     100.0      0            100.0
+common   89 of 128    69.5    39           100.0        48 of 56     85.7       8            100.0
+dma      322 of 322   100.0   0            100.0        143 of 144   99.3       0            99.3
+enc      472 of 480   98.3    2            98.7         216 of 218   99.1       0            99.1
+hdd      347 of 349   99.4    2            100.0        128 of 128   100.0      0            100.0
+llr      91 of 139    65.5    48           100.0        14 of 24     58.3       10           100.0
+pwr      43 of 43     100.0   0            100.0        16 of 16     100.0      0            100.0
+reg      362 of 362   100.0   0            100.0        117 of 118   99.2       1            100.0
+sch      725 of 742   97.7    15           99.7         255 of 260   98.1       4            99.6
+syn      90 of 90     100.0   0            100.0        28 of 28     100.0      0            100.0
+=======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 
-=======  ===========  ======  ==============  ===========
-unit     lines hit    line %  listed unhit    branches %
-=======  ===========  ======  ==============  ===========
-cmd      323 of 325   99.4    2               98.1
-cnu      210 of 210   100.0   0               100.0
-common   89 of 128    69.5    39              92.5
-dma      322 of 322   100.0   0               99.3
-enc      466 of 480   97.1    14              98.2
-hdd      339 of 341   99.4    2               99.2
-llr      89 of 139    64.0    50              58.3
-pwr      43 of 43     100.0   0               100.0
-reg      362 of 362   100.0   0               99.2
-sch      691 of 700   98.7    9               98.8
-syn      90 of 90     100.0   0               100.0
-=======  ===========  ======  ==============  ===========
+Every unit meets 90% of its reachable lines and branch points. Common and llr are low before the exclusions because Verilator gives line and branch points to constant functions, which run only at elaboration. ``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 132 testbench bins 120 were hit, and all five cover properties of the check-node lane checker were hit (c_held_back 35,248 times, c_seed_from_store 3,888 times).
 
-Every unhit line is listed below with its reason. Only common and llr are below 90% of their lines, because Verilator gives line points to constant functions, which run only at elaboration. Without those lines common is at 100% (89 of 89) and llr at 97.8% (89 of 91).
-
-``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 132 testbench bins, 105 were hit. The five cover properties of the check-node lane checker were counted too: c_seed_from_store and c_held_back were not hit.
-
-These figures come from a build whose testbench took the stop stage of a parser stop at the completion, so an abort that landed while a frame was loading was counted as parser.queued. The testbench now takes it at the edge where the abort or limit landed.
-
-Uncovered lines
-~~~~~~~~~~~~~~~
-
-Every line that the partial run left uncovered is listed below. Elaboration-only and default lines are unreachable in simulation. The others are reachable and wait for a test or for the groups that were not run.
+Unreachable lines
+~~~~~~~~~~~~~~~~~
 
 =============================  ==========================================  =====================================================================================
 file                           lines                                       reason
 =============================  ==========================================  =====================================================================================
-rtl/cmd/bgn_cmd_pool.v         184-185                                     a page freed by the parser while its syndrome result is still pending; no test times a frame error or abort to that window
 rtl/common/bgn_crc32c_256.v    17,19-31,34-35                              constant function beat_matrix, evaluated only at elaboration
 rtl/common/bgn_gf_inv.v        12,15-23,25-27,30,34,36-43                  constant functions field_mul and inverse_table, evaluated only at elaboration
-rtl/enc/bgn_enc_disp.v         350-352,402-404                             a full-parity code whose loop shift d is 0 (L = 1); no test builds one, and whether the loader accepts it was not checked
-rtl/enc/bgn_enc_disp.v         377                                         default arm of a case that names every state
-rtl/enc/bgn_enc_front.v        252-254                                     a column whose leftover bits do not fit the next beat, which depends on Z; none of the encoded codes of the partial run produced it, and the random group and the encoder testbench did not run
-rtl/enc/bgn_enc_pack.v         78-80                                       a parity beat that starts exactly on a full data word, which depends on Z; as for bgn_enc_front.v
-rtl/enc/bgn_enc_solve.v        375                                         default arm of a case that names every state
-rtl/hdd/bgn_hdd.v              375                                         default arm of a case that names every state
-rtl/hdd/bgn_hdd_out.v          188                                         default arm of a case that names every state
-rtl/llr/bgn_llr.v              45-46                                       a die table entry of -32 used by a soft decode; the registers test writes -32 but no soft job reads it
 rtl/llr/bgn_llr_sym.v          26,28-35,43,46-56,58,66,68-76,171,173-187   constant functions cand_count, cand_pos, cand_table and incomparable_mask, evaluated only at elaboration
-rtl/sch/bgn_sch_ctl.v          137-138,144-145,198-201                     a kill in the cycle of dispatch, during the column copy or while waiting for an output slot; the soft group, which aborts at random points, did not run
-rtl/sch/bgn_sch_ctl.v          177                                         default arm of a case that names every state
+rtl/sch/bgn_sch_v2c_lane.v     35,37-42                                    constant function width_of, evaluated only at elaboration
+rtl/sch/bgn_sch_vnu_lane.v     71,73-78                                    constant function width_of, evaluated only at elaboration
+rtl/enc/bgn_enc_disp.v         377                                         default arm of a case that names every state
+rtl/enc/bgn_enc_solve.v        375                                         default arm of a case that names every state
+rtl/hdd/bgn_hdd.v              397                                         default arm of a case that names every state
+rtl/hdd/bgn_hdd_out.v          188                                         default arm of a case that names every state
+rtl/sch/bgn_sch_ctl.v          231                                         default arm of a case that names every state
+rtl/reg/bgn_reg_stats.v        105                                         saturation of a 32-bit statistics counter (branch point only); it needs 2^32 counts, and a write clears a counter but cannot preset it
+=============================  ==========================================  =====================================================================================
+
+Open lines
+~~~~~~~~~~
+
+These lines and branch points are reachable from the ports and no CI test reaches them yet. Each row names the stimulus that should.
+
+=============================  ==========================================  =====================================================================================
+file                           lines                                       reason and stimulus
+=============================  ==========================================  =====================================================================================
+rtl/cmd/bgn_cmd_pool.v         184-185                                     a soft frame that fails (TLAST a few beats into plane A, or an abort of its tag) after its hard plane is complete and before the syndrome unit has answered for that plane, so the page release is deferred
+rtl/enc/bgn_enc_disp.v         350-352,402-404                             a full-parity code whose loop shift d = (s_B - s_E + s_C - s_A) mod Z is 0 (L = 1) with g != 1, loaded and then used by an encode job
+rtl/enc/bgn_enc_disp.v         201                                         branch point: a full-parity code with s_A = 0 used by an encode job
+rtl/enc/bgn_enc_solve.v        349                                         branch point: L = 1, from the d = 0 code above
+rtl/sch/bgn_sch_ctl.v          198-199                                     a soft job killed while it waits for an output slot, with both soft slots held by earlier soft jobs whose writes are stalled
+rtl/sch/bgn_sch_ctl.v          222                                         branch point: a kill in the soft output pass that reaches the drain state while the output slot still holds data
+rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle, for example abort headers for idle tags back to back on the command port while APB aborts of idle tags run without wait states
+rtl/dma/bgn_dma.v              366                                         branch point: a result at the end of its CRC pass that waits because the write queue is full, with AWREADY or WREADY held low across several fast completions
 =============================  ==========================================  =====================================================================================
 
 Cover holes
 ~~~~~~~~~~~
 
-The bins that the partial run left at zero, and why:
+The bins that ``make coverage`` left at zero, and why:
 
-=============================================  ===========================================================================================
-bin                                            reason
-=============================================  ===========================================================================================
-backpressure.b                                 unreachable: the output path holds BREADY high outside reset, and the DRAM model drops its responses in reset
-event.write_data_before_address                the output path never sent W data ahead of its address in these tests; the port allows it, so the bin is kept
-stop.abort.parser.loading                      counted as parser.queued by the build that ran (see Results); abort_stages stops a job while it loads
-stop.timeout.parser.loading                    as above, for the loading case of the timeout test
-stop.timeout.encode.before_read                the encode job that timeout_stages queues behind a slow one had begun reading when its limit of 200 ran out; a limit of a few cycles is needed
-outcome.encode.TIMEOUT.parser                  as above
-abort.apb.lost_to_completion                   only the random group sends APB aborts at jobs near completion, and it did not finish
-code.encode.nb36, dram_error.read.decerr       encode jobs on the 36-column code and read errors with DECERR come from the random group, which did not finish
-event.abort_path_encode                        encode jobs are aborted only by the random group, which did not finish
-outcome.encode.ABORTED.encode, .parser         as above
-stop.abort.encode.before_read, .reading        as above
-event.duplicate_at_completion                  a duplicate in the cycle its tag completes comes from the random group's tag churn, which did not finish
-event.write_bursts_outstanding_16              16 open write bursts need a long B latency under steady writes, which only the random group gives
-outcome.soft.* (five cells)                    the soft group did not run: soft_decode gives CODE_ERROR, LENGTH_ERROR, ERASED and UNCORRECTABLE_CRC, random_soft gives DMA_ERROR
-outcome.hard.DMA_ERROR.soft                    DMA errors on fallbacks come from random_soft, which did not run
-outcome.hard.UNCORRECTABLE_CRC.soft            the fallback test, which did not run
-zero_iterations.*.UNCORRECTABLE_CRC.soft       soft_decode and fallback send wrong codewords read clean; the soft group did not run
-outcome.soft.ABORTED.parser, .TIMEOUT.parser   no test stops a soft job while its frame loads; random_soft may, and it did not run
-c_seed_from_store, c_held_back (RTL)           cover properties of the check-node lane checker; the check-node testbench and the soft group did not run
-=============================================  ===========================================================================================
+==================================================  ===========================================================================================
+bin                                                 reason
+==================================================  ===========================================================================================
+backpressure.b                                      unreachable: the output path holds BREADY high whenever it is out of reset, and the DRAM model drops its responses in reset
+event.write_data_before_address                     unreachable: the output path opens a W burst only after its AW was accepted (bgn_dma_wr counts a W credit per accepted AW); the port would allow it, so the bin is kept
+stop.timeout.encode.before_read                     open: an encode job whose cycle limit runs out before its first read burst is accepted, for example with ARREADY held low or queued behind an encode job whose reads are stalled, and a limit of a few tens of cycles
+outcome.encode.ABORTED.parser, .TIMEOUT.parser      open: an encode frame is its header beat alone, and the interface specification names path parser only for a job still loading, so these cells may be unreachable; whether the command unit can report them is not settled
+stop.abort.parser.queued, .timeout.parser.queued    open: a stop reported by the parser after the frame's last beat was accepted, which can only come from an abort or a limit that lands in the cycles around the last beat; an abort swept over those cycles should show whether it can happen
+outcome.soft.ABORTED.parser, .TIMEOUT.parser        open: a soft frame stopped while it loads, for example an APB abort or a cycle limit while the source pauses halfway through plane A
+outcome.soft.DMA_ERROR.soft                         open: a soft job whose write bursts get a SLVERR or DECERR response
+outcome.hard.DMA_ERROR.soft                         open: a fallback job (CTRL.fallback set, fast path failing) whose write bursts get an error response
+event.duplicate_at_completion                       open: a duplicate header for a tag accepted in the cycle its completion is accepted, for example with TREADY held low on the completion port and raised in the cycle the duplicate header is accepted
+==================================================  ===========================================================================================
 
 Results
 -------

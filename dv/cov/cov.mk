@@ -56,15 +56,15 @@ coverage:
 	[ $$status -eq 0 ] && [ $$report -eq 0 ] || { echo "coverage: failures above"; exit 1; }
 
 # Data files owed by the run: one per unit model, and one per test and seed of the top and
-# scheduler groups. A data file is named after its model, test, seed and bare plusargs.
+# scheduler groups that make test runs. A data file is named after its model, test, seed and bare plusargs.
 COV_UNIT_DATA  = tb_common tb_enc tb_hdd tb_syn Vbgn_llr Vbgn_cnu Vbgn_sch_v2c Vbgn_sch_vnu Vbgn_sch_syn \
                  tb_ramtile.$(RAMTILE_SEED) tb_ramtile.$(RAMTILE_SEED).ramtile_strict_collision
 COV_EXPECT    := $(COV_BUILD)/expected.txt
 
 coverage-report:
 	@printf '%s\n' $(COV_UNIT_DATA) > $(COV_EXPECT)
-	@for group in $(TOP_GROUPS); do \
-	  $(COV_BUILD)/top-sim/Vbgn_top +list=$$group | sed 's/^/Vbgn_top./; s/:/./' >> $(COV_EXPECT) \
+	@set -o pipefail; for group in $(TOP_GROUPS); do \
+	  $(COV_BUILD)/top-sim/Vbgn_top +list=$$group | $(top_skip) | sed 's/^/Vbgn_top./; s/:/./' >> $(COV_EXPECT) \
 	  || { echo "coverage: cannot list top-level group $$group"; exit 1; }; done
 	@entries=$$($(COV_BUILD)/test-sch/Vtb_sch_top +list) || { echo "coverage: cannot list scheduler tests"; exit 1; }; \
 	for entry in $$entries; do case " $(SCH_TB_TESTS) " in *" $${entry%%:*} "*) \

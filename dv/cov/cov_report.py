@@ -62,23 +62,28 @@ def rtl_file(name):
     if not name.startswith("rtl/"):
         return None
     base = os.path.basename(name)
-    if base.endswith("_chk.sv") or re.match(r"bgn_ram_\w+_macro\.v$", base):
+    if base.endswith("_chk.sv") or re.match(r"bgn_ram_\w+_macro\.v$", base) or base == "bgn_ram_tiling.vh":
         return None
     return name
 
 
+# Rows under the heading "Unreachable lines" are taken out of the bar. Rows under "Open lines" are
+# reachable lines that still lack a test: they count as explained but stay in the bar.
 def read_waivers(path):
-    waived = defaultdict(set)
-    section = False
+    unreachable, open_lines = defaultdict(set), defaultdict(set)
+    section, table = False, None
     with open(path) as stream:
         lines = stream.read().splitlines()
     for index, line in enumerate(lines):
         if index + 1 < len(lines) and re.match(r"^-{3,}$", lines[index + 1]):
             section = line.strip() == "Code coverage"
-        match = WAIVER.match(line) if section else None
+            table = None
+        elif index + 1 < len(lines) and re.match(r"^~{3,}$", lines[index + 1]):
+            table = {"Unreachable lines": unreachable, "Open lines": open_lines}.get(line.strip())
+        match = WAIVER.match(line) if section and table is not None else None
         if match:
-            waived[match.group(1)] |= line_set(match.group(2))
-    return waived
+            table[match.group(1)] |= line_set(match.group(2))
+    return unreachable, open_lines
 
 
 def main():
@@ -97,53 +102,72 @@ def main():
     print(f"coverage: {len(expected)} data files merged")
 
     # LINES AND BRANCHES PER UNIT
+    # A model's data file keeps a point per instance path, so a point of a unit that sits in several
+    # models shows up once for each. Lines and branch points are merged over the paths by their
+    # source position, bins and cover properties by their name.
     counts = defaultdict(lambda: defaultdict(int))
-    branches = defaultdict(lambda: [0, 0])
-    bins, properties = [], []
+    branch_points = defaultdict(int)
+    bins, properties = defaultdict(int), defaultdict(int)
     for fields, count in read_points(args.merged):
         page = fields["page"]
         if page == "v_user/tb_cover":
-            bins.append((fields.get("o", "?"), count))
+            bins[fields.get("o", "?")] += count
             continue
         if page.startswith("v_user/"):
-            properties.append((f"{fields['f']}:{fields.get('l', '?')} {fields.get('o', '')}", count))
+            properties[f"{fields['f']}:{fields.get('l', '?')} {fields.get('o', '')}"] += count
             continue
         name = rtl_file(fields["f"])
         if name is None or not (page.startswith("v_line/") or page.startswith("v_branch/")):
             continue
-        for line in line_set(fields.get("S", fields.get("l", ""))):
+        lines = fields.get("S", fields.get("l", ""))
+        for line in line_set(lines):
             counts[name][line] = max(counts[name][line], count)
         if page.startswith("v_branch/"):
-            unit = name.split("/")[1]
-            branches[unit][0] += count > 0
-            branches[unit][1] += 1
+            key = (name, fields.get("l"), fields.get("n"), fields.get("o"), lines)
+            branch_points[key] = max(branch_points[key], count)
     if not counts:
         fail("no RTL line points in the merged data")
 
-    waived = read_waivers(args.test_plan)
+    waived, open_lines = read_waivers(args.test_plan)
     units = defaultdict(lambda: [0, 0, 0])
-    unexplained = []
+    unexplained, still_open = [], []
     for name in sorted(counts):
         unit = units[name.split("/")[1]]
         missed = {line for line, count in counts[name].items() if count == 0}
         unit[0] += len(counts[name]) - len(missed)
         unit[1] += len(counts[name])
         unit[2] += len(missed & waived[name])
-        if missed - waived[name]:
-            unexplained.append(f"  {name} {ranges(missed - waived[name])}")
+        if missed & open_lines[name] - waived[name]:
+            still_open.append(f"  {name} {ranges(missed & open_lines[name] - waived[name])}")
+        if missed - waived[name] - open_lines[name]:
+            unexplained.append(f"  {name} {ranges(missed - waived[name] - open_lines[name])}")
 
-    # The bar applies to the lines that are not listed as unreachable
+    # An unhit branch point is unreachable when every line it holds is listed as unreachable
+    branches = defaultdict(lambda: [0, 0, 0])
+    for (name, first, _, _, lines), count in branch_points.items():
+        unit = branches[name.split("/")[1]]
+        unit[0] += count > 0
+        unit[1] += 1
+        unit[2] += count == 0 and line_set(lines or first) <= waived[name]
+
+    # The bar applies to the lines and branch points that are not listed as unreachable
     status = 0
-    print(f"{'unit':8} {'lines':>13} {'line %':>7} {'listed':>7} {'unlisted %':>10} {'branches':>13} {'branch %':>8}")
+    print(f"{'unit':8} {'lines':>13} {'line %':>7} {'unreach':>7} {'reach %':>9} "
+          f"{'branches':>13} {'branch %':>8} {'unreach':>7} {'reach %':>9}")
     for name, (hit, total, listed) in sorted(units.items()):
-        branch_hit, branch_total = branches[name]
-        branch = f"{100.0 * branch_hit / branch_total:7.1f}%" if branch_total else "      -"
+        branch_hit, branch_total, branch_listed = branches[name]
         percent = 100.0 * hit / total
         counted = 100.0 * hit / (total - listed) if total > listed else 100.0
-        verdict = "" if counted >= BAR else f"  below {BAR:.0f}%"
-        status |= counted < BAR
-        print(f"{name:8} {hit:6}/{total:<6} {percent:6.1f}% {listed:7} {counted:9.1f}% "
-              f"{branch_hit:6}/{branch_total:<6} {branch}{verdict}")
+        branch = 100.0 * branch_hit / branch_total if branch_total else 100.0
+        branch_counted = (100.0 * branch_hit / (branch_total - branch_listed)
+                          if branch_total > branch_listed else 100.0)
+        verdict = "" if min(counted, branch_counted) >= BAR else f"  below {BAR:.0f}%"
+        status |= min(counted, branch_counted) < BAR
+        print(f"{name:8} {hit:6}/{total:<6} {percent:6.1f}% {listed:7} {counted:8.1f}% "
+              f"{branch_hit:6}/{branch_total:<6} {branch:7.1f}% {branch_listed:7} {branch_counted:8.1f}%{verdict}")
+    if still_open:
+        print("reachable lines without a test (open lines of the test plan):")
+        print("\n".join(still_open))
     if unexplained:
         status = 1
         print("uncovered lines not listed in the test plan:")
@@ -152,13 +176,13 @@ def main():
     # COVER BINS
     if not bins:
         fail("no testbench cover bins in the merged data")
-    holes = [name for name, count in bins if count == 0]
+    holes = [name for name, count in bins.items() if count == 0]
     print(f"testbench cover bins: {len(bins) - len(holes)} of {len(bins)} hit")
-    for name, count in sorted(bins):
+    for name, count in sorted(bins.items()):
         print(f"  {name:45} {count:10}{'  hole' if count == 0 else ''}")
     if properties:
-        print(f"RTL cover properties: {sum(count > 0 for _, count in properties)} of {len(properties)} hit")
-        for name, count in sorted(properties):
+        print(f"RTL cover properties: {sum(count > 0 for count in properties.values())} of {len(properties)} hit")
+        for name, count in sorted(properties.items()):
             print(f"  {name:60} {count:10}{'  hole' if count == 0 else ''}")
     return status
 

@@ -67,7 +67,7 @@ Outside CI:
 | target | what it runs |
 |---|---|
 | `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk) and the scheduler's random traffic (test-sch-long); run time not measured |
-| `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line coverage per unit and the cover bins (see the test plan) |
+| `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line and branch coverage per unit and the cover bins (see the test plan); 65 minutes on six shared cores with the small models prebuilt |
 | `make mutant-proofs` | eqy equivalence runs for surviving mutant rows |
 | `make widths`, `make fer` | width study and error-rate curves of the bit-exact and float EMS (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
@@ -102,6 +102,8 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | not measured on this release: two runs on this RTL did not finish in the time (see Known issues); best earlier figure -791.3 ps | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
+| line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 98.7% to 100% and reachable branch points 99.1% to 100% per unit; all lines 97.7% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
+| cover bins of the test plan, CI tests | every cover point hit | 120 of 132 hit; 2 unreachable and 10 without a test, listed with reasons; 5 of 5 lane cover properties hit | coverage |
 
 Fast-path frame error rate on the default code with the model, 10,000 frames per point, 16 iterations (make model-hdd-rates):
 
@@ -148,7 +150,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC, but only bgn_pwr has been routed (DRC clean). It fails setup by 234.9 ps at the slow corner because its clock enables are combinational from unit inputs (`sch_res_valid` to `pwr_out_en`, also `pwr_hdd_en` and `pwr_enc_en`), so a port-to-port path gets both port shares and no time inside the unit. Register-to-register setup has +2,163.5 ps. bgn_sch_v2c_lane reached clock-tree synthesis (-1.1 ps setup at WC, -1.2 ps hold at BC) before the 4-bit increment and with an even port split. bgn_reg and the v2c lane on this release (with its port groups) were started and had not finished detailed routing when they were stopped. The first detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_sch_vnu_lane, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - The gate-level check from X (the synthesized netlist in Icarus) is not built.
-- make coverage has not completed a full run. The top-model coverage build took about 70 minutes on a loaded machine, most of it compiling one generated file of 27,052 coverage points at -O1, and the random and soft groups were not run under coverage. From the partial run (40 data files, before the last testbench changes) line coverage is 97% to 100% per unit except common (69.5%) and llr (64.0%), where Verilator counts lines of functions that run only at elaboration. The report applies the 90% bar to the lines that the test plan does not list, and that list also holds reachable lines that lack a test. 105 of 132 cover bins were hit. Three holes need a new test: an encode job stopped before its reads, a die-table entry of -32 used by a soft job, and a full-parity code with loop shift d = 0. The bin for a stalled write response can never be hit, because BREADY is high whenever the output path is out of reset.
+- make coverage is outside CI and takes longer than CI allows: 65 minutes on six shared cores with two jobs at a time (models 20 minutes, tests 44 minutes), with the lane libraries and small unit models already built, and about 85 minutes expected from an empty build folder. Every unit meets 90% of its reachable lines and branch points, and 120 of 132 cover bins are hit. Reachable lines and bins without a test remain: a full-parity code with loop shift d = 0, a soft frame failing while its syndrome answer is pending, a soft job killed while it waits for an output slot, an encode job timed out before its reads, soft frames stopped while they load, DMA errors on soft and fallback writes, and a duplicate header in the cycle its tag completes (see the test plan, Code coverage). Two bins can never be hit (B backpressure, W data before its address), and whether an encode job or a loaded frame can be stopped with path parser is not settled.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
