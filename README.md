@@ -152,6 +152,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Layout: make pnr runs every unit and lane from one config and SDC, but only bgn_pwr has been routed (DRC clean). It fails setup by 234.9 ps at the slow corner because its clock enables are combinational from unit inputs (`sch_res_valid` to `pwr_out_en`, also `pwr_hdd_en` and `pwr_enc_en`), so a port-to-port path gets both port shares and no time inside the unit. Register-to-register setup has +2,163.5 ps. bgn_sch_v2c_lane reached clock-tree synthesis (-1.1 ps setup at WC, -1.2 ps hold at BC) before the 4-bit increment and with an even port split. bgn_reg and the v2c lane on this release (with its port groups) were started and had not finished detailed routing when they were stopped. The first detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_sch_vnu_lane, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - The gate-level check from X (the synthesized netlist in Icarus) is not built.
 - make coverage is outside CI and takes longer than CI allows: 65 minutes on six shared cores with two jobs at a time (models 20 minutes, tests 44 minutes), with the lane libraries and small unit models already built, and about 85 minutes expected from an empty build folder. Every unit meets 90% of its reachable lines and branch points, and 120 of 132 cover bins are hit. Reachable lines and bins without a test remain: a full-parity code with loop shift d = 0, a soft frame failing while its syndrome answer is pending, a soft job killed while it waits for an output slot, an encode job timed out before its reads, soft frames stopped while they load, DMA errors on soft and fallback writes, and a duplicate header in the cycle its tag completes (see the test plan, Code coverage). Two bins can never be hit (B backpressure, W data before its address), and whether an encode job or a loaded frame can be stopped with path parser is not settled. That run was made before the cover closure tests of the test plan joined make test. Those tests aim at the holes above, and on the plain build their logs with those of test-top, test-top-encode and five soft and power tests hit 130 of the 132 bins, but make coverage has not been repeated with them.
+- The tracker keeps a 6-bit backlog of ignored aborts, because abort headers and APB aborts of idle tags can arrive in the same cycle and the statistics count one a cycle. More than 63 such aborts beyond one a cycle would saturate it, and ABORT_IGN would then count fewer aborts than were ignored. This was found by reading the tracker and has not been run.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
