@@ -17,8 +17,9 @@ GATE_CYCLES           ?= 400
 GATE_CYCLES_cnu       ?= 200
 GATE_CYCLES_sch       ?= 100
 
-# bgn_sch holds its lanes as black boxes, so their own netlists are simulated with it
-GATE_EXTRA_sch := $(BUILD)/synth-sch_v2c_lane/netlist.v $(BUILD)/synth-sch_vnu_lane/netlist.v
+# bgn_sch holds its 32 lanes as black boxes. Their netlists would more than double the cells of the
+# run, and each lane has its own check, so they stand in as RTL.
+GATE_EXTRA_sch := rtl/sch/bgn_sch_v2c_lane.v rtl/sch/bgn_sch_vnu_lane.v rtl/common/bgn_gf_mul.v rtl/common/bgn_gf_inv.v
 
 $(BUILD)/synth-%/netlist.v:
 	$(MAKE) --no-print-directory synth-$*
@@ -32,7 +33,7 @@ gate-$(1): $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1))
 	@start=$$$$(date +%s); out=$(BUILD)/gate-$(1); \
 	$(PYTHON) dv/gate/gate_tb.py --netlist $(BUILD)/synth-$(1)/netlist.v --top $$(SYN_TOP_$(1)) \
 	  --ports $(GATE_PORTS) > $$$$out/tb_gate.v || exit 1; \
-	$(IVERILOG) -g2005 -o $$$$out/tb_gate.vvp $$$$out/tb_gate.v $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) \
+	$(IVERILOG) -g2005 -Irtl/include -o $$$$out/tb_gate.vvp $$$$out/tb_gate.v $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) \
 	  dv/gate/gate_macros.v $$(GATE_CELLS) > $$$$out/build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $$$$out/build.log | tail -n 20; echo "gate-$(1): Icarus build failed"; exit 1; }; \
 	$(VVP) -n $$$$out/tb_gate.vvp +seed=$(GATE_SEED) +cycles=$$(or $$(GATE_CYCLES_$(1)),$$(GATE_CYCLES)) \
@@ -45,4 +46,64 @@ $(foreach unit,$(GATE_UNITS),$(eval $(call gate_rule,$(unit))))
 
 .PHONY: gate gate-units
 gate-units: $(addprefix gate-,$(GATE_UNITS))
-gate: gate-units
+gate: gate-units gate-top
+
+# TOP-LEVEL TEST ON THE NETLIST
+# The instance's netlist is the rest run of make synth-top, with the units as hierarchy and the
+# lanes as black boxes. Sixteen netlists of each lane would be millions of cells, too many for a
+# Verilated build here, so the lanes stand in as their Verilated RTL libraries. Verilator reads
+# the cells as Yosys imports them from the Liberty functions, because it cannot read the
+# platform's primitive tables, and the soft and power groups are left out (tb_gate_groups.cpp).
+# gate-top-mixed builds bgn_top from its RTL with the units of GATE_MIXED_UNITS as the netlists
+# of their own synthesis runs, for a machine on which the whole netlist does not fit.
+GATE_TOP_NETLIST ?= $(BUILD)/synth-top-rest/netlist.v
+GATE_TOP_TEST    ?= correctable:seed_light_errors
+GATE_MIXED_UNITS ?= hdd
+GATE_TOP_SRCS    := $(filter-out dv/top/tb_power.cpp dv/top/tb_soft.cpp,$(sort $(wildcard dv/top/*.cpp))) \
+                    dv/gate/tb_gate_groups.cpp
+GATE_TOP_LANES   := $(foreach lane,$(LANE_MODULES),$(BUILD)/lane-$(lane)/$(lane).sv)
+GATE_TOP_MODELS  := dv/gate/gate_icg.v dv/gate/gate_macros.v
+GATE_MIXED_RTL    = $(filter-out $(LANE_SRCS) $(foreach unit,$(GATE_MIXED_UNITS),rtl/$(unit)/%), \
+                      $(call flist_files,rtl/bgn_top.f))
+GATE_MIXED_NETLISTS = $(foreach unit,$(GATE_MIXED_UNITS),$(BUILD)/synth-$(unit)/netlist.v)
+
+# Cells as Yosys imports them from the Liberty files of the synthesis runs
+$(BUILD)/gate-cells/cells.v: | $(BUILD)/synth-pwr/netlist.v
+	@mkdir -p $(@D)
+	$(YOSYS) -q -l $(@D)/cells.log -p "read_liberty -ignore_miss_func $(SYN_LIBS); write_verilog -noattr $@" \
+	  || { echo "gate: cell import failed"; exit 1; }
+
+# Verilated top-level model: directory, then the Verilog sources
+define gate_top_build
+	@mkdir -p $(1)
+	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN --top-module bgn_top -Irtl/include \
+	  $(GATE_TOP_LANES) $(2) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) \
+	  $(abspath $(LANE_LIBS)) --Mdir $(1)/obj -o $(abspath $(1))/Vbgn_top \
+	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath dv/top)" -LDFLAGS "$(abspath $(MODEL_LIB))" \
+	  $(abspath $(GATE_TOP_SRCS)) > $(1)/build.log 2>&1 \
+	  || { tail -n 40 $(1)/build.log; echo "$(1): build failed"; exit 1; }
+endef
+
+# Runs GATE_TOP_TEST on the model in directory $(1)
+define gate_top_run
+	@start=$$(date +%s); test=$(firstword $(subst :, ,$(GATE_TOP_TEST))); seed=$(lastword $(subst :, ,$(GATE_TOP_TEST))); \
+	$(1)/Vbgn_top +verilator+rand+reset+2 +test=$$test +seed=$$seed > $(1)/$$test.log 2>&1; rc=$$?; \
+	grep -E '^(PASS|FAIL)' $(1)/$$test.log; \
+	test $$rc -eq 0 && grep -q '^PASS' $(1)/$$test.log || { echo "$(1): failed, see $(1)/$$test.log"; exit 1; }; \
+	echo "$(1): $$(( $$(date +%s) - start )) s"
+endef
+
+$(BUILD)/gate-top/Vbgn_top: $(GATE_TOP_NETLIST) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) $(GATE_TOP_SRCS) \
+                            $(wildcard dv/top/*.h) $(LANE_LIBS) $(MODEL_LIB)
+	$(call gate_top_build,$(BUILD)/gate-top,$(GATE_TOP_NETLIST))
+
+$(BUILD)/gate-top-mixed/Vbgn_top: $(GATE_MIXED_NETLISTS) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) \
+                                  $(GATE_TOP_SRCS) $(wildcard dv/top/*.h) $(LANE_LIBS) $(MODEL_LIB) $(LANE_DEPS)
+	$(call gate_top_build,$(BUILD)/gate-top-mixed,$(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS))
+
+.PHONY: gate-top gate-top-mixed
+gate-top: $(BUILD)/gate-top/Vbgn_top
+	$(call gate_top_run,$(BUILD)/gate-top)
+
+gate-top-mixed: $(BUILD)/gate-top-mixed/Vbgn_top
+	$(call gate_top_run,$(BUILD)/gate-top-mixed)
