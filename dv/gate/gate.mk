@@ -67,10 +67,13 @@ GATE_MIXED_RTL    = $(filter-out $(LANE_SRCS) $(foreach unit,$(GATE_MIXED_UNITS)
                       $(call flist_files,rtl/bgn_top.f))
 GATE_MIXED_NETLISTS = $(foreach unit,$(GATE_MIXED_UNITS),$(BUILD)/synth-$(unit)/netlist.v)
 
-# Cells as Yosys imports them from the Liberty files of the synthesis runs
+# Cells as Yosys imports them from the Liberty files of the synthesis runs. Each function is mapped
+# to simple gates, because the imported sum of products takes a quarter more memory in Verilator.
+# The Liberty copies come with any synthesis run, so the smallest run is asked for.
 $(BUILD)/gate-cells/cells.v: | $(BUILD)/synth-pwr/netlist.v
 	@mkdir -p $(@D)
-	$(YOSYS) -q -l $(@D)/cells.log -p "read_liberty -ignore_miss_func $(SYN_LIBS); write_verilog -noattr $@" \
+	$(YOSYS) -q -l $(@D)/cells.log -p "read_liberty -ignore_miss_func $(SYN_LIBS); proc; opt -full; \
+	  abc -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT,MUX; opt_clean -purge; write_verilog -noattr $@" \
 	  || { echo "gate: cell import failed"; exit 1; }
 
 # Verilated top-level model: directory, then the Verilog sources

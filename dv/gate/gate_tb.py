@@ -87,6 +87,10 @@ def write_testbench(out, top, ports, checked, holds, flush, reset_cycles):
     for name, width in driven:
         w(f"      {name} = {holds.get(name, '0')};\n")
     w("    end\n  endtask\n\n")
+    w("  task drive_all_random;\n    begin\n")
+    for name, width in driven:
+        w(f"      {name} = {holds.get(name, random_value(width))};\n")
+    w("    end\n  endtask\n\n")
     # Each input keeps its value for four cycles on average, so that requests last a while
     w("  task drive_random;\n    begin\n")
     for name, width in driven:
@@ -142,7 +146,8 @@ def write_testbench(out, top, ports, checked, holds, flush, reset_cycles):
     else:
         # No reset, so the pipeline must flush its X with known inputs
         w(f"    known_from = cycle + {flush};\n    checking = 1;\n")
-        w("    repeat (stimulus_cycles) begin\n      drive_random;\n      step;\n    end\n")
+        w("    drive_all_random;\n    step;\n")
+        w("    repeat (stimulus_cycles - 1) begin\n      drive_random;\n      step;\n    end\n")
     w("\n    @(negedge clk);\n")
     # Cycles with any bit of each port set, to show what the traffic reached
     for index, (name, kind) in enumerate(checked):
