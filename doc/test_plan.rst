@@ -502,6 +502,23 @@ On the top with the command unit, register file, power unit, fast path, syndrome
 
 Building the simulator takes about 6 minutes with two compile jobs.
 
+Gate-level checks
+-----------------
+
+The synthesized netlist must start from X in Icarus and leave reset with every control output known. ``make gate`` runs this check per unit and lane (``make gate-<unit>``) on the netlist of ``make synth-<unit>``, synthesizing it first when it is missing. A netlist that exists is taken as it is, so after an RTL change the unit is synthesized again before its check means anything.
+
+Each run simulates the netlist with the platform's own cell models (the ASAP7 Verilog with its primitive tables) and the RAM macro models of ``dv/gate/gate_macros.v``. Those follow the macro behaviour of the common-cells note: every word starts unknown, a write leaves the one-port read data unknown, and an unknown enable or address makes every word it could reach unknown. ``dv/gate/gate_tb.py`` writes the testbench from the ports of the netlist's top module:
+
+* every flop and RAM word starts at X, and so do all inputs and ``rst_n`` for three cycles,
+* ``rst_n`` is then low for five cycles with the inputs at zero, and rises just after a clock edge, as the synchronized reset of bgn_top does,
+* 400 cycles of random inputs follow (200 for bgn_cnu_lane, 100 for bgn_sch), each input drawn again with a probability of one in four per cycle, then a second reset in mid-traffic and half as many cycles again.
+
+From the last cycle of the first reset to the end, every output listed for the unit in ``dv/gate/control_ports.txt`` is sampled at every falling clock edge, and one unknown bit fails the run. The list holds the valid, ready, enable, interrupt, Q-channel and token outputs of the interface specification's port table and the unit port tables, and the per-tag and per-page flags that other units take as control. It was written from those tables and the unit port lists, not from the netlists, and a listed port that the netlist lacks fails the run. Payload that a valid qualifies is not listed. The v2c and variable-node lanes have no reset and no control output, so their whole output must be known three cycles (SCH_V2C_LATENCY, SCH_VNU_LATENCY) after the inputs become known, and not a cycle later. bgn_sch holds its 32 lanes as black boxes and takes them as RTL in its run, because each lane is checked on its own netlist. The run prints, for each checked port, the number of cycles in which it was high, to show what the random traffic reached.
+
+Random inputs break the unit contracts (a header may be followed by any beat, a check by any framing), and no such input may leave a control output unknown, as long as every RAM word that the unit reads was written or read in a defined way.
+
+The top-level test on the netlist is ``make gate-top``. It builds the top-level testbench under Verilator on the rest run of ``make synth-top`` (``$(BUILD)/synth-top-rest/netlist.v``, the units as hierarchy), with the lanes as their Verilated RTL libraries, the cells as Yosys imports them from the Liberty files and the same macro models, and runs ``correctable`` (seed_light_errors), eight hard jobs that decode on the fast path and complete, each checked against the model by the scoreboard. The soft and power groups read wires of the RTL and are not built into this model. ``make gate-top-mixed`` builds the same test on bgn_top from its RTL with the units of GATE_MIXED_UNITS as their own netlists.
+
 CI and regression
 -----------------
 

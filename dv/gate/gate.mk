@@ -17,6 +17,9 @@ GATE_CYCLES           ?= 400
 GATE_CYCLES_cnu       ?= 200
 GATE_CYCLES_sch       ?= 100
 
+# Units whose traffic must keep to a protocol that the random draw cannot
+GATE_PROTOCOL_dma := dv/gate/protocol_dma.vh
+
 # bgn_sch holds its 32 lanes as black boxes. Their netlists would more than double the cells of the
 # run, and each lane has its own check, so they stand in as RTL.
 GATE_EXTRA_sch := rtl/sch/bgn_sch_v2c_lane.v rtl/sch/bgn_sch_vnu_lane.v rtl/common/bgn_gf_mul.v rtl/common/bgn_gf_inv.v
@@ -26,13 +29,14 @@ $(BUILD)/synth-%/netlist.v:
 
 define gate_rule
 .PHONY: gate-$(1)
-gate-$(1): $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1))
+gate-$(1): $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) $(GATE_PROTOCOL_$(1))
 	@test -n "$$(GATE_CELLS)" || { echo "gate-$(1): no cell models under $$(FLOW_HOME)/platforms/asap7/verilog/stdcell"; exit 1; }
 	@command -v $(IVERILOG) > /dev/null || { echo "gate-$(1): $(IVERILOG) not found"; exit 1; }
 	@mkdir -p $(BUILD)/gate-$(1)
 	@start=$$$$(date +%s); out=$(BUILD)/gate-$(1); \
 	$(PYTHON) dv/gate/gate_tb.py --netlist $(BUILD)/synth-$(1)/netlist.v --top $$(SYN_TOP_$(1)) \
-	  --ports $(GATE_PORTS) > $$$$out/tb_gate.v || exit 1; \
+	  --ports $(GATE_PORTS) $$(if $$(GATE_PROTOCOL_$(1)),--protocol $$(abspath $$(GATE_PROTOCOL_$(1)))) \
+	  > $$$$out/tb_gate.v || exit 1; \
 	$(IVERILOG) -g2005 -Irtl/include -o $$$$out/tb_gate.vvp $$$$out/tb_gate.v $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) \
 	  dv/gate/gate_macros.v $$(GATE_CELLS) > $$$$out/build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $$$$out/build.log | tail -n 20; echo "gate-$(1): Icarus build failed"; exit 1; }; \

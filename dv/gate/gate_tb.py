@@ -52,7 +52,7 @@ def random_value(width):
     return "{" + ", ".join(["$random(seed)"] * words) + "}"
 
 
-def write_testbench(out, top, ports, checked, holds, flush, reset_cycles):
+def write_testbench(out, top, ports, checked, holds, flush, reset_cycles, protocol):
     inputs = [(name, width) for direction, name, width in ports if direction == "input"]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
     driven = [(name, width) for name, width in inputs if name not in ("clk", "rst_n")]
@@ -78,6 +78,12 @@ def write_testbench(out, top, ports, checked, holds, flush, reset_cycles):
 
     w("  initial clk = 1'b0;\n  always #1.25 clk = !clk;\n\n")
 
+    # A protocol file answers the requests of the unit, so that random traffic keeps to the
+    # rules that the unit relies on. Its task unit_protocol runs after every input draw.
+    if protocol:
+        w(f'`include "{protocol}"\n\n')
+    after_draw = "      unit_protocol;\n" if protocol else ""
+
     # INPUT DRIVERS
     w("  task drive_unknown;\n    begin\n")
     for name, width in driven:
@@ -86,11 +92,11 @@ def write_testbench(out, top, ports, checked, holds, flush, reset_cycles):
     w("  task drive_idle;\n    begin\n")
     for name, width in driven:
         w(f"      {name} = {holds.get(name, '0')};\n")
-    w("    end\n  endtask\n\n")
+    w(after_draw + "    end\n  endtask\n\n")
     w("  task drive_all_random;\n    begin\n")
     for name, width in driven:
         w(f"      {name} = {holds.get(name, random_value(width))};\n")
-    w("    end\n  endtask\n\n")
+    w(after_draw + "    end\n  endtask\n\n")
     # Each input keeps its value for four cycles on average, so that requests last a while
     w("  task drive_random;\n    begin\n")
     for name, width in driven:
@@ -98,7 +104,7 @@ def write_testbench(out, top, ports, checked, holds, flush, reset_cycles):
             w(f"      {name} = {holds[name]};\n")
         else:
             w(f"      if ($random(seed) % 4 == 0) {name} = {random_value(width)};\n")
-    w("    end\n  endtask\n\n")
+    w(after_draw + "    end\n  endtask\n\n")
 
     # CHECK
     w("  task check_outputs;\n    begin\n")
@@ -164,6 +170,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--ports", required=True, help="control-port table")
     parser.add_argument("--reset-cycles", type=int, default=5)
+    parser.add_argument("--protocol", default="", help="Verilog file with the task unit_protocol")
     args = parser.parse_args()
 
     rows = read_table(args.ports, args.top)
@@ -183,7 +190,8 @@ def main():
     if not has_reset and not flush:
         raise SystemExit(f"gate_tb: {args.top} has no rst_n and no flush latency in {args.ports}")
 
-    write_testbench(sys.stdout, args.top, ports, checked, holds, flush[0] if flush else 0, args.reset_cycles)
+    write_testbench(sys.stdout, args.top, ports, checked, holds, flush[0] if flush else 0, args.reset_cycles,
+                    args.protocol)
 
 
 if __name__ == "__main__":
