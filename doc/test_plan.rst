@@ -515,9 +515,37 @@ Each run simulates the netlist with the platform's own cell models (the ASAP7 Ve
 
 From the last cycle of the first reset to the end, every output listed for the unit in ``dv/gate/control_ports.txt`` is sampled at every falling clock edge, and one unknown bit fails the run. The list holds the valid, ready, enable, interrupt, Q-channel and token outputs of the interface specification's port table and the unit port tables, and the per-tag and per-page flags that other units take as control. It was written from those tables and the unit port lists, not from the netlists, and a listed port that the netlist lacks fails the run. Payload that a valid qualifies is not listed. The v2c and variable-node lanes have no reset and no control output, so their whole output must be known three cycles (SCH_V2C_LATENCY, SCH_VNU_LATENCY) after the inputs become known, and not a cycle later. bgn_sch holds its 32 lanes as black boxes and takes them as RTL in its run, because each lane is checked on its own netlist. The run prints, for each checked port, the number of cycles in which it was high, to show what the random traffic reached.
 
-Random inputs break the unit contracts (a header may be followed by any beat, a check by any framing), and no such input may leave a control output unknown, as long as every RAM word that the unit reads was written or read in a defined way.
+Random inputs break most unit contracts (a header may be followed by any beat, a check by any framing, a page freed that was never taken), and no such input may leave a control output unknown. The one exception is a response that the unit takes without a request of its own outstanding. bgn_dma pops its burst FIFO on every AXI B beat, and a B or R beat with no burst outstanding spread the FIFO's unwritten entry into ``dma_cpl_valid`` and ``dma_fast_end_valid`` within 240 cycles. An AXI slave never does that, so the check of bgn_dma answers its requests through a small slave model (``dv/gate/protocol_dma.vh``) instead of random B and R beats.
+
+The cells are the platform's models everywhere but in bgn_sch. Its Icarus build with those models passed 3 GB and was killed when the machine ran out of memory, so its run reads the cells as Yosys imports them from the Liberty files (as the top-level test does). Their flip-flops take an unknown reset as inactive, which does not matter here because ``rst_n`` is known from the first reset on.
 
 The top-level test on the netlist is ``make gate-top``. It builds the top-level testbench under Verilator on the rest run of ``make synth-top`` (``$(BUILD)/synth-top-rest/netlist.v``, the units as hierarchy), with the lanes as their Verilated RTL libraries, the cells as Yosys imports them from the Liberty files and the same macro models, and runs ``correctable`` (seed_light_errors), eight hard jobs that decode on the fast path and complete, each checked against the model by the scoreboard. The soft and power groups read wires of the RTL and are not built into this model. ``make gate-top-mixed`` builds the same test on bgn_top from its RTL with the units of GATE_MIXED_UNITS as their own netlists.
+
+Results
+~~~~~~~
+
+The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis.
+
+================  ==========  ============  ==============  ====================================================
+unit              cells       checked       run time        result
+================  ==========  ============  ==============  ====================================================
+bgn_pwr           135         9             2 s             pass
+bgn_reg           22,158      7             67 s            pass
+bgn_syn           129,961     2             245 s           pass
+bgn_enc           262,692     6             270 s           pass
+bgn_llr           205,040     1             636 s           pass
+bgn_hdd           329,434     7             918 s           pass
+bgn_cmd           124,786     21            not run         synthesis on this RTL had not finished
+bgn_dma           518,964     17            not run again   random traffic failed at cycle 240 (see above), the RTL passes with the slave model, the netlist was not run with it
+bgn_sch           395,678     13            not run         the Icarus build was killed for memory
+bgn_cnu_lane      215,729     3             135 s           pass (200 cycles)
+bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cycle before the latency
+bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
+================  ==========  ============  ==============  ====================================================
+
+Every check was shown to fail on a fault: bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
+
+``make gate-top`` has not run. The rest run's netlist holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share. ``make gate-top-mixed`` with GATE_MIXED_UNITS = "reg pwr syn" (about 152,000 cells) was started and stopped for memory before its Verilated build, so no top-level test has run on a netlist yet.
 
 CI and regression
 -----------------

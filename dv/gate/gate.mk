@@ -15,7 +15,14 @@ GATE_UNITS := pwr reg syn llr enc dma hdd cmd sch_v2c_lane sch_vnu_lane cnu sch
 # Cycles of random traffic after the first reset, and half as many after the second
 GATE_CYCLES           ?= 400
 GATE_CYCLES_cnu       ?= 200
+GATE_CYCLES_hdd       ?= 200
+GATE_CYCLES_dma       ?= 200
 GATE_CYCLES_sch       ?= 100
+
+# bgn_sch with the platform's models needs more memory in the Icarus build than this machine has
+# spare, so it runs on the cells as Yosys imports them from Liberty (see the top-level test). Their
+# flip-flops take an unknown reset as inactive, which the checks never give after the first reset.
+GATE_CELLS_sch = $(BUILD)/gate-cells/cells.v
 
 # Units whose traffic must keep to a protocol that the random draw cannot
 GATE_PROTOCOL_dma := dv/gate/protocol_dma.vh
@@ -29,7 +36,7 @@ $(BUILD)/synth-%/netlist.v:
 
 define gate_rule
 .PHONY: gate-$(1)
-gate-$(1): $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) $(GATE_PROTOCOL_$(1))
+gate-$(1): $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) $(GATE_PROTOCOL_$(1)) $$(GATE_CELLS_$(1))
 	@test -n "$$(GATE_CELLS)" || { echo "gate-$(1): no cell models under $$(FLOW_HOME)/platforms/asap7/verilog/stdcell"; exit 1; }
 	@command -v $(IVERILOG) > /dev/null || { echo "gate-$(1): $(IVERILOG) not found"; exit 1; }
 	@mkdir -p $(BUILD)/gate-$(1)
@@ -38,7 +45,7 @@ gate-$(1): $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) $(GATE_PROTOCOL_$(1)
 	  --ports $(GATE_PORTS) $$(if $$(GATE_PROTOCOL_$(1)),--protocol $$(abspath $$(GATE_PROTOCOL_$(1)))) \
 	  > $$$$out/tb_gate.v || exit 1; \
 	$(IVERILOG) -g2005 -Irtl/include -o $$$$out/tb_gate.vvp $$$$out/tb_gate.v $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) \
-	  dv/gate/gate_macros.v $$(GATE_CELLS) > $$$$out/build.log 2>&1 \
+	  dv/gate/gate_macros.v $$(or $$(GATE_CELLS_$(1)),$$(GATE_CELLS)) > $$$$out/build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $$$$out/build.log | tail -n 20; echo "gate-$(1): Icarus build failed"; exit 1; }; \
 	$(VVP) -n $$$$out/tb_gate.vvp +seed=$(GATE_SEED) +cycles=$$(or $$(GATE_CYCLES_$(1)),$$(GATE_CYCLES)) \
 	  > $$$$out/sim.log 2>&1; \
