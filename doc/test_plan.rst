@@ -517,7 +517,7 @@ From the last cycle of the first reset to the end, every output listed for the u
 
 Random inputs break most unit contracts (a header may be followed by any beat, a check by any framing, a page freed that was never taken), and no such input may leave a control output unknown. The one exception is a response that the unit takes without a request of its own outstanding. bgn_dma pops its burst FIFO on every AXI B beat, and a B or R beat with no burst outstanding spread the FIFO's unwritten entry into ``dma_cpl_valid`` and ``dma_fast_end_valid`` within 240 cycles. An AXI slave never does that, so the check of bgn_dma answers its requests through a small slave model (``dv/gate/protocol_dma.vh``) instead of random B and R beats.
 
-The cells are the platform's models everywhere but in bgn_sch. Its Icarus build with those models passed 3 GB and was killed when the machine ran out of memory, so its run reads the cells as Yosys imports them from the Liberty files (as the top-level test does). Their flip-flops take an unknown reset as inactive, which does not matter here because ``rst_n`` is known from the first reset on.
+The cells are the platform's models everywhere but in bgn_sch. Its Icarus build with those models passed 3 GB and was killed when the machine ran out of memory, so its run reads the cells as Yosys imports them from the Liberty files (as the top-level test does). Their flip-flops take an unknown reset as inactive, which does not matter here because ``rst_n`` is known from the first reset on. The build with the imported cells also reached 2.2 GB in its first 90 seconds and was stopped for the same reason, because most of that memory holds the 400,000 instances themselves.
 
 The top-level test on the netlist is ``make gate-top``. It builds the top-level testbench under Verilator on the rest run of ``make synth-top`` (``$(BUILD)/synth-top-rest/netlist.v``, the units as hierarchy), with the lanes as their Verilated RTL libraries, the cells as Yosys imports them from the Liberty files and the same macro models, and runs ``correctable`` (seed_light_errors), eight hard jobs that decode on the fast path and complete, each checked against the model by the scoreboard. The soft and power groups read wires of the RTL and are not built into this model. ``make gate-top-mixed`` builds the same test on bgn_top from its RTL with the units of GATE_MIXED_UNITS as their own netlists.
 
@@ -537,7 +537,7 @@ bgn_llr           205,040     1             636 s           pass
 bgn_hdd           329,434     7             918 s           pass
 bgn_cmd           124,786     21            not run         synthesis on this RTL had not finished
 bgn_dma           518,964     17            not run again   random traffic failed at cycle 240 (see above), the RTL passes with the slave model, the netlist was not run with it
-bgn_sch           395,678     13            not run         the Icarus build was killed for memory
+bgn_sch           395,678     13            not run         the Icarus build was stopped for memory twice
 bgn_cnu_lane      215,729     3             135 s           pass (200 cycles)
 bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cycle before the latency
 bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
