@@ -66,7 +66,7 @@ module gate_fakeregfile #(
   // WRITE PORT
   always @(posedge wclk) begin
     if (wen_in !== 1'b0) begin
-      write_bits = (wen_in === 1'b1) ? wmask_in : wmask_in | {BITS{1'bx}};
+      write_bits = (wen_in === 1'b1) ? wmask_in : wmask_in & {BITS{1'bx}};
       if (^waddr_in === 1'bx) begin
         for (word = 0; word < WORDS; word = word + 1) begin
           mem[word] <= (mem[word] & ~write_bits) | ({BITS{1'bx}} & write_bits);
