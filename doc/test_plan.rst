@@ -507,7 +507,7 @@ Gate-level checks
 
 The synthesized netlist must start from X in Icarus and leave reset with every control output known. ``make gate`` runs this check per unit and lane (``make gate-<unit>``) on the netlist of ``make synth-<unit>``, synthesizing it first when it is missing. A netlist that exists is taken as it is, so after an RTL change the unit is synthesized again before its check means anything.
 
-Each run simulates the netlist with the platform's own cell models (the ASAP7 Verilog with its primitive tables) and the RAM macro models of ``dv/gate/gate_macros.v``. Those follow the macro behaviour of the common-cells note: every word starts unknown, a write leaves the one-port read data unknown, and an unknown enable or address makes every word it could reach unknown. ``dv/gate/gate_tb.py`` writes the testbench from the ports of the netlist's top module:
+Each run simulates the netlist with the platform's own cell models (the ASAP7 Verilog with its primitive tables) and the RAM macro models of ``dv/gate/gate_macros.v``. Those follow the macro behaviour of the shared primitives note (section Macro tiling test), except that every word starts unknown, a write leaves the one-port read data unknown, and an unknown enable or address makes every word it could reach unknown. ``dv/gate/gate_tb.py`` writes the testbench from the ports of the netlist's top module:
 
 * every flop and RAM word starts at X, and so do all inputs and ``rst_n`` for three cycles,
 * ``rst_n`` is then low for five cycles with the inputs at zero, and rises just after a clock edge, as the synchronized reset of bgn_top does,
@@ -543,9 +543,9 @@ bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cy
 bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
 ================  ==========  ============  ==============  ====================================================
 
-Every check was shown to fail on a fault: bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
+The check was shown to fail on two faults made by hand: bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
 
-``make gate-top`` has not run. The rest run's netlist holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share. ``make gate-top-mixed`` with GATE_MIXED_UNITS = "reg pwr syn" (about 152,000 cells) was started and stopped for memory before its Verilated build, so no top-level test has run on a netlist yet.
+``make gate-top`` has not run. The netlist of a ``make synth-top-rest`` run on this release holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share. ``make gate-top-mixed`` with GATE_MIXED_UNITS = "reg pwr syn" (about 152,000 cells) was started and stopped for memory before its Verilated build, so no top-level test has run on a netlist yet.
 
 CI and regression
 -----------------
