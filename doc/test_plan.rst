@@ -515,7 +515,9 @@ Each run simulates the netlist with the platform's own cell models (the ASAP7 Ve
 
 From the last cycle of the first reset to the end, every output listed for the unit in ``dv/gate/control_ports.txt`` is sampled at every falling clock edge, and one unknown bit fails the run. The list holds the valid, ready, enable, interrupt, Q-channel and token outputs of the interface specification's port table and the unit port tables, and the per-tag and per-page flags that other units take as control. It was written from those tables and the unit port lists, not from the netlists, and a listed port that the netlist lacks fails the run. Payload that a valid qualifies is not listed. The v2c and variable-node lanes have no reset and no control output, so their whole output must be known three cycles (SCH_V2C_LATENCY, SCH_VNU_LATENCY) after the inputs become known, and not a cycle later. bgn_sch holds its 32 lanes as black boxes and takes them as RTL in its run, because each lane is checked on its own netlist. The run prints, for each checked port, the number of cycles in which it was high, to show what the random traffic reached.
 
-Random inputs break most unit contracts (a header may be followed by any beat, a check by any framing, a page freed that was never taken), and no such input may leave a control output unknown. The one exception is a response that the unit takes without a request of its own outstanding. bgn_dma pops its burst FIFO on every AXI B beat, and a B or R beat with no burst outstanding spread the FIFO's unwritten entry into ``dma_cpl_valid`` and ``dma_fast_end_valid`` within 240 cycles. An AXI slave never does that, so the check of bgn_dma answers its requests through a small slave model (``dv/gate/protocol_dma.vh``) instead of random B and R beats.
+Random inputs break most unit contracts (a header may be followed by any beat, a check by any framing, a page freed that was never taken), and no such input may leave a control output unknown. The one exception is a response that the unit takes without a request of its own outstanding. bgn_dma pops its burst FIFO on every AXI B beat, and a B or R beat with no burst outstanding spread the FIFO's unwritten entry into ``dma_cpl_valid`` and ``dma_fast_end_valid`` within 240 cycles. An AXI slave never does that, so the check of bgn_dma answers its requests through a small slave model (``dv/gate/protocol_dma.vh``) instead of random B and R beats. bgn_cmd is in the same position towards bgn_syn, bgn_hdd and bgn_dma. A syndrome answer or a page free for a page that holds no job reads that page's unwritten job record into the page pool, and made ``cmd_hdd_valid`` unknown 8 cycles after reset. Its check therefore answers only the pages it streamed, once and in order (``dv/gate/protocol_cmd.vh``), and holds ``hdd_pg_free_valid`` and ``dma_pg_free_mask`` low.
+
+A framing flag (``cmd_col_first``, ``cmd_col_last``, and the first and last flags of the check-node ports) is checked only while its valid is high, because every consumer samples it only then. ``cmd_col_first`` and ``cmd_col_last`` come from gearbox flops without reset and are unknown in reset while ``cmd_col_valid`` is low.
 
 The cells are the platform's models everywhere but in bgn_sch. Its Icarus build with those models passed 3 GB and was killed when the machine ran out of memory, so its run reads the cells as Yosys imports them from the Liberty files (as the top-level test does). Their flip-flops take an unknown reset as inactive, which does not matter here because ``rst_n`` is known from the first reset on. The build with the imported cells also reached 2.2 GB in its first 90 seconds and was stopped for the same reason, because most of that memory holds the 400,000 instances themselves.
 
@@ -535,7 +537,7 @@ bgn_syn           129,961     2             245 s           pass
 bgn_enc           262,692     6             270 s           pass
 bgn_llr           205,040     1             636 s           pass
 bgn_hdd           329,434     7             918 s           pass
-bgn_cmd           124,786     21            not run         synthesis on this RTL had not finished
+bgn_cmd           124,786     21            144 s           pass, no frame reached the column stream
 bgn_dma           518,964     17            not run again   random traffic failed at cycle 240 (see above), the RTL passes with the slave model, the netlist was not run with it
 bgn_sch           395,678     13            not run         the Icarus build was stopped for memory twice
 bgn_cnu_lane      215,729     3             135 s           pass (200 cycles)

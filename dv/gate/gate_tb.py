@@ -52,7 +52,7 @@ def random_value(width):
     return "{" + ", ".join(["$random(seed)"] * words) + "}"
 
 
-def write_testbench(out, top, ports, checked, holds, flush, reset_cycles, protocol):
+def write_testbench(out, top, ports, checked, holds, flush, reset_cycles, protocol, qualifiers):
     inputs = [(name, width) for direction, name, width in ports if direction == "input"]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
     driven = [(name, width) for name, width in inputs if name not in ("clk", "rst_n")]
@@ -109,7 +109,10 @@ def write_testbench(out, top, ports, checked, holds, flush, reset_cycles, protoc
     # CHECK
     w("  task check_outputs;\n    begin\n")
     for index, (name, kind) in enumerate(checked):
-        w(f"      if (^{name} === 1'bx) begin\n")
+        condition = f"^{name} === 1'bx"
+        if kind in qualifiers:
+            condition = f"{qualifiers[kind]} === 1'b1 && {condition}"
+        w(f"      if ({condition}) begin\n")
         w(f"        if (first_x[{index}] < 0) begin\n")
         w(f"          first_x[{index}] = cycle;\n")
         w(f'          $display("X {name} ({kind}) = %b at cycle %0d", {name}, cycle);\n')
@@ -175,6 +178,13 @@ def main():
 
     rows = read_table(args.ports, args.top)
     checked = [(row[1], row[0]) for row in rows if row[0] not in ("hold", "flush")]
+    # A framing flag is named by its kind and qualifier, so that the check can look it up
+    qualifiers = {}
+    for row in rows:
+        if row[0] == "framing":
+            checked.remove((row[1], "framing"))
+            checked.append((row[1], f"framing with {row[2]}"))
+            qualifiers[f"framing with {row[2]}"] = row[2]
     holds = {row[1]: row[2] for row in rows if row[0] == "hold"}
     flush = [int(row[1]) for row in rows if row[0] == "flush"]
     if not checked:
@@ -183,6 +193,7 @@ def main():
     ports = read_ports(args.netlist, args.top)
     names = {name: direction for direction, name, _ in ports}
     missing = [name for name, _ in checked if names.get(name) != "output"]
+    missing += [name for name in qualifiers.values() if names.get(name) != "output"]
     missing += [name for name in holds if names.get(name) != "input"]
     if missing:
         raise SystemExit(f"gate_tb: {args.top} netlist lacks the listed ports {' '.join(missing)}")
@@ -191,7 +202,7 @@ def main():
         raise SystemExit(f"gate_tb: {args.top} has no rst_n and no flush latency in {args.ports}")
 
     write_testbench(sys.stdout, args.top, ports, checked, holds, flush[0] if flush else 0, args.reset_cycles,
-                    args.protocol)
+                    args.protocol, qualifiers)
 
 
 if __name__ == "__main__":
