@@ -10,7 +10,7 @@ GATE_CELLS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5
 GATE_PORTS := dv/gate/control_ports.txt
 
 # Small units first
-GATE_UNITS := pwr reg syn llr enc dma hdd cmd sch_v2c_lane sch_vnu_lane cnu sch
+GATE_UNITS := pwr sch_v2c_lane reg sch_vnu_lane cmd syn llr cnu enc hdd sch dma
 
 # Cycles of random traffic after the first reset, and half as many after the second
 GATE_CYCLES           ?= 400
