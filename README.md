@@ -73,7 +73,7 @@ Outside CI:
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners |
-| `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The ten checks that ran took 41 minutes of Icarus time together, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
+| `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The eleven checks that ran took 52 minutes of Icarus time together, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
 | `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS as their own netlists; neither has run (see Known issues) |
 
 The synthesis and layout flows read the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
@@ -103,7 +103,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +200.7 ps | synth-cnu |
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | not measured on this release: two runs on this RTL did not finish in the time (see Known issues); best earlier figure -791.3 ps | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
-| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 10 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, the three lanes), bgn_dma and bgn_sch not run to the end on this RTL | gate-<unit> |
+| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, the three lanes), bgn_sch not run to the end | gate-<unit> |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 
 Fast-path frame error rate on the default code with the model, 10,000 frames per point, 16 iterations (make model-hdd-rates):
@@ -150,7 +150,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The whole instance has no synthesis figure on this release. make synth-top was run twice before this release (-791.3 ps in bgn_cmd and -421.2 ps in bgn_sch at best) and twice on this RTL with the lane budgets. The first of those was stopped under the load of the machine, and the second had not finished its rest run when it was stopped. Both failing paths were fixed in the RTL since: bgn_cmd registers the fast path's page and column before its page decode (make synth-cmd +970.9 ps), and bgn_sch registers its posterior read controls per bank (make synth-sch +885.3 ps, with the collision compare). Paths that cross a lane port are now timed on both sides with the shares of `syn/port_budgets.tcl`, but the drivers' shares of 600 ps and 550 ps at the v2c and variable-node lanes' `lane_c2v` inputs are not yet confirmed by a rest run, and the lane runs with budgets (make synth-sch_v2c_lane +65.4 ps, make synth-sch_vnu_lane +131.9 ps) were made before the 4-bit increment.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC, but only bgn_pwr has been routed (DRC clean). It fails setup by 234.9 ps at the slow corner because its clock enables are combinational from unit inputs (`sch_res_valid` to `pwr_out_en`, also `pwr_hdd_en` and `pwr_enc_en`), so a port-to-port path gets both port shares and no time inside the unit. Register-to-register setup has +2,163.5 ps. bgn_sch_v2c_lane reached clock-tree synthesis (-1.1 ps setup at WC, -1.2 ps hold at BC) before the 4-bit increment and with an even port split. bgn_reg and the v2c lane on this release (with its port groups) were started and had not finished detailed routing when they were stopped. The first detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_sch_vnu_lane, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
-- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run (its build was stopped twice for memory), and bgn_dma has not run again on its netlist since its AXI responses were given a slave model. The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run, and no top-level test has passed on a netlist. make gate-top-mixed builds the test with chosen units as netlists but has not completed a run.
+- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run (its build was stopped twice for memory). bgn_dma and bgn_cmd pass only with models of the responses they take from other units (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run, and no top-level test has passed on a netlist. make gate-top-mixed builds the test with chosen units as netlists but has not completed a run.
 - bgn_dma takes every AXI B beat as the response to its oldest burst without checking that a burst is outstanding, so a response with no request (which a compliant slave never sends) corrupts its completion state with the unwritten entry of the burst FIFO.
 - make coverage has not completed a full run. The top-model coverage build took about 70 minutes on a loaded machine, most of it compiling one generated file of 27,052 coverage points at -O1, and the random and soft groups were not run under coverage. From the partial run (40 data files, before the last testbench changes) line coverage is 97% to 100% per unit except common (69.5%) and llr (64.0%), where Verilator counts lines of functions that run only at elaboration. The report applies the 90% bar to the lines that the test plan does not list, and that list also holds reachable lines that lack a test. 105 of 132 cover bins were hit. Three holes need a new test: an encode job stopped before its reads, a die-table entry of -32 used by a soft job, and a full-parity code with loop shift d = 0. The bin for a stalled write response can never be hit, because BREADY is high whenever the output path is out of reset.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
