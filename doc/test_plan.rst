@@ -538,7 +538,7 @@ bgn_enc           262,692     6             270 s           pass
 bgn_llr           205,040     1             636 s           pass
 bgn_hdd           329,434     7             918 s           pass
 bgn_cmd           124,786     21            144 s           pass, no frame reached the column stream
-bgn_dma           518,964     17            631 s           pass with the AXI slave model (200 cycles, 5.1 GB)
+bgn_dma           518,964     17            631 s           pass with the AXI slave model (200 cycles, no write burst issued, 5.1 GB)
 bgn_sch           395,678     13            not run         the Icarus build was stopped for memory twice
 bgn_cnu_lane      215,729     3             135 s           pass (200 cycles)
 bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cycle before the latency
