@@ -73,6 +73,8 @@ Outside CI:
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners |
+| `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The eleven checks that ran took 52 minutes of Icarus time together, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
+| `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS as their own netlists; neither has run (see Known issues) |
 
 The synthesis and layout flows read the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
 
@@ -101,6 +103,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +200.7 ps | synth-cnu |
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
+| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, the three lanes), bgn_sch not run to the end | gate-<unit> |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 98.7% to 100% and reachable branch points 99.1% to 100% per unit; all lines 97.7% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
 | cover bins of the test plan, CI tests | every cover point hit | 120 of 132 hit; 2 unreachable and 10 without a test, listed with reasons; 5 of 5 lane cover properties hit | coverage |
@@ -150,7 +153,8 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC, but only bgn_pwr has been routed (DRC clean). It fails setup by 234.9 ps at the slow corner because its clock enables are combinational from unit inputs (`sch_res_valid` to `pwr_out_en`, also `pwr_hdd_en` and `pwr_enc_en`), so a port-to-port path gets both port shares and no time inside the unit. Register-to-register setup has +2,163.5 ps. bgn_sch_v2c_lane reached clock-tree synthesis (-1.1 ps setup at WC, -1.2 ps hold at BC) before the 4-bit increment and with an even port split. bgn_reg and the v2c lane on this release (with its port groups) were started and had not finished detailed routing when they were stopped. The first detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_sch_vnu_lane, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
-- The gate-level check from X (the synthesized netlist in Icarus) is not built.
+- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run, because its Icarus build was stopped twice for memory and a third time after 23 minutes at 3.4 GB. bgn_dma and bgn_cmd pass only with models of the responses they take from other units (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run, and no top-level test has passed on a netlist. make gate-top-mixed builds the test with chosen units as netlists but has not completed a run.
+- bgn_dma takes every AXI B beat as the response to its oldest burst without checking that a burst is outstanding, so a response with no request (which a compliant slave never sends) corrupts its completion state with the unwritten entry of the burst FIFO.
 - make coverage is outside CI and takes longer than CI allows: 65 minutes on six shared cores with two jobs at a time (models 20 minutes, tests 44 minutes), with the lane libraries and small unit models already built, and about 85 minutes expected from an empty build folder. Every unit meets 90% of its reachable lines and branch points, and 120 of 132 cover bins are hit. Reachable lines and bins without a test remain: a full-parity code with loop shift d = 0, a soft frame failing while its syndrome answer is pending, a soft job killed while it waits for an output slot, an encode job timed out before its reads, soft frames stopped while they load, DMA errors on soft and fallback writes, and a duplicate header in the cycle its tag completes (see the test plan, Code coverage). Two bins can never be hit (B backpressure, W data before its address), and whether an encode job or a loaded frame can be stopped with path parser is not settled. That run was made before the cover closure tests of the test plan joined make test. Those tests aim at the holes above, and on the plain build their logs with those of test-top, test-top-encode and five soft and power tests hit 130 of the 132 bins, but make coverage has not been repeated with them.
 - The tracker keeps a 6-bit backlog of ignored aborts, because abort headers and APB aborts of idle tags can arrive in the same cycle and the statistics count one a cycle. More than 63 such aborts beyond one a cycle would saturate it, and ABORT_IGN would then count fewer aborts than were ignored. This was found by reading the tracker and has not been run.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
