@@ -231,7 +231,7 @@ reason  rule broken
 9       full parity block not invertible
 ======  ============================================
 
-Writing 0 to VALID while it is set clears it, unless a job that uses the code is active (accepted and not yet completed), in which case the write is refused with PSLVERR. A header for the code accepted in the same cycle counts as active. The clear takes one wait state, during which the code reads as not VALID to the command port, so a header for it accepted in that cycle completes CODE_ERROR even when the clear is then refused. A job keeps the code it was accepted with, because the code cannot change while the job is active.
+Writing 0 to VALID while it is set clears it, unless a job that uses the code is active (accepted and not yet completed), in which case the write is refused with PSLVERR. The write always takes one wait state, and the test is made in that wait state. During it the code reads as not VALID to the command port. A header for the code accepted in the first cycle of the access phase is an active job at the test, so the clear is refused and the job runs normally. A header for the code accepted in the wait state completes CODE_ERROR and also counts as active, so the clear is refused as well. A job keeps the code it was accepted with, because the code cannot change while the job is active.
 
 LLR tables
 ----------
@@ -287,7 +287,7 @@ timeout                                                    as an abort with stat
 completion and abort of the same tag in one cycle          the completion wins; the abort is ignored and counted
 abort of an encode job whose last beat is already offered  the frame stays good and completes OK_ENCODE; the abort is ignored and counted
 header for a tag whose completion is accepted that cycle   the header is a duplicate and is dropped
-VALID clear and a header for that code in one cycle        the clear is refused with PSLVERR; the header may complete CODE_ERROR
+VALID clear and a header for that code in one cycle        refused with PSLVERR; a header in the clear's wait state completes CODE_ERROR
 budget write and dispatch of a job in one cycle            the job uses either value (order free), CTRL.fallback included
 QREQn falling while a header is offered                    the header is accepted only if the port is not yet closed; see Power
 two completions ready in one cycle                         both are queued; the order across paths is free

@@ -196,7 +196,6 @@ module bgn_reg (
   // WRITE CHECKS
   wire acc_full_strobe = (reg_pstrb == 4'b1111);
   wire acc_code_valid = tbl_valid[acc_code_q];
-  wire acc_code_busy = cmd_code_busy[acc_code_q];
   wire [BGN_ITER_W-1:0] acc_iter_value = reg_pwdata[BGN_ITER_W-1:0];
   wire acc_iter_bad = (acc_iter_value == {BGN_ITER_W{1'b0}}) || (acc_iter_value > ITER_MAX);
 
@@ -206,7 +205,6 @@ module bgn_reg (
       CLS_NONE, CLS_ID, CLS_STATUS: acc_write_bad = 1'b1;
       CLS_HDD_ITER, CLS_EMS_ITER: acc_write_bad = acc_iter_bad;
       CLS_CODE_GEOM, CLS_CODE_ENTRY: acc_write_bad = acc_code_valid;
-      CLS_CODE_CTRL: acc_write_bad = acc_code_valid && !reg_pwdata[0] && acc_code_busy;
       default: acc_write_bad = 1'b0;
     endcase
     if (!acc_full_strobe) begin
@@ -217,12 +215,16 @@ module bgn_reg (
   wire acc_read_bad = (acc_class_q == CLS_NONE);
   wire acc_is_ctrl = (acc_class_q == CLS_CODE_CTRL) && reg_pwrite && acc_full_strobe;
   wire acc_start_load = acc_is_ctrl && reg_pwdata[0] && !acc_code_valid;
-  wire acc_start_clear = acc_is_ctrl && !reg_pwdata[0] && acc_code_valid && !acc_code_busy;
+  wire acc_start_clear = acc_is_ctrl && !reg_pwdata[0] && acc_code_valid;
 
   wire idle_access = apb_access && (apb_state_q == ST_IDLE);
   wire idle_done = idle_access && !acc_start_load && !acc_start_clear;
   wire idle_error = reg_pwrite ? acc_write_bad : acc_read_bad;
-  wire clear_refused = acc_code_busy;
+
+  // The busy summary from the command unit is a deep reduction over the tag state, so it
+  // is tested only in the clear's wait state, where it drives just PSLVERR and the clear.
+  // A header taken in the access cycle before is an active tag by then.
+  wire clear_refused = cmd_code_busy[acc_code_q];
 
   assign apb_complete = idle_done ||
       (apb_access && (apb_state_q == ST_LOAD) && tbl_load_done) ||
@@ -318,7 +320,8 @@ module bgn_reg (
       tbl_rd_desc[BGN_ENTRY_W-1:0];
   wire [DATA_W-1:0] acc_entry_value = {{(DATA_W - BGN_ENTRY_W) {1'b0}}, acc_entry};
 
-  assign reg_prdata = (!apb_complete || reg_pwrite || apb_error) ? {DATA_W{1'b0}} :
+  // Reads finish in the first access cycle, so their only error is the address check
+  assign reg_prdata = (!apb_complete || reg_pwrite || acc_read_bad) ? {DATA_W{1'b0}} :
       (acc_class_q == CLS_CODE_ENTRY) ? acc_entry_value : acc_rdata_q;
   assign reg_pready = apb_complete;
   assign reg_pslverr = apb_error;

@@ -16,6 +16,7 @@ module bgn_reg_chk (
     input logic [ 4:0] reg_ems_max_iter,
     input logic [ 7:0] reg_code_valid,
     input logic [ 7:0] tbl_valid,
+    input logic [ 7:0] cmd_code_busy,
     input logic        tbl_load_busy,
     input logic        tbl_load_done,
     input logic        tbl_entry_wr,
@@ -94,6 +95,16 @@ module bgn_reg_chk (
   ))
   else $error("VALID set without a load check");
 
+  a_clear_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> ($past(
+      tbl_valid
+  ) & ~tbl_valid & $past(
+      cmd_code_busy
+  )) == 8'd0)
+  else $error("VALID cleared while a job used the code");
+
   a_no_write_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     (tbl_entry_wr || tbl_geom_wr) |-> !tbl_valid[acc_code_q])
@@ -130,6 +141,7 @@ bind bgn_reg bgn_reg_chk u_bgn_reg_chk (
     .reg_ems_max_iter(reg_ems_max_iter),
     .reg_code_valid  (reg_code_valid),
     .tbl_valid       (tbl_valid),
+    .cmd_code_busy   (cmd_code_busy),
     .tbl_load_busy   (tbl_load_busy),
     .tbl_load_done   (tbl_load_done),
     .tbl_entry_wr    (u_code.tbl_entry_wr),
