@@ -110,6 +110,7 @@ abort_stages           seed_abort_walk               abort while loading (APB), 
 duplicate_tag          seed_duplicate                a header for an active tag is dropped with its data, IRQ DUP and its W1C, the tag works after its completion, and a header offered from the cycle after a completion is accepted as a new job
 timeout                seed_cycle_limit              TIMEOUT while loading and in the decoder, within the sweep bound plus 200 cycles, and no timeout below the limit
 code_reload            seed_code_in_use              clearing VALID, CODE_GEOM and entry writes refused while a job on the code is active, writing 1 to a VALID code accepted with CODE_CTRL unchanged (active and idle), the code decodes again, clearing accepted once idle and VALID reads 0, CODE_ERROR for a cleared code, a new code at the same index decodes
+clear_race             seed_clear_header_race        a header for a code walked from before a clear's setup phase to past its wait state: the clear takes one wait state and is refused exactly when the header comes no later than the wait state, and the header completes CODE_ERROR from the wait state on
 budget_change          seed_budget_step              an HDD_ITER write during a decode leaves it at 16 iterations and the next job runs 3
 single_job_idle        seed_one_then_silence         one hard job then silence completes, QACTIVE falls, the Q-channel accepts, a header offered while stopped waits, and work resumes
 wide_then_narrow       seed_wide_narrow              36-column and 8-column codes alternate back to back in both orders

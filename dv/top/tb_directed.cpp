@@ -576,6 +576,68 @@ static void test_code_reload(Env& env) {
   env.check_statistics();
 }
 
+// VALID CLEAR AGAINST A HEADER FOR THE CODE
+// A header for code 1 is offered at a walking distance from a clear of code 1. The clear is
+// refused exactly when the header is accepted no later than the clear's wait state, and the
+// header completes CODE_ERROR exactly when it is accepted in that wait state or later.
+static void test_clear_race(Env& env) {
+  setup_default(env, true);
+  const bgn::Code code = random_code(env, 12, 96, false);
+  env.load_code(1, code);
+  env.apb_master.idle_max = 0;
+  env.cmd.gap = 0.0;
+
+  int before = 0, in_wait = 0, after = 0;
+  for (int lead = -3; lead <= 5; ++lead) {
+    env.cpl.stall = true;
+    const int tag = env.take_tag();
+    int id = -1;
+    if (lead < 0) {
+      id = env.raw_header(kOpDecodeHard, tag, 1, 2);
+      env.run(-lead);
+      env.apb_master.start(true, code_reg(1, kRegCodeCtrl), 0);
+    } else {
+      env.apb_master.start(true, code_reg(1, kRegCodeCtrl), 0);
+      env.run(lead);
+      id = env.raw_header(kOpDecodeHard, tag, 1, 2);
+    }
+    env.run_until([&] { return !env.apb_master.busy() && env.sb.job(id).state != Job::kBuilt; }, 200,
+                  "the clear and the header");
+
+    // Expected outcome from the acceptance edge against the wait state
+    const ApbMaster::Result result = env.apb_master.result();
+    const uint64_t accepted = env.sb.job(id).accept_cycle;
+    const bool refused = accepted <= result.done_cycle;
+    const bool code_error = accepted >= result.done_cycle;
+    char text[160];
+    if (result.wait_states != 1) {
+      std::snprintf(text, sizeof text, "clear of a VALID code took %d wait states", result.wait_states);
+      env.fail(text);
+    }
+    if (result.error != refused) {
+      std::snprintf(text, sizeof text, "header accepted %lld cycles from the wait state, clear %s",
+                    static_cast<long long>(accepted) - static_cast<long long>(result.done_cycle),
+                    result.error ? "refused" : "accepted");
+      env.fail(text);
+    }
+    env.sb.job(id).parser_status = code_error ? bgn::kStCodeError : bgn::kStLengthError;
+    if (!refused) env.sb.code_valid[1] = false;
+    before += accepted < result.done_cycle;
+    in_wait += accepted == result.done_cycle;
+    after += accepted > result.done_cycle;
+
+    env.cpl.stall = false;
+    env.wait_job(id);
+    expect_status(env, id, code_error ? bgn::kStCodeError : bgn::kStLengthError);
+    const bool valid = env.read_reg(code_reg(1, kRegCodeCtrl)) & 1;
+    if (valid != refused) env.fail(refused ? "refused clear changed VALID" : "VALID still set after the clear");
+    if (!refused) env.load_code(1, code);
+  }
+  if (!before || !in_wait || !after) env.fail("the walk missed a header before, in or after the wait state");
+  env.finish();
+  env.check_statistics();
+}
+
 // BUDGET CHANGE AT THE NEXT JOB
 static void test_budget_change(Env& env) {
   setup_default(env, true);
@@ -829,6 +891,7 @@ void register_directed(std::vector<TestInfo>& tests) {
   tests.push_back({"duplicate_tag", "directed", {"seed_duplicate"}, test_duplicate_tag});
   tests.push_back({"timeout", "directed", {"seed_cycle_limit"}, test_timeout});
   tests.push_back({"code_reload", "directed", {"seed_code_in_use"}, test_code_reload});
+  tests.push_back({"clear_race", "directed", {"seed_clear_header_race"}, test_clear_race});
   tests.push_back({"budget_change", "directed", {"seed_budget_step"}, test_budget_change});
   tests.push_back({"single_job_idle", "directed", {"seed_one_then_silence"}, test_single_job_idle});
   tests.push_back({"wide_then_narrow", "directed", {"seed_wide_narrow"}, test_wide_then_narrow});
