@@ -21,7 +21,7 @@ packer         the last data bits, p0 and p1 cut into 256-bit beats
 
 Data beats go from the front end into a 64-beat buffer (bgn_ram_1r1w) and leave from there on the stream. The output stage takes each frame's whole data beats from the buffer and the rest from the packer, then sends the completion once the last beat has been taken on the port. A frame order record, written at dispatch, keeps frames and completions in job order.
 
-We keep the read engine outside the encoder so that bgn_dma owns every AXI port. It splits each request into INCR bursts of at most 16 beats that never cross 512 bytes, keeps up to 16 bursts in flight and returns the beats in order, each with its error flag and a last flag on the request's final beat.
+We keep the read engine outside the encoder so that bgn_dma owns every AXI port. It splits each request into INCR bursts of at most 16 beats that never cross 512 bytes, keeps up to 16 bursts in flight and returns the beats in order, each with its error flag and a last flag on the request's final beat. It takes a request only in a cycle in which the request's first burst is loaded into the AR register, so ARVALID for that burst rises in the next cycle (see Abort and timeout). That register must then be empty, not just handing its burst over, so that ARREADY does not reach the request port.
 
 Front end
 ---------
@@ -63,7 +63,11 @@ The outcome of a frame is taken when its last beat is first offered to the outpu
 Abort and timeout
 -----------------
 
-Dispatch checks the kill mask when it takes a job from the queue. A killed job is not started: it reads nothing, sends no frame and its completion is written into the frame order record at once, so it still leaves in job order. A job that is killed after dispatch runs to the end. It reads its whole buffer, which keeps the read accounting and the frame length simple, and its frame is marked bad. The job is at most one frame long, so this costs at most one codeword time.
+Dispatch checks the kill mask when it takes a job from the queue, and then in every cycle until the read engine has taken the job's read request. A job killed up to that point has issued no read and is dropped: it reads nothing, sends no frame and its completion is written into the frame order record at once, so it still leaves in job order. A killed job withdraws its read request if the read engine has not taken it yet. The engine allows this, since it copies a request only in the cycle that takes it. A started job writes its frame record only after the request has gone, so a dropped job leaves no frame record behind.
+
+The interface specification counts a read as issued from the first cycle in which ARVALID is high for the job's first burst, because ARVALID may not be withdrawn once it is asserted. The read engine therefore takes a request only together with its first burst, and ARVALID rises in the cycle after the hand-over. An address that is waiting for ARREADY thus always belongs to a job that runs on, and a request never waits inside the engine behind the bursts of the job ahead, where it could be neither dropped nor kept from reading. Dispatch registers the kill mark of its job, so that the read request does not depend on the command unit in the same cycle. A mark set two or more cycles before the first ARVALID cycle drops the job, and a later one does not.
+
+A job that is killed after the hand-over runs to the end. It reads its whole buffer, which keeps the read accounting and the frame length simple, and its frame is marked bad. The job is at most one frame long, so this costs at most one codeword time.
 
 Ports
 -----
@@ -85,7 +89,7 @@ enc_col_code         out   3      column descriptor port of bgn_reg
 enc_col_idx          out   6
 reg_enc_col_desc     in    30     registered, valid the cycle after the request
 enc_rd_req_valid     out   1      read request to bgn_dma_rd
-dma_rd_req_ready     in    1
+dma_rd_req_ready     in    1      high only when the first burst can load the AR register
 enc_rd_req_addr      out   35     buffer address in 32-byte units
 enc_rd_req_beats     out   8      ceil((D - 4) / 32)
 dma_rd_data_valid    in    1      read beats, in request order
@@ -114,15 +118,15 @@ DRAM latency (cycles)  cycles per codeword, default code
 =====================  ===================================
 100 to 200, random     144.00
 230 to 240, random     144.00
-150 to 250, random     144.89 (reported only)
+150 to 250, random     144.00 (reported only)
 =====================  ===================================
 
-At 150 to 250 cycles the 16 bursts in flight no longer cover the slowest bursts, and some frames start up to 10 cycles late. Buffers that do not start on a 512-byte boundary take one more burst per job and lose a little more.
+At 150 to 250 cycles the 16 bursts in flight only just cover the slowest bursts, so this range is reported and not checked. Buffers that do not start on a 512-byte boundary take one more burst per job and may lose a little.
 
 Verification
 ------------
 
-The unit testbench (dv/enc) runs bgn_enc with bgn_dma_rd against an AXI4 read slave model with random latency, backpressure and injected SLVERR and DECERR responses. Every good frame is compared byte for byte with the reference model's encoder, on the default code and on random legal codes of both parity forms with Z off multiples of 16, including Z below 43. Read errors, kills in the queue and after dispatch, and a reset with bursts in flight are checked for frame length, the bad flag, the completion status and order. The bound checkers (bgn_enc_chk, bgn_dma_rd_chk) assert the stream and AXI4 read rules.
+The unit testbench (dv/enc) runs bgn_enc with bgn_dma_rd against an AXI4 read slave model with random latency, backpressure and injected SLVERR and DECERR responses. Every good frame is compared byte for byte with the reference model's encoder, on the default code and on random legal codes of both parity forms with Z off multiples of 16, including Z below 43. Read errors, kills in the queue and after dispatch, and a reset with bursts in flight are checked for frame length, the bad flag, the completion status and order. The testbench names a job's first read by its address, and a job whose kill mark is set two or more cycles before that read is offered must read nothing and send no frame. The error phase prints how many kills fell on each side. The bound checkers (bgn_enc_chk, bgn_dma_rd_chk) assert the stream and AXI4 read rules, that a killed job never offers its read request and withdraws one only for a kill (a_rd_req_live, a_rd_req_hold), that an accepted request has its first burst on AR in the next cycle (a_req_first_burst) and that no burst reaches beyond the beats of the requests taken (a_ar_requested).
 
 Synthesis
 ---------

@@ -160,6 +160,8 @@ Encoder stream
 
 An encode job reads D - 4 bytes from its buffer address, appends the CRC-32C, computes the parity and sends the whole codeword (ceil(6N / 256) beats, 144 on the default code) in the bit order of the algorithm specification. TUSER[4:0] carries the tag on every beat. When a read response of the job is an error, the frame still has full length, TUSER[5] is set on its last beat, and the job completes DMA_ERROR. An encode job that is aborted or times out before it has issued any read completes at once, without a frame. One that has issued reads still accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job's frame start.
 
+A job has issued a read from the first cycle in which ARVALID is high for its first burst, whether ARREADY is high or not, because an asserted ARVALID is never withdrawn. An abort header accepted three or more cycles before that cycle stops the job without reads. A header accepted in one of the two cycles just before it, or later, finds the read issued. An APB abort takes effect one cycle later than a header accepted in the cycle in which the APB write completes, and a timeout acts as a header accepted in one of the 32 cycles after the limit is reached. A job completes at once in the sense that it waits for nothing of its own, but its completion still follows the frames of the encode jobs accepted before it.
+
 Registers
 ---------
 
@@ -286,6 +288,7 @@ abort of a tag that is not active                          ignored and counted
 timeout                                                    as an abort with status TIMEOUT, within 32 cycles after the limit is reached
 completion and abort of the same tag in one cycle          the completion wins; the abort is ignored and counted
 abort of an encode job whose last beat is already offered  the frame stays good and completes OK_ENCODE; the abort is ignored and counted
+abort of an encode job around its first ARVALID            no read and no frame only if the header came three or more cycles earlier
 header for a tag whose completion is accepted that cycle   the header is a duplicate and is dropped
 VALID clear and a header for that code in one cycle        the clear is refused with PSLVERR; the header may complete CODE_ERROR
 budget write and dispatch of a job in one cycle            the job uses either value (order free), CTRL.fallback included

@@ -93,12 +93,15 @@ struct EncJob {
   bool kill_timeout = false;
   std::vector<uint8_t> expect;    // codeword bytes, frame length
   int frame_beats = 0;
+  int read_beats = 0;
   // observed
   bool dequeued = false;
   bool killed_at_dequeue = false;
   long dequeue_cycle = 0;
   bool kill_set = false;
   long kill_cycle = -1;
+  long first_read_cycle = -1;     // first cycle with ARVALID high for the job's first burst
+  bool dropped = false;           // killed before that cycle, so no read and no frame
   bool frame_done = false;
   bool frame_bad = false;
   long first_beat_cycle = -1;
@@ -163,6 +166,9 @@ class Env {
     frame_.clear();
     cpl_order_.clear();
     frame_order_.clear();
+    read_order_.clear();
+    read_left_ = 0;
+    ar_waiting_ = false;
     queue_.clear();
     specs_.clear();
     kill_mask_ = kill_timeout_ = 0;
@@ -208,6 +214,7 @@ class Env {
     const std::vector<uint8_t> word = encode(code, sector);
     job.expect = symbols_to_plane(word);
     job.frame_beats = static_cast<int>((6 * static_cast<long>(code.n()) + 255) / 256);
+    job.read_beats = read_beats;
     jobs.push_back(job);
     queue_.push_back(static_cast<int>(jobs.size()) - 1);
   }
@@ -245,6 +252,8 @@ class Env {
   }
 
   long words_written() const { return words_written_; }
+  long dropped_count = 0;     // jobs killed before their first read address
+  long late_kill_count = 0;   // jobs killed after it
 
   void forget_jobs() {
     jobs.clear();
@@ -262,6 +271,10 @@ class Env {
   std::deque<int> queue_;        // not yet dequeued
   std::deque<int> cpl_order_;    // dequeued, completion outstanding
   std::deque<int> frame_order_;  // dequeued with a frame expected
+  std::deque<int> read_order_;   // dequeued, first read address not yet seen
+  int read_left_ = 0;            // beats of the job being read not yet addressed
+  uint64_t read_next_ = 0;
+  bool ar_waiting_ = false;      // an address was offered and not taken
   std::deque<Burst> bursts_;
   int outstanding_ = 0;
   bool r_presented_ = false;
@@ -424,12 +437,17 @@ class Env {
       job.dequeue_cycle = cycle;
       job.killed_at_dequeue = job.kill_set;
       cpl_order_.push_back(static_cast<int>(&job - jobs.data()));
-      if (!job.killed_at_dequeue) frame_order_.push_back(static_cast<int>(&job - jobs.data()));
+      if (!job.killed_at_dequeue) {
+        frame_order_.push_back(static_cast<int>(&job - jobs.data()));
+        read_order_.push_back(static_cast<int>(&job - jobs.data()));
+      }
       job_fired_ = true;
       ++progress_;
     }
 
-    // read address
+    // read address, first offered and then taken
+    if (top_->m_axi_arvalid && !ar_waiting_) on_read_address();
+    ar_waiting_ = top_->m_axi_arvalid && !top_->m_axi_arready;
     if (top_->m_axi_arvalid && top_->m_axi_arready) {
       const uint64_t addr = top_->m_axi_araddr;
       const int beats = top_->m_axi_arlen + 1;
@@ -465,9 +483,52 @@ class Env {
     if (top_->enc_cpl_valid && top_->cmd_enc_cpl_ready) on_completion();
   }
 
+  // A job whose kill mark is set two or more cycles before its first read address is offered must
+  // be dropped: it reads nothing, sends no frame and completes ABORTED or TIMEOUT in job order.
+  bool drop_due(const EncJob& job) const {
+    return job.first_read_cycle < 0 && job.kill_set && job.kill_cycle + 1 < cycle;
+  }
+
+  void mark_dropped(int index) {
+    EncJob& job = jobs[index];
+    if (job.dropped) return;
+    job.dropped = true;
+    ++dropped_count;
+    for (auto* order : {&read_order_, &frame_order_})
+      for (auto it = order->begin(); it != order->end(); ++it)
+        if (*it == index) {
+          order->erase(it);
+          break;
+        }
+  }
+
+  // Reads follow job order. A job's first burst starts at its buffer address and the rest follow on.
+  void on_read_address() {
+    const uint64_t addr = top_->m_axi_araddr / kBeatBytes;
+    const int beats = top_->m_axi_arlen + 1;
+    if (read_left_ == 0) {
+      while (!read_order_.empty() && drop_due(jobs[read_order_.front()])) mark_dropped(read_order_.front());
+      if (read_order_.empty()) {
+        EXPECT(false, "read address %llx with no job left to read", static_cast<unsigned long long>(addr));
+        return;
+      }
+      EncJob& job = jobs[read_order_.front()];
+      read_order_.pop_front();
+      job.first_read_cycle = cycle;
+      read_left_ = job.read_beats;
+      read_next_ = job.addr;
+    }
+    EXPECT(addr == read_next_ && beats <= read_left_, "read address %llx of %d beats, expected %llx with %d left",
+           static_cast<unsigned long long>(addr), beats, static_cast<unsigned long long>(read_next_), read_left_);
+    read_left_ = (beats <= read_left_) ? read_left_ - beats : 0;
+    read_next_ = addr + beats;
+  }
+
   void on_beat() {
     ++progress_;
     const int tag = top_->m_enc_tuser & 31;
+    // A job that has not read yet cannot be sending, so a killed one at the head was dropped
+    while (!frame_order_.empty() && drop_due(jobs[frame_order_.front()])) mark_dropped(frame_order_.front());
     const bool bad = (top_->m_enc_tuser >> 5) & 1;
     const bool last = top_->m_enc_tlast;
     if (frame_order_.empty()) {
@@ -561,10 +622,13 @@ class Env {
     EXPECT((word & ~0x3F1Full) == 0, "tag %d completion %016llx has stray bits", tag,
            static_cast<unsigned long long>(word));
     const int killed_status = job.kill_timeout ? kStTimeout : kStAborted;
-    if (job.killed_at_dequeue) {
-      EXPECT(status == killed_status, "tag %d killed in the queue, status %d", tag, status);
-      EXPECT(!job.frame_done, "tag %d killed in the queue sent a frame", tag);
+    if (drop_due(job)) mark_dropped(static_cast<int>(&job - jobs.data()));
+    if (job.killed_at_dequeue || job.dropped) {
+      EXPECT(status == killed_status, "tag %d killed before its first read, status %d", tag, status);
+      EXPECT(!job.frame_done, "tag %d killed before its first read sent a frame", tag);
     } else {
+      EXPECT(job.first_read_cycle >= 0, "tag %d completed without a read", tag);
+      if (job.kill_set) ++late_kill_count;
       EXPECT(job.frame_done && job.last_beat_cycle < cycle, "tag %d completed before its frame", tag);
       // A kill that lands while the frame is on the port may or may not be seen
       const bool may_kill = job.kill_set && job.kill_cycle <= job.last_beat_cycle;
@@ -657,7 +721,25 @@ void phase_errors(Env& env, std::mt19937_64& rng, int count) {
     env.add_job(code, error, queued, after);
   }
   env.run();
+  std::printf("kills: %ld jobs dropped before their first read address, %ld killed after it\n", env.dropped_count,
+              env.late_kill_count);
+  EXPECT(env.dropped_count > 0 && env.late_kill_count > 0, "kills did not land on both sides of the first read");
   report("read errors, aborts and timeouts", before);
+}
+
+// ARREADY is rare, so a read request often waits for the AR register while its job is killed
+void phase_held_reads(Env& env, std::mt19937_64& rng, int count) {
+  const int before = failures;
+  const long dropped = env.dropped_count, late = env.late_kill_count;
+  env.forget_jobs();
+  env.knobs = Knobs{};
+  env.knobs.ar_prob = 4;
+  for (int k = 0; k < count; ++k) env.add_job(0, false, false, static_cast<long>(rng() % 400));
+  env.run();
+  std::printf("kills with ARREADY at 4%%: %ld jobs dropped before their first read address, %ld killed after it\n",
+              env.dropped_count - dropped, env.late_kill_count - late);
+  EXPECT(env.dropped_count > dropped && env.late_kill_count > late, "kills did not land on both sides of the first read");
+  report("kills with reads held off", before);
 }
 
 void phase_reset(Env& env, int count) {
@@ -711,6 +793,7 @@ int main(int argc, char** argv) {
   phase_throughput(env, 24, 150, 250, false);
   phase_random_codes(env, rng, 6);
   phase_errors(env, rng, 60);
+  phase_held_reads(env, rng, 30);
   phase_reset(env, 8);
   phase_idle(env);
 

@@ -66,18 +66,26 @@ module bgn_dma_rd (
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire r_burst_done = r_fire && m_axi_rlast;
 
-  // A burst stops at the next 512-byte boundary, which is every 16 beats
-  wire [BURST_W-1:0] to_boundary = BURST_MAX - {1'b0, req_addr_q[3:0]};
-  wire [    BURST_W-1:0] burst_beats =
-      ({{(BEATS_W - BURST_W) {1'b0}}, to_boundary} < req_left_q) ? to_boundary :
-      req_left_q[BURST_W-1:0];
-  wire burst_final = ({{(BEATS_W - BURST_W) {1'b0}}, burst_beats} == req_left_q);
-
   // Bursts issued but not retired, counting the one in the AR register
   wire [OUT_W-1:0] in_flight = outstanding_q + {{(OUT_W - 1) {1'b0}}, ar_valid_q};
-  wire ar_load = req_active_q && (!ar_valid_q || ar_fire) && (in_flight < OUT_MAX) && trk_in_ready;
+  wire ar_room = (!ar_valid_q || ar_fire) && (in_flight < OUT_MAX) && trk_in_ready;
 
-  assign rd_req_ready = !req_active_q;
+  // A request is taken only in a cycle in which its first burst loads the AR register, because
+  // the encoder may drop a killed job up to the hand-over but never once ARVALID is up. The
+  // AR register must be empty rather than firing, which keeps ARREADY off the request port.
+  assign rd_req_ready = !req_active_q && !ar_valid_q && (in_flight < OUT_MAX) && trk_in_ready;
+
+  wire [BEAT_ADDR_W-1:0] split_addr = req_active_q ? req_addr_q : rd_req_addr;
+  wire [BEATS_W-1:0] split_left = req_active_q ? req_left_q : rd_req_beats;
+
+  // A burst stops at the next 512-byte boundary, which is every 16 beats
+  wire [BURST_W-1:0] to_boundary = BURST_MAX - {1'b0, split_addr[3:0]};
+  wire [    BURST_W-1:0] burst_beats =
+      ({{(BEATS_W - BURST_W) {1'b0}}, to_boundary} < split_left) ? to_boundary :
+      split_left[BURST_W-1:0];
+  wire burst_final = ({{(BEATS_W - BURST_W) {1'b0}}, burst_beats} == split_left);
+  wire req_take = rd_req_valid && rd_req_ready;
+  wire ar_load = req_active_q ? ar_room : req_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,20 +97,13 @@ module bgn_dma_rd (
       ar_beats_q    <= {BURST_W{1'b0}};
       outstanding_q <= {OUT_W{1'b0}};
     end else begin
-      if (rd_req_valid && rd_req_ready) begin
-        req_active_q <= (rd_req_beats != {BEATS_W{1'b0}});
-        req_addr_q   <= rd_req_addr;
-        req_left_q   <= rd_req_beats;
-      end else if (ar_load) begin
-        req_active_q <= !burst_final;
-        req_addr_q   <= req_addr_q + {{(BEAT_ADDR_W - BURST_W) {1'b0}}, burst_beats};
-        req_left_q   <= req_left_q - {{(BEATS_W - BURST_W) {1'b0}}, burst_beats};
-      end
-
       if (ar_load) begin
-        ar_valid_q <= 1'b1;
-        ar_addr_q  <= req_addr_q;
-        ar_beats_q <= burst_beats;
+        req_active_q <= !burst_final;
+        req_addr_q   <= split_addr + {{(BEAT_ADDR_W - BURST_W) {1'b0}}, burst_beats};
+        req_left_q   <= split_left - {{(BEATS_W - BURST_W) {1'b0}}, burst_beats};
+        ar_valid_q   <= 1'b1;
+        ar_addr_q    <= split_addr;
+        ar_beats_q   <= burst_beats;
       end else if (ar_fire) begin
         ar_valid_q <= 1'b0;
       end

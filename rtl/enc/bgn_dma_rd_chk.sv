@@ -88,9 +88,11 @@ module bgn_dma_rd_chk (
       r_fire && open_q != 0 |-> m_axi_rlast == (beat_q == len_q[rd_q]));
 
   // ENGINE SIDE
+  // The encoder withdraws the request of a job killed before it is taken, so only a request
+  // that stays offered must hold its fields
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req_valid && !rd_req_ready ##1 rd_req_valid |-> $stable(
       {rd_req_addr, rd_req_beats}
   ));
 
@@ -109,6 +111,36 @@ module bgn_dma_rd_chk (
   a_last_of_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_data_valid && rd_data_last |-> req_open_q != 8'd0);
+
+  // A request is taken only with its first burst, which is on AR in the next cycle
+  logic [34:0] req_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (rd_req_valid && rd_req_ready) req_addr_q <= rd_req_addr;
+  end
+
+  a_req_first_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && rd_req_ready |=> m_axi_arvalid && m_axi_araddr == {req_addr_q, 5'd0});
+
+  // Beats taken in requests and not yet put on AR. No burst reaches beyond them.
+  logic [9:0] asked_q;
+  logic       ar_wait_q;
+  wire        ar_new = m_axi_arvalid && !ar_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asked_q   <= '0;
+      ar_wait_q <= 1'b0;
+    end else begin
+      ar_wait_q <= m_axi_arvalid && !m_axi_arready;
+      asked_q <= asked_q + ((rd_req_valid && rd_req_ready) ? 10'(rd_req_beats) : 10'd0) -
+          (ar_new ? 10'(m_axi_arlen) + 10'd1 : 10'd0);
+    end
+  end
+
+  a_ar_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> 10'(m_axi_arlen) + 10'd1 <= asked_q);
 
   a_req_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> rd_req_beats != 8'd0);

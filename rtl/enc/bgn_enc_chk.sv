@@ -5,6 +5,7 @@ module bgn_enc_chk (
     input logic         enc_job_valid,
     input logic         enc_job_ready,
     input logic [ 51:0] enc_job_data,
+    input logic [ 31:0] cmd_kill_mask,
     input logic         enc_cpl_valid,
     input logic         cmd_enc_cpl_ready,
     input logic [ 63:0] enc_cpl_data,
@@ -12,6 +13,7 @@ module bgn_enc_chk (
     input logic         dma_rd_req_ready,
     input logic [ 34:0] enc_rd_req_addr,
     input logic [  7:0] enc_rd_req_beats,
+    input logic [  4:0] rd_req_tag,
     input logic         m_enc_tvalid,
     input logic         m_enc_tready,
     input logic [255:0] m_enc_tdata,
@@ -115,15 +117,28 @@ module bgn_enc_chk (
       enc_cpl_valid |-> enc_cpl_data[13:12] == PATH_ENCODE && enc_cpl_data[63:14] == '0 &&
       enc_cpl_data[7:5] == '0);
 
-  a_rd_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      enc_rd_req_valid && !dma_rd_req_ready |=> enc_rd_req_valid && $stable(
-      {enc_rd_req_addr, enc_rd_req_beats}
-  ));
-
   a_rd_req_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
       enc_rd_req_valid |-> enc_rd_req_beats != 8'd0);
+
+  // A job killed in the cycle before never offers its read request, so it issues no read.
+  // A request not yet taken is withdrawn for that reason alone.
+  logic [31:0] kill_mask_q;
+
+  always_ff @(posedge clk) begin
+    kill_mask_q <= cmd_kill_mask;
+  end
+
+  a_rd_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_rd_req_valid && !dma_rd_req_ready |=> kill_mask_q[rd_req_tag] ||
+      (enc_rd_req_valid && $stable(
+      {enc_rd_req_addr, enc_rd_req_beats}
+  )));
+
+  a_rd_req_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enc_rd_req_valid |-> !kill_mask_q[rd_req_tag]);
 
   // Producer rule of the job queue
   a_job_hold :
@@ -140,6 +155,7 @@ bind bgn_enc bgn_enc_chk u_bgn_enc_chk (
     .enc_job_valid    (enc_job_valid),
     .enc_job_ready    (enc_job_ready),
     .enc_job_data     (enc_job_data),
+    .cmd_kill_mask    (cmd_kill_mask),
     .enc_cpl_valid    (enc_cpl_valid),
     .cmd_enc_cpl_ready(cmd_enc_cpl_ready),
     .enc_cpl_data     (enc_cpl_data),
@@ -147,6 +163,7 @@ bind bgn_enc bgn_enc_chk u_bgn_enc_chk (
     .dma_rd_req_ready (dma_rd_req_ready),
     .enc_rd_req_addr  (enc_rd_req_addr),
     .enc_rd_req_beats (enc_rd_req_beats),
+    .rd_req_tag       (disp_job_tag),
     .m_enc_tvalid     (m_enc_tvalid),
     .m_enc_tready     (m_enc_tready),
     .m_enc_tdata      (m_enc_tdata),

@@ -24,7 +24,7 @@ module bgn_enc_disp (
     // frame order record for the output stage
     output wire        disp_info_valid,
     input  wire        disp_info_ready,
-    output wire        disp_info_frame,        // 0: killed in the queue, completion only
+    output wire        disp_info_frame,        // 0: killed before its read request, completion only
     output wire [ 4:0] disp_info_tag,
     output wire [ 3:0] disp_info_status,
     output wire [ 7:0] disp_info_data_beats,   // beats sent straight from the data buffer
@@ -78,6 +78,7 @@ module bgn_enc_disp (
   localparam [3:0] ST_POW = 4'd9;
   localparam [3:0] ST_SCALE = 4'd10;
   localparam [3:0] ST_DONE = 4'd11;
+  localparam [3:0] ST_DROP = 4'd12;  // killed before the read request, write the record
 
   reg  [               3:0] state_q;
 
@@ -101,6 +102,9 @@ module bgn_enc_disp (
 
   wire [           Z_W-1:0] sel_z = reg_code_z[in_code*Z_W+:Z_W];
   wire [      BGN_NB_W-1:0] sel_nb = reg_code_nb[in_code*BGN_NB_W+:BGN_NB_W];
+
+  reg                       tag_killed_q;
+  wire                      tag_timeout = cmd_kill_timeout[tag_q];
 
   always @(posedge clk) begin
     if (job_start) begin
@@ -327,12 +331,17 @@ module bgn_enc_disp (
   wire info_fire = disp_info_valid && disp_info_ready;
   wire job_fire = disp_job_valid && fe_job_ready;
 
+  // A job killed before the read engine takes its request has issued no read, so it is
+  // dropped and leaves only its completion record
+  wire job_drop = (state_q != ST_IDLE) && (state_q != ST_DROP) && !rd_sent_q && tag_killed_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= ST_IDLE;
-      rd_sent_q   <= 1'b0;
-      info_sent_q <= 1'b0;
-      step_q      <= {STEP_W{1'b0}};
+      state_q      <= ST_IDLE;
+      rd_sent_q    <= 1'b0;
+      info_sent_q  <= 1'b0;
+      step_q       <= {STEP_W{1'b0}};
+      tag_killed_q <= 1'b0;
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -374,8 +383,21 @@ module bgn_enc_disp (
             state_q <= ST_IDLE;
           end
         end
+        ST_DROP: begin
+          if (info_fire) begin
+            state_q <= ST_IDLE;
+          end
+        end
         default:   state_q <= ST_IDLE;
       endcase
+
+      if (job_drop) begin
+        state_q <= ST_DROP;
+      end
+
+      // The kill mark is registered so that the read request is not combinational from the
+      // command unit. A job taken in starts unkilled, since the queue takes no killed job.
+      tag_killed_q <= !job_start && cmd_kill_mask[tag_q];
 
       if (job_start) begin
         rd_sent_q <= 1'b0;
@@ -435,16 +457,18 @@ module bgn_enc_disp (
   end
 
   // OUTPUTS
-  assign disp_rd_valid = (state_q >= ST_CONST0) && !rd_sent_q;
+  assign disp_rd_valid = (state_q >= ST_CONST0) && (state_q <= ST_DONE) && !rd_sent_q && !tag_killed_q;
   assign disp_rd_addr = addr_q;
   assign disp_rd_beats = read_beats_q;
 
-  // Killed jobs write their record straight from the queue
+  // Jobs killed in the queue write their record straight from it. A started job writes its frame
+  // record only after its read request, once it can no longer be dropped.
+  wire status_timeout = (state_q == ST_IDLE) ? in_timeout : tag_timeout;
   assign disp_info_valid       = (state_q == ST_IDLE) ? (enc_job_valid && in_killed) :
-      (state_q == ST_DONE) && !info_sent_q;
-  assign disp_info_frame = (state_q != ST_IDLE);
+      (state_q == ST_DROP) || ((state_q == ST_DONE) && rd_sent_q && !info_sent_q);
+  assign disp_info_frame = (state_q != ST_IDLE) && (state_q != ST_DROP);
   assign disp_info_tag = (state_q == ST_IDLE) ? in_tag : tag_q;
-  assign disp_info_status = in_timeout ? BGN_ST_TIMEOUT : BGN_ST_ABORTED;
+  assign disp_info_status = status_timeout ? BGN_ST_TIMEOUT : BGN_ST_ABORTED;
   assign disp_info_data_beats = full_beats_q;
   assign disp_info_frame_beats = frame_beats_q;
 
