@@ -92,7 +92,7 @@ Second review
      - An aborted or timed-out encode job leaves read data outstanding on the shared read ID. The next encode job takes it as its own sector, and the aborted frame has no TLAST.
      - high
      - An aborted encode job accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job start.
-     - Rule in the interface specification (Encoder stream). Encoder unit test with aborts and timeouts before and after reads (make test-enc), and encode jobs aborted at random in random_traffic (make test-top-random).
+     - Rule in the interface specification (Encoder stream). Encoder unit test with aborts and timeouts before and after reads (make test-enc), encode jobs aborted at random in random_traffic (make test-top-random), and jobs stopped while their read address is held off in encode_stop_queued, encode_abort_taken_in and encode_timeout_taken_in (make test-top-encode).
    * - 14
      - The next layer's decision writes reach the output slot before the early-stop test of the previous layer returns, so a good codeword can fail its CRC, or a wrong one can pass with a nonzero syndrome.
      - high

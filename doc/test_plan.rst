@@ -77,20 +77,16 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - built
    * - ``make test-top-encode``
      - encode
-     - encoder stream against the model, a read error marks the frame bad, loopback of encoded words through the fast path
+     - encoder stream against the model, a read error marks the frame bad, loopback of encoded words through the fast path, encode jobs stopped before and after their first read
      - built
    * - ``make perf-power``
      - power
      - the power tests below: the idle drop of every clock enable, every enable off while stopped, and SOFT_CYCLES at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, with the same figure at the full command rate
      - built
-   * - ``make test-top-known``
-     - known
-     - tests that fail on the release RTL, listed under Known issues below
-     - fails
 
 The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
 
-Every group above except known is in ``make test``. The long random seeds named in ``TOP_REGRESS`` run only in ``make regress`` (see CI and regression below).
+Every group above is in ``make test``. The long random seeds named in ``TOP_REGRESS`` run only in ``make regress`` (see CI and regression below).
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -155,34 +151,22 @@ Cover closure tests
 
 These tests aim at the cover bins that the partial coverage run left at zero (see Cover holes). They are in ``dv/top/tb_closure.cpp`` and run in the directed, encode and soft groups. Besides the field-by-field check of every completion against the model, each test asserts the case it was written for (a status, a path, a bin reached), so a timing change that misses the case fails the test instead of passing it. The run times are wall time of one process with ``make test-top-named`` on a loaded machine (load about 16 on 8 cores), most of it the model drawing words.
 
-=====================  ========  ======================  ====================  ================================================================================
-test                   group     seed                    run                   checks
-=====================  ========  ======================  ====================  ================================================================================
-encode_stop_queued     encode    seed_reads_held_off     5,323 cycles, 0.9 s   ARREADY held low under a line of six encode jobs, so none can issue a read; the sixth is stopped by an abort header, an APB abort and a cycle limit of 64 in turn, and completes ABORTED or TIMEOUT once, with no read and no frame; the other five, a job on the stopped tag and one on another tag encode against the model
-encode_stop_late       encode    seed_slow_read_data     3,891 cycles, 0.7 s   encode jobs aborted by header and over APB while reading slow read data send a full frame marked bad; an abort that meets the last beat already offered leaves the frame good and OK_ENCODE; encode frames with 300 stray data beats stopped while loading end ABORTED or TIMEOUT on the parser path; a DECERR read gives DMA_ERROR and a bad frame; an encode job on a 36-column code
-completion_races       directed  seed_same_cycle         8,119 cycles, 1.1 s   an APB abort of a tag whose completion is queued is ignored; a header offered in the cycle its tag's completion is accepted is dropped as a duplicate; four clean words with write responses up to 1,500 cycles late reach 16 open write bursts; AWREADY held low for 300 cycles
-stop_at_last_beat      directed  seed_last_beat_window   15,082 cycles, 1.3 s  a clean hard frame aborted over APB from 6 edges before its last beat to 10 after (ABORTED on the parser path up to 3 before), and cycle limits from 6 below the frame length to 40 above; every job ends once, and a decodable job follows
-soft_table_floor       soft      seed_table_at_minus_32  11,567 cycles, 9.4 s  die entries 4 and 5 written as -32 read back as -31; two soft words that need iterations and a clean one decode OK_SOFT through them, each with bits at -31
-full_parity_loop_zero  soft      seed_loop_shift_zero    2,495 cycles, 1.1 s   full-parity codes with loop shift d = 0 loaded over APB (Nb 8 with Z = 64, Nb 5 with Z = 45), and one with g = 1 refused with reason 9 (an encode job on it ends CODE_ERROR); on each code two encode jobs, a fast decode, a soft decode and a fallback against the model; every encoded word has H c = 0 in the model and carries its sector and CRC, and decodes in zero iterations when sent back
-soft_stop_loading      soft      seed_soft_frame_cut     10,842 cycles, 5.5 s  a soft frame aborted over APB in plane A and one timed out at a limit of 200 of its 864 beats, both ABORTED or TIMEOUT on the parser path; a clean soft word; a clean soft word written with SLVERR and a fallback written with DECERR, both DMA_ERROR on the soft path
-soft_short_outcomes    soft      seed_one_iteration      7,191 cycles, 2.1 s   at EMS_ITER 1: soft frames with CODE_ERROR and LENGTH_ERROR, an erased soft page, a wrong codeword read clean as a soft and as a hard job (UNCORRECTABLE with the CRC flag in zero iterations on the soft path), a soft word left UNCORRECTABLE and a fallback left REREAD, each with its path, CRC flag and iteration count
-=====================  ========  ======================  ====================  ================================================================================
+=======================  ========  ===========================  ====================  ================================================================================
+test                     group     seed                         run                   checks
+=======================  ========  ===========================  ====================  ================================================================================
+encode_stop_queued       encode    seed_reads_held_off          5,313 cycles, 0.8 s   ARREADY held low under a line of six encode jobs, so none can issue a read; the sixth is stopped by an abort header, an APB abort and a cycle limit of 64 in turn, and completes ABORTED or TIMEOUT once, with no read and no frame; the other five, a job on the stopped tag and one on another tag encode against the model
+encode_stop_late         encode    seed_slow_read_data          3,858 cycles, 0.4 s   encode jobs aborted by header and over APB while reading slow read data send a full frame marked bad; an abort that meets the last beat already offered leaves the frame good and OK_ENCODE; encode frames with 300 stray data beats stopped while loading end ABORTED or TIMEOUT on the parser path; a DECERR read gives DMA_ERROR and a bad frame; an encode job on a 36-column code
+encode_abort_taken_in    encode    seed_abort_behind_held_read  18,952 cycles, 3.0 s  two encode jobs with ARREADY held low under the first, so the second can issue no read; the second is aborted by a header 0 to 300 edges (step 20) after its own header, and each of the 16 stops must complete ABORTED with no read and no frame while the first job and a job on the stopped tag and one on another tag encode against the model
+encode_timeout_taken_in  encode    seed_limit_behind_held_read  15,571 cycles, 2.4 s  the same with cycle limits of 1 to 281 (step 20) on the second job, each of the 15 stops completing TIMEOUT with no read and no frame
+completion_races         directed  seed_same_cycle              8,119 cycles, 1.1 s   an APB abort of a tag whose completion is queued is ignored; a header offered in the cycle its tag's completion is accepted is dropped as a duplicate; four clean words with write responses up to 1,500 cycles late reach 16 open write bursts; AWREADY held low for 300 cycles
+stop_at_last_beat        directed  seed_last_beat_window        15,082 cycles, 1.3 s  a clean hard frame aborted over APB from 6 edges before its last beat to 10 after (ABORTED on the parser path up to 3 before), and cycle limits from 6 below the frame length to 40 above; every job ends once, and a decodable job follows
+soft_table_floor         soft      seed_table_at_minus_32       11,567 cycles, 9.4 s  die entries 4 and 5 written as -32 read back as -31; two soft words that need iterations and a clean one decode OK_SOFT through them, each with bits at -31
+full_parity_loop_zero    soft      seed_loop_shift_zero         2,495 cycles, 1.1 s   full-parity codes with loop shift d = 0 loaded over APB (Nb 8 with Z = 64, Nb 5 with Z = 45), and one with g = 1 refused with reason 9 (an encode job on it ends CODE_ERROR); on each code two encode jobs, a fast decode, a soft decode and a fallback against the model; every encoded word has H c = 0 in the model and carries its sector and CRC, and decodes in zero iterations when sent back
+soft_stop_loading        soft      seed_soft_frame_cut          10,842 cycles, 5.5 s  a soft frame aborted over APB in plane A and one timed out at a limit of 200 of its 864 beats, both ABORTED or TIMEOUT on the parser path; a clean soft word; a clean soft word written with SLVERR and a fallback written with DECERR, both DMA_ERROR on the soft path
+soft_short_outcomes      soft      seed_one_iteration           7,191 cycles, 2.1 s   at EMS_ITER 1: soft frames with CODE_ERROR and LENGTH_ERROR, an erased soft page, a wrong codeword read clean as a soft and as a hard job (UNCORRECTABLE with the CRC flag in zero iterations on the soft path), a soft word left UNCORRECTABLE and a fallback left REREAD, each with its path, CRC flag and iteration count
+=======================  ========  ===========================  ====================  ================================================================================
 
-Run one after the other, the eight take 22.6 s.
-
-Known issues
-~~~~~~~~~~~~
-
-``make test-top-known`` runs the group known. Its tests fail on the release RTL and stay out of ``make test`` and ``make regress`` until the RTL is fixed.
-
-=======================  ==============================  ==========================================================================================
-test                     seed                            finding
-=======================  ==============================  ==========================================================================================
-encode_abort_taken_in    seed_abort_behind_held_read     Two encode jobs with ARREADY held low, so the second can issue no read. The second is aborted by a header 0 to 300 edges (step 20) after its own header. The interface specification requires it to complete ABORTED at once, without a frame. From 40 edges on (14 of 16 stops) it reads its whole buffer once ARREADY rises, sends a full frame marked bad and only then completes ABORTED.
-encode_timeout_taken_in  seed_limit_behind_held_read     The same with cycle limits of 1 to 281: all 15 jobs read their buffer and send a bad frame before they complete TIMEOUT.
-=======================  ==============================  ==========================================================================================
-
-The encoder takes a job in at dispatch, which also hands its read request to the read engine, and the encoder note (section Abort and timeout) lets a job killed after dispatch run to the end. At the ports no read of the job has been issued, so the interface specification decides, and the RTL must change. encode_stop_queued covers the case that the RTL does keep, a job that the encoder has not taken in.
+Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s.
 
 Power tests
 ~~~~~~~~~~~
@@ -482,8 +466,8 @@ file                           lines                                       reaso
 rtl/cmd/bgn_cmd_pool.v         184-185                                     a page freed by the parser while its syndrome result is still pending; stop_at_last_beat times aborts and cycle limits to that window, but has not run under coverage
 rtl/common/bgn_crc32c_256.v    17,19-31,34-35                              constant function beat_matrix, evaluated only at elaboration
 rtl/common/bgn_gf_inv.v        12,15-23,25-27,30,34,36-43                  constant functions field_mul and inverse_table, evaluated only at elaboration
-rtl/enc/bgn_enc_disp.v         350-352,402-404                             a full-parity code whose loop shift d is 0 (L = 1); full_parity_loop_zero loads and encodes two such codes, but has not run under coverage
-rtl/enc/bgn_enc_disp.v         377                                         default arm of a case that names every state
+rtl/enc/bgn_enc_disp.v         359-361,424-426                             a full-parity code whose loop shift d is 0 (L = 1); full_parity_loop_zero loads and encodes two such codes, but has not run under coverage
+rtl/enc/bgn_enc_disp.v         391                                         default arm of a case that names every state
 rtl/enc/bgn_enc_front.v        252-254                                     a column whose leftover bits do not fit the next beat, which depends on Z; none of the encoded codes of the partial run produced it, and the random group and the encoder testbench did not run
 rtl/enc/bgn_enc_pack.v         78-80                                       a parity beat that starts exactly on a full data word, which depends on Z; as for bgn_enc_front.v
 rtl/enc/bgn_enc_solve.v        375                                         default arm of a case that names every state

@@ -569,16 +569,14 @@ static void test_stop_at_last_beat(Env& env) {
 void register_closure(std::vector<TestInfo>& tests) {
   tests.push_back({"encode_stop_queued", "encode", {"seed_reads_held_off"}, test_encode_stop_queued});
   tests.push_back({"encode_stop_late", "encode", {"seed_slow_read_data"}, test_encode_stop_late});
+  tests.push_back({"encode_abort_taken_in", "encode", {"seed_abort_behind_held_read"}, test_encode_abort_taken_in});
+  tests.push_back({"encode_timeout_taken_in", "encode", {"seed_limit_behind_held_read"}, test_encode_timeout_taken_in});
   tests.push_back({"completion_races", "directed", {"seed_same_cycle"}, test_completion_races});
   tests.push_back({"stop_at_last_beat", "directed", {"seed_last_beat_window"}, test_stop_at_last_beat});
   tests.push_back({"soft_table_floor", "soft", {"seed_table_at_minus_32"}, test_soft_table_floor});
   tests.push_back({"full_parity_loop_zero", "soft", {"seed_loop_shift_zero"}, test_full_parity_loop_zero});
   tests.push_back({"soft_stop_loading", "soft", {"seed_soft_frame_cut"}, test_soft_stop_loading});
   tests.push_back({"soft_short_outcomes", "soft", {"seed_one_iteration"}, test_soft_short_outcomes});
-
-  // Known issues, outside CI
-  tests.push_back({"encode_abort_taken_in", "known", {"seed_abort_behind_held_read"}, test_encode_abort_taken_in});
-  tests.push_back({"encode_timeout_taken_in", "known", {"seed_limit_behind_held_read"}, test_encode_timeout_taken_in});
 }
 
 }  // namespace tb

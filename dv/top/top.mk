@@ -70,12 +70,6 @@ perf-fast: $(TOP_SIM)
 perf-soft: $(TOP_SIM)
 	$(call top_group,perf_soft,perf-soft)
 
-# Tests of the known group fail on the release RTL. They stay out of make test and make regress
-# until the RTL is fixed, and this target runs them.
-.PHONY: test-top-known
-test-top-known: $(TOP_SIM)
-	$(call top_group,known,test-top-known)
-
 # The top model is the longest build of make test, so its targets come first
 TEST_TARGETS := test-top test-top-random perf-fast test-top-encode test-top-soft perf-soft perf-power $(TEST_TARGETS)
 

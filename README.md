@@ -142,14 +142,13 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
-- An encode job that is aborted or times out after the encoder has taken it in, but before any of its reads has reached the AXI port, also reads its whole buffer and sends a full frame marked bad before it completes. The interface specification requires it to complete at once without a frame. The tests encode_abort_taken_in and encode_timeout_taken_in fail on it and run only in make test-top-known, outside make test.
 - The variable-node update's own testbench runs 4 lanes, because its flat 16-lane Verilator build does not finish in time. The 16-lane unit runs in the scheduler and top-level tests through the lane library.
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
 - The whole instance has no synthesis figure on this release. make synth-top was run twice before this release (-791.3 ps in bgn_cmd and -421.2 ps in bgn_sch at best) and twice on this RTL with the lane budgets. The first of those was stopped under the load of the machine, and the second had not finished its rest run when it was stopped. Both failing paths were fixed in the RTL since: bgn_cmd registers the fast path's page and column before its page decode (make synth-cmd +970.9 ps), and bgn_sch registers its posterior read controls per bank (make synth-sch +885.3 ps, with the collision compare). Paths that cross a lane port are now timed on both sides with the shares of `syn/port_budgets.tcl`, but the drivers' shares of 600 ps and 550 ps at the v2c and variable-node lanes' `lane_c2v` inputs are not yet confirmed by a rest run, and the lane runs with budgets (make synth-sch_v2c_lane +65.4 ps, make synth-sch_vnu_lane +131.9 ps) were made before the 4-bit increment.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC, but only bgn_pwr has been routed (DRC clean). It fails setup by 234.9 ps at the slow corner because its clock enables are combinational from unit inputs (`sch_res_valid` to `pwr_out_en`, also `pwr_hdd_en` and `pwr_enc_en`), so a port-to-port path gets both port shares and no time inside the unit. Register-to-register setup has +2,163.5 ps. bgn_sch_v2c_lane reached clock-tree synthesis (-1.1 ps setup at WC, -1.2 ps hold at BC) before the 4-bit increment and with an even port split. bgn_reg and the v2c lane on this release (with its port groups) were started and had not finished detailed routing when they were stopped. The first detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_sch_vnu_lane, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - The gate-level check from X (the synthesized netlist in Icarus) is not built.
-- make coverage has not completed a full run. The top-model coverage build took about 70 minutes on a loaded machine, most of it compiling one generated file of 27,052 coverage points at -O1, and the random and soft groups were not run under coverage. From the partial run (40 data files, before the last testbench changes) line coverage is 97% to 100% per unit except common (69.5%) and llr (64.0%), where Verilator counts lines of functions that run only at elaboration. The report applies the 90% bar to the lines that the test plan does not list, and that list also holds reachable lines that lack a test. 105 of 132 cover bins were hit. The cover closure tests of the test plan (eight short tests in make test) now aim at every other hole that the ports can reach, among them an encode job stopped before its reads, a die-table entry of -32 used by soft jobs and full-parity codes with loop shift d = 0. On the plain build their logs, with those of test-top, test-top-encode and five soft and power tests, hit 130 of the 132 bins, but no coverage run has counted them yet. Two bins cannot be hit: a stalled write response, because BREADY is high whenever the output path is out of reset, and write data ahead of its address, because the output path never sends it.
+- make coverage has not completed a full run. The top-model coverage build took about 70 minutes on a loaded machine, most of it compiling one generated file of 27,052 coverage points at -O1, and the random and soft groups were not run under coverage. From the partial run (40 data files, before the last testbench changes) line coverage is 97% to 100% per unit except common (69.5%) and llr (64.0%), where Verilator counts lines of functions that run only at elaboration. The report applies the 90% bar to the lines that the test plan does not list, and that list also holds reachable lines that lack a test. 105 of 132 cover bins were hit. The cover closure tests of the test plan (ten short tests in make test) now aim at every other hole that the ports can reach, among them an encode job stopped before its reads, a die-table entry of -32 used by soft jobs and full-parity codes with loop shift d = 0. On the plain build their logs, with those of test-top, test-top-encode and five soft and power tests, hit 130 of the 132 bins, but no coverage run has counted them yet. Two bins cannot be hit: a stalled write response, because BREADY is high whenever the output path is out of reset, and write data ahead of its address, because the output path never sends it.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
