@@ -147,7 +147,6 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
-- An encode job that is aborted or times out after the encoder has taken it in, but before any of its reads has reached the AXI port, also reads its whole buffer and sends a full frame marked bad before it completes. The interface specification requires it to complete at once without a frame. The tests encode_abort_taken_in and encode_timeout_taken_in fail on it and run only in make test-top-known, outside make test.
 - The variable-node update's own testbench runs 4 lanes, because its flat 16-lane Verilator build does not finish in time. The 16-lane unit runs in the scheduler and top-level tests through the lane library.
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
