@@ -185,7 +185,7 @@ offset   name            access  reset        fields
 
 ``irq`` is high while any IRQ_STATUS bit is set together with its enable. Writing 1 to IRQ_STATUS bits 1 to 3 clears them. An event in the same cycle as the clear leaves its bit set. Illegal values are 0 and 17 to 31 in HDD_ITER and EMS_ITER.
 
-Budgets, control bits, the erased threshold and the LLR tables are sampled when a job is dispatched to its decoder, and the cycle limit when its header is accepted. CTRL.fallback is sampled when a hard job is dispatched to the fast path, and EMS_ITER, CTRL.early-stop-disable and the die table when a job is dispatched to the soft engine. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts exactly as an abort header.
+Budgets, control bits, the erased threshold and the LLR tables are sampled when a job is dispatched to its decoder, and the cycle limit when its header is accepted. CTRL.fallback is sampled when a hard job is dispatched to the fast path, and EMS_ITER, CTRL.early-stop-disable and the die table when a job is dispatched to the soft engine. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts as an abort header accepted one cycle after the APB write completes.
 
 Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. A count in the same cycle as the clear is lost. Soft-path completions count in CPL, SOFT_ITER, FLIP01 and FLIP10 when they are accepted on the completion port, as fast-path ones do. SOFT_CYCLES counts every cycle in which the soft engine's clock enable is on, including its idle delay, and stays at zero while no soft or fallback job runs.
 
