@@ -671,7 +671,10 @@ M53         two-port macro collision buffer                         test-ramtile
 M54, M55    v2c normalization and sort                              test-sch-v2c
 M56, M57    variable-node merge and floor                           test-sch-vnu
 M58         c2v increment clamp                                     test-sch-vnu
+M59         VALID clear refused for a code in use                   test-top-named clear_race
 ==========  ======================================================  ========================================
+
+M19 left the table when its line was removed: the register unit now tests a code's busy state only in the wait state of a VALID clear, so the write check that M19 changed is gone. M59 was placed on the VALID clear in its place, and clear_race kills it (621 s on the shared machine).
 
 M35, M36 and M45 survived their first tests (layer_stop, back_to_back and abort). The first two are killed by the scoreboard assertion a_no_read_past_write in back_to_back and abort, and M45 by kill_sweep, a scheduler test that kills a Z = 40 job every 6 cycles from cycle 30 to 324 after its first page read, so that some kills land while the next layer's decisions wait in the slot queue for the syndrome test. Note that kill_sweep is not yet in the default test list of test-sch.
 
