@@ -1,9 +1,12 @@
 # EMS WIDTH STUDY AND ERROR RATES (outside CI)
 EMS_TOOL_DIR    := $(BUILD)/ems
-WIDTH_FRAMES    ?= 1000
-WIDTH_THREADS   ?= $(shell nproc)
-WIDTH_SECTIONS  ?= ems hard nand
+WIDTH_SECTIONS  ?= inc spa ems hard nand
+WIDTH_FRAMES    ?= 50
 WIDTH_ERRORS    ?= 50
+WIDTH_MAX_FRAMES ?= 5000
+WIDTH_CURVE_FRAMES ?= 5000
+WIDTH_POINTS    ?=
+WIDTH_THREADS   ?= $(shell nproc)
 FER_FRAMES      ?= 5000
 FER_SEARCH      ?= 300
 FER_THREADS     ?= $(shell nproc)
@@ -15,10 +18,12 @@ $(EMS_TOOL_DIR)/%: dv/model/tools/%.cpp $(MODEL_LIB)
 	$(CXX) $(CXXFLAGS_MODEL) $(MODEL_INC) -pthread $< $(MODEL_LIB) -o $@
 
 .PHONY: widths fer
+# Each section writes its own log, so sections can be run one at a time.
 widths: $(EMS_TOOL_DIR)/widths
 	set -o pipefail; for section in $(WIDTH_SECTIONS); do \
-	  $(EMS_TOOL_DIR)/widths $(WIDTH_FRAMES) $(WIDTH_THREADS) $$section $(WIDTH_ERRORS) || exit 1; \
-	done | tee $(EMS_TOOL_DIR)/widths.txt
+	  $(EMS_TOOL_DIR)/widths $$section $(WIDTH_FRAMES) $(WIDTH_THREADS) $(WIDTH_ERRORS) $(WIDTH_MAX_FRAMES) \
+	    $(WIDTH_CURVE_FRAMES) $(WIDTH_POINTS) | tee $(EMS_TOOL_DIR)/widths_$$section.txt || exit 1; \
+	done
 
 fer: $(EMS_TOOL_DIR)/fer
 	set -o pipefail; $(EMS_TOOL_DIR)/fer awgn $(FER_FRAMES) $(FER_THREADS) $(FER_SEARCH) $(FER_AWGN_POINTS) | tee $(EMS_TOOL_DIR)/fer_awgn.txt

@@ -1,5 +1,7 @@
-// Usage: widths [frames_per_point] [threads] [all|spa|ems|hard|nand] [min_errors] [max_frames] [sigma...]
+// Usage: widths section [min_frames] [threads] [min_errors] [max_frames] [curve_frames] [point...]
+#include <algorithm>
 #include <atomic>
+#include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -20,27 +22,48 @@ using namespace bgn;
 namespace {
 
 using Llrs = std::vector<std::array<double, 6>>;
-using Decoder = std::function<EmsResult(const Llrs&)>;
+
+struct Outcome {
+  long symbol_errors = 0;
+  int iterations = 0;
+};
 
 struct Row {
   std::string decoder;
   std::string setting;
-  double ebn0 = 0.0;
+  double point = 0.0;
   int frames = 0;
   int frame_errors = 0;
   long symbol_errors = 0;
   long iterations = 0;
+  double seconds = 0.0;
 };
+
+// A point runs at least min_frames frames and stops at the first frame count that also holds
+// min_errors frame errors, or at max_frames.
+struct Budget {
+  int min_frames = 50;
+  int min_errors = 50;
+  int max_frames = 5000;
+};
+
+int threads_used = 2;
+
+// FRAMES
+// Frame i of a point has its own generator, seeded from the channel's named seed, the point and
+// i, so every decoder at one point sees the same frames and any frame can be run alone.
+std::mt19937_64 frame_rng(uint64_t seed, double point, int index) {
+  return std::mt19937_64(seed ^ (0x9E3779B97F4A7C15ull * static_cast<uint64_t>(index + 1)) ^
+                         static_cast<uint64_t>(std::llround(point * 100000.0)));
+}
 
 struct Frame {
   std::vector<uint8_t> word;
   Llrs llrs;
 };
 
-// The same frames for every decoder at one Eb/N0, so the settings are compared pairwise
-Frame make_frame(const Code& code, double ebn0, int index) {
-  std::mt19937_64 rng(kSeedAwgn ^ (0x9E3779B97F4A7C15ull * static_cast<uint64_t>(index + 1)) ^
-                      static_cast<uint64_t>(std::llround(ebn0 * 1000.0)));
+Frame awgn_frame(const Code& code, double ebn0, int index) {
+  std::mt19937_64 rng = frame_rng(kSeedAwgn, ebn0, index);
   std::vector<uint8_t> data(code.k());
   for (uint8_t& symbol : data) symbol = static_cast<uint8_t>(rng() % 64);
   Frame frame;
@@ -49,43 +72,75 @@ Frame make_frame(const Code& code, double ebn0, int index) {
   return frame;
 }
 
-double band_high(int errors, int frames);
+Outcome score(const std::vector<uint8_t>& word, const EmsResult& result) {
+  Outcome outcome;
+  for (size_t s = 0; s < word.size(); ++s) outcome.symbol_errors += result.decisions[s] != word[s];
+  outcome.iterations = result.iterations;
+  return outcome;
+}
 
-// At least frames frames, then more until min_errors frame errors or max_frames frames
-Row run(const Code& code, const std::string& decoder, const std::string& setting, const Decoder& decode, double ebn0,
-        int frames, int threads, int min_errors = 0, int max_frames = 0) {
-  Row row;
-  row.decoder = decoder;
-  row.setting = setting;
-  row.ebn0 = ebn0;
+// PARALLEL RUN
+// Threads take frame indices in any order. The count is fixed from the results in index order,
+// and frames decoded past it are dropped, so a row does not depend on the thread count.
+Row run(const std::string& decoder, const std::string& setting, double point, const Budget& budget,
+        const std::function<Outcome(int)>& decode_frame) {
+  const auto start = std::chrono::steady_clock::now();
+  const int limit = std::max(budget.min_frames, budget.max_frames);
+  std::vector<Outcome> outcomes(limit);
+  std::vector<char> done(limit, 0);
   std::atomic<int> next(0);
-  std::atomic<int> errors_so_far(0);
+  std::atomic<bool> stop(false);
   std::mutex lock;
+  int prefix = 0;
+  int prefix_errors = 0;
+  int count = limit;
   std::vector<std::thread> workers;
-  const int limit = std::max(frames, max_frames);
-  for (int t = 0; t < threads; ++t)
+  for (int t = 0; t < threads_used; ++t)
     workers.emplace_back([&]() {
-      for (int index = next++; index < limit; index = next++) {
-        if (index >= frames && errors_so_far >= min_errors) break;
-        const Frame frame = make_frame(code, ebn0, index);
-        const EmsResult result = decode(frame.llrs);
-        long errors = 0;
-        for (size_t s = 0; s < frame.word.size(); ++s) errors += result.decisions[s] != frame.word[s];
+      while (!stop) {
+        const int index = next++;
+        if (index >= limit) break;
+        const Outcome outcome = decode_frame(index);
         std::lock_guard<std::mutex> guard(lock);
-        ++row.frames;
-        row.frame_errors += errors != 0;
-        errors_so_far = row.frame_errors;
-        row.symbol_errors += errors;
-        row.iterations += result.iterations;
+        outcomes[index] = outcome;
+        done[index] = 1;
+        while (prefix < count && done[prefix]) {
+          prefix_errors += outcomes[prefix].symbol_errors != 0;
+          ++prefix;
+          if (prefix >= budget.min_frames && prefix_errors >= budget.min_errors) {
+            count = prefix;
+            stop = true;
+          }
+        }
       }
     });
   for (std::thread& worker : workers) worker.join();
-  std::printf("%-9s %-28s %.3f  FER %4d/%-5d  SER %.2e  iterations %.2f\n", decoder.c_str(), setting.c_str(), ebn0,
-              row.frame_errors, row.frames,
-              static_cast<double>(row.symbol_errors) / (static_cast<double>(row.frames) * code.n()),
-              static_cast<double>(row.iterations) / row.frames);
-  std::fflush(stdout);
+
+  Row row;
+  row.decoder = decoder;
+  row.setting = setting;
+  row.point = point;
+  row.frames = count;
+  for (int index = 0; index < count; ++index) {
+    row.frame_errors += outcomes[index].symbol_errors != 0;
+    row.symbol_errors += outcomes[index].symbol_errors;
+    row.iterations += outcomes[index].iterations;
+  }
+  row.seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
   return row;
+}
+
+double fer(const Row& row) { return static_cast<double>(row.frame_errors) / row.frames; }
+
+double ser(const Row& row, int symbols) {
+  return static_cast<double>(row.symbol_errors) / (static_cast<double>(row.frames) * symbols);
+}
+
+void print_row(const Row& row, int symbols, const char* note = "") {
+  std::printf("%-9s %-30s %.4f  FER %4d/%-5d  SER %.2e  iterations %.2f  %.0f s%s\n", row.decoder.c_str(),
+              row.setting.c_str(), row.point, row.frame_errors, row.frames, ser(row, symbols),
+              static_cast<double>(row.iterations) / row.frames, row.seconds, note);
+  std::fflush(stdout);
 }
 
 // Upper end of the 95% Wilson interval of a frame error rate
@@ -121,44 +176,144 @@ std::string label(const char* where, int bits, int frac) {
   return std::string(where) + " (" + std::to_string(bits) + "," + std::to_string(frac) + ")";
 }
 
-void print_table(const std::vector<Row>& rows, const char* decoder, int frame_n) {
+std::string ems_label(int inc, int cost, int post, int llr, bool old_fill) {
+  return "inc " + std::to_string(inc) + " cost " + std::to_string(cost) + " post " + std::to_string(post) + " llr " +
+         std::to_string(llr) + (old_fill ? " fill 127" : "");
+}
+
+EmsConfig ems_config(int inc, int cost, int post, bool old_fill) {
+  EmsConfig config;
+  config.inc_bits = inc;
+  config.cost_max = (1 << cost) - 1;
+  config.post_max = (1 << post) - 1;
+  config.fill_at_top = old_fill;
+  return config;
+}
+
+void print_table(const std::vector<Row>& rows, const char* decoder, int symbols) {
+  bool any = false;
+  for (const Row& row : rows) any = any || row.decoder == decoder;
+  if (!any) return;
   std::printf("\n.. table for %s\n\n", decoder);
-  std::printf("============================  ========  ============  ==========  ==========\n");
-  std::printf("setting                       point     frame errors  SER         iterations\n");
-  std::printf("============================  ========  ============  ==========  ==========\n");
+  std::printf("==============================  ========  =============  ==========  ==========\n");
+  std::printf("setting                         point     frame errors   SER         iterations\n");
+  std::printf("==============================  ========  =============  ==========  ==========\n");
   for (const Row& row : rows) {
     if (row.decoder != decoder) continue;
-    std::printf("%-28s  %-8.4g  %4d / %-5d  %.2e    %.2f\n", row.setting.c_str(), row.ebn0, row.frame_errors, row.frames,
-                static_cast<double>(row.symbol_errors) / (static_cast<double>(row.frames) * frame_n),
-                static_cast<double>(row.iterations) / row.frames);
+    std::printf("%-30s  %-8.4g  %4d / %-6d  %.2e    %.2f\n", row.setting.c_str(), row.point, row.frame_errors,
+                row.frames, ser(row, symbols), static_cast<double>(row.iterations) / row.frames);
   }
-  std::printf("============================  ========  ============  ==========  ==========\n");
+  std::printf("==============================  ========  =============  ==========  ==========\n");
+}
+
+// Eb/N0 where log FER crosses the target between neighbouring points, in rising Eb/N0
+bool crossing(const std::vector<Row>& rows, double target, double& where) {
+  for (size_t k = 0; k + 1 < rows.size(); ++k) {
+    const double f0 = fer(rows[k]);
+    const double f1 = fer(rows[k + 1]);
+    if (f0 <= 0.0 || f1 <= 0.0 || f0 == f1 || (f0 - target) * (f1 - target) > 0.0) continue;
+    const double t = (std::log(f0) - std::log(target)) / (std::log(f0) - std::log(f1));
+    where = rows[k].point + t * (rows[k + 1].point - rows[k].point);
+    return true;
+  }
+  return false;
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
-  const int frames = argc > 1 ? std::atoi(argv[1]) : 30;
-  const int threads = argc > 2 ? std::atoi(argv[2]) : 2;
-  const std::string section = argc > 3 ? argv[3] : "all";
-  const int min_errors = argc > 4 ? std::atoi(argv[4]) : 50;
-  const int max_frames = argc > 5 ? std::atoi(argv[5]) : 5000;
-  if (frames <= 0 || threads <= 0 ||
-      (section != "all" && section != "spa" && section != "ems" && section != "hard" && section != "nand")) {
-    std::fprintf(stderr, "usage: widths [frames_per_point] [threads] [all|spa|ems|hard|nand] [min_errors] [max_frames]\n");
+  const std::string section = argc > 1 ? argv[1] : "";
+  Budget budget;
+  if (argc > 2) budget.min_frames = std::atoi(argv[2]);
+  if (argc > 3) threads_used = std::atoi(argv[3]);
+  if (argc > 4) budget.min_errors = std::atoi(argv[4]);
+  if (argc > 5) budget.max_frames = std::atoi(argv[5]);
+  const int curve_frames = argc > 6 ? std::atoi(argv[6]) : 5000;
+  std::vector<double> points;
+  for (int a = 7; a < argc; ++a) points.push_back(std::atof(argv[a]));
+  const bool known = section == "inc" || section == "logspa" || section == "probspa" || section == "spa" ||
+                     section == "ems" || section == "hard" || section == "nand";
+  if (!known || budget.min_frames <= 0 || threads_used <= 0 || budget.min_errors < 0 || curve_frames <= 0) {
+    std::fprintf(stderr,
+                 "usage: widths inc|logspa|probspa|spa|ems|hard|nand [min_frames] [threads] [min_errors] "
+                 "[max_frames] [curve_frames] [point...]\n");
     return 2;
   }
-  const bool run_spa = section == "all" || section == "spa";
-  const bool run_ems = section == "all" || section == "ems";
-  const bool run_hard = section == "all" || section == "hard";
-  const bool run_nand = section == "all" || section == "nand";
   const Code& code = default_code();
+  const int symbols = code.n();
   std::vector<Row> rows;
+  auto keep = [&](const Row& row, const char* note = "") {
+    print_row(row, symbols, note);
+    rows.push_back(row);
+  };
+  std::printf("section %s, %d threads, at least %d frames, then up to %d frame errors or %d frames\n", section.c_str(),
+              threads_used, budget.min_frames, budget.min_errors, budget.max_frames);
+  const auto start = std::chrono::steady_clock::now();
+
+  // C2V INCREMENT CURVES
+  // Bit-exact EMS at 3, 4 and 5 increment bits, a fixed frame count per point. A curve that
+  // does not bracket the target FER is extended by one grid point on the side that lacks it.
+  if (section == "inc") {
+    constexpr double kTargetFer = 1e-2;
+    constexpr double kStep = 0.05;
+    if (points.empty()) points = {4.55, 4.6, 4.65};
+    std::sort(points.begin(), points.end());
+    Budget fixed_count;
+    fixed_count.min_frames = curve_frames;
+    fixed_count.min_errors = 0;
+    fixed_count.max_frames = curve_frames;
+    double best_where = 0.0;
+    int best_inc = 0;
+    double chosen_where = 0.0;
+    bool all_found = true;
+    for (int inc : {3, 4, 5}) {
+      const EmsConfig config = ems_config(inc, 7, 7, false);
+      const std::string name = ems_label(inc, 7, 7, 6, false);
+      auto point_row = [&](double ebn0) {
+        return run("inc", name, ebn0, fixed_count, [&, ebn0](int index) {
+          const Frame frame = awgn_frame(code, ebn0, index);
+          return score(frame.word, ems_decode(code, fixed_llrs(frame.llrs, 6), 8, true, config));
+        });
+      };
+      std::vector<Row> curve;
+      for (double ebn0 : points) {
+        curve.push_back(point_row(ebn0));
+        print_row(curve.back(), symbols);
+      }
+      double where = 0.0;
+      for (int extra = 0; extra < 4 && !crossing(curve, kTargetFer, where); ++extra) {
+        const bool low_side = fer(curve.front()) <= kTargetFer;
+        const double ebn0 = std::round(((low_side ? curve.front().point - kStep : curve.back().point + kStep)) * 1000.0) / 1000.0;
+        const Row row = point_row(ebn0);
+        print_row(row, symbols);
+        if (low_side)
+          curve.insert(curve.begin(), row);
+        else
+          curve.push_back(row);
+      }
+      for (const Row& row : curve) rows.push_back(row);
+      if (!crossing(curve, kTargetFer, where)) {
+        std::printf("inc %d: FER %.0e is not bracketed\n", inc, kTargetFer);
+        all_found = false;
+        continue;
+      }
+      std::printf("inc %d: FER %.0e at %.3f dB\n", inc, kTargetFer, where);
+      if (inc == 4) chosen_where = where;
+      if (best_inc == 0 || where < best_where) {
+        best_where = where;
+        best_inc = inc;
+      }
+    }
+    if (!all_found) {
+      std::printf("increment curves incomplete: no comparison\n");
+      return 1;
+    }
+    std::printf("best increment %d bits, chosen 4 bits is %.3f dB from it\n", best_inc, chosen_where - best_where);
+  }
 
   // SUM-PRODUCT, LOG DOMAIN: decoder input, then input and messages. Signed
   // settings hold ln(P(x) / P(0)), unsigned ones the cost ln(max P / P(x)).
   const double spa_points[] = {4.4, 4.6};
-  const int log_frames = std::max(1, frames / 2);
   struct LogSetting {
     const char* where;
     int bits;
@@ -166,46 +321,53 @@ int main(int argc, char** argv) {
     bool best;
     bool both;
   };
-  const LogSetting log_settings[] = {{"B", 8, 2, false, false},  {"B", 8, 1, false, false},  {"B", 10, 2, false, false},
-                                     {"B&C", 8, 1, false, true}, {"B&C", 10, 2, false, true}, {"B cost", 6, 1, true, false},
-                                     {"B cost", 7, 1, true, false}, {"B&C cost", 6, 1, true, true}, {"B&C cost", 7, 1, true, true}};
+  const LogSetting log_settings[] = {{"B", 8, 2, false, false},       {"B", 8, 1, false, false},
+                                     {"B", 10, 2, false, false},      {"B&C", 8, 1, false, true},
+                                     {"B&C", 10, 2, false, true},     {"B cost", 6, 1, true, false},
+                                     {"B cost", 7, 1, true, false},   {"B&C cost", 6, 1, true, true},
+                                     {"B&C cost", 7, 1, true, true}};
   for (double ebn0 : spa_points) {
-    if (!run_spa) break;
-    SpaConfig config;
-    rows.push_back(run(code, "log-SPA", "float", [&](const Llrs& l) { return log_spa_decode(code, l, config); }, ebn0,
-                       log_frames, threads));
+    if (section != "logspa" && section != "spa") break;
+    auto spa_row = [&](const std::string& name, const SpaConfig& config) {
+      keep(run("log-SPA", name, ebn0, budget, [&](int index) {
+        const Frame frame = awgn_frame(code, ebn0, index);
+        return score(frame.word, log_spa_decode(code, frame.llrs, config));
+      }));
+    };
+    spa_row("float", SpaConfig());
     for (const LogSetting& setting : log_settings) {
-      SpaConfig quantized = config;
+      SpaConfig quantized;
       quantized.relative_to_best = setting.best;
       quantized.input = fixed(setting.bits, setting.frac, !setting.best);
       if (setting.both) quantized.message = quantized.input;
-      rows.push_back(run(code, "log-SPA", label(setting.where, setting.bits, setting.frac),
-                         [&](const Llrs& l) { return log_spa_decode(code, l, quantized); }, ebn0, log_frames, threads));
+      spa_row(label(setting.where, setting.bits, setting.frac), quantized);
     }
   }
 
   // SUM-PRODUCT, PROBABILITY DOMAIN
   for (double ebn0 : spa_points) {
-    if (!run_spa) break;
-    SpaConfig config;
-    rows.push_back(run(code, "prob-SPA", "float", [&](const Llrs& l) { return prob_spa_decode(code, l, config); }, ebn0, frames, threads));
+    if (section != "probspa" && section != "spa") break;
+    auto spa_row = [&](const std::string& name, const SpaConfig& config) {
+      keep(run("prob-SPA", name, ebn0, budget, [&](int index) {
+        const Frame frame = awgn_frame(code, ebn0, index);
+        return score(frame.word, prob_spa_decode(code, frame.llrs, config));
+      }));
+    };
+    spa_row("float", SpaConfig());
     for (int bits : {8, 12, 16}) {
-      SpaConfig input = config;
+      SpaConfig input;
       input.input = fixed(bits, bits, false);
-      rows.push_back(run(code, "prob-SPA", label("B", bits, bits),
-                         [&](const Llrs& l) { return prob_spa_decode(code, l, input); }, ebn0, frames, threads));
+      spa_row(label("B", bits, bits), input);
     }
     for (int bits : {12, 16}) {
-      SpaConfig both = config;
+      SpaConfig both;
       both.input = both.message = fixed(bits, bits, false);
-      rows.push_back(run(code, "prob-SPA", label("B&C", bits, bits),
-                         [&](const Llrs& l) { return prob_spa_decode(code, l, both); }, ebn0, frames, threads));
+      spa_row(label("B&C", bits, bits), both);
     }
   }
 
   // EMS: float against bit-exact at several increment, cost, posterior and LLR widths. The first point
-  // lies near a bit-exact FER of 1e-1 and runs every setting, the second near 1e-2 runs the chosen
-  // widths and each width one bit wider.
+  // runs every setting, the second, nearer a FER of 1e-2, the chosen widths and each one bit wider.
   struct EmsSetting {
     int inc;
     int cost;
@@ -219,145 +381,86 @@ int main(int argc, char** argv) {
       {4, 7, 7, 7, false, true},  {3, 7, 7, 6, false, false}, {2, 7, 7, 6, false, false}, {4, 6, 7, 6, false, false},
       {4, 7, 7, 5, false, false}, {3, 7, 7, 6, true, false}};
   const double ems_points[] = {4.5, 4.6};
-  for (int p = 0; p < 2 && run_ems; ++p) {
+  for (int p = 0; p < 2 && section == "ems"; ++p) {
     const double ebn0 = ems_points[p];
-    rows.push_back(run(code, "EMS", "float", [&](const Llrs& l) { return ems_decode_float(code, l, 8, true); }, ebn0,
-                       frames, threads, min_errors, max_frames));
+    keep(run("EMS", "float", ebn0, budget, [&](int index) {
+      const Frame frame = awgn_frame(code, ebn0, index);
+      return score(frame.word, ems_decode_float(code, frame.llrs, 8, true));
+    }));
     for (const EmsSetting& setting : ems_settings) {
       if (p == 1 && !setting.near_target) continue;
-      EmsConfig config;
-      config.inc_bits = setting.inc;
-      config.cost_max = (1 << setting.cost) - 1;
-      config.post_max = (1 << setting.post) - 1;
-      config.fill_at_top = setting.old_fill;
+      const EmsConfig config = ems_config(setting.inc, setting.cost, setting.post, setting.old_fill);
       const int llr_width = setting.llr;
-      const std::string name = "inc " + std::to_string(setting.inc) + " cost " + std::to_string(setting.cost) +
-                               " post " + std::to_string(setting.post) + " llr " + std::to_string(llr_width) +
-                               (setting.old_fill ? " fill 127" : "");
-      rows.push_back(run(code, "EMS", name,
-                         [&, config, llr_width](const Llrs& l) {
-                           return ems_decode(code, fixed_llrs(l, llr_width), 8, true, config);
-                         },
-                         ebn0, frames, threads, min_errors, max_frames));
+      keep(run("EMS", ems_label(setting.inc, setting.cost, setting.post, setting.llr, setting.old_fill), ebn0, budget,
+               [&, config, llr_width](int index) {
+                 const Frame frame = awgn_frame(code, ebn0, index);
+                 return score(frame.word, ems_decode(code, fixed_llrs(frame.llrs, llr_width), 8, true, config));
+               }));
     }
   }
 
   // HARD-INPUT TABLE MAGNITUDE
   // The fallback decode sees one magnitude for every bit. The float decoder is scale free, so it runs
-  // once per raw bit error rate. The point column holds the magnitude.
+  // once per raw bit error rate. The point column holds the magnitude, 0 for float.
   const double raw_bers[] = {0.0014, 0.0011};
-  const int magnitudes[] = {0, 6, 8, 12, 16, 24, 31};  // 0 is the float reference
+  const int magnitudes[] = {0, 6, 8, 12, 16, 24, 31};
   for (double ber : raw_bers) {
-    if (!run_hard) break;
+    if (section != "hard") break;
     Row reference;
     for (int magnitude : magnitudes) {
       const bool exact = magnitude != 0;
-      Row row;
-      row.decoder = "hard";
-      row.setting = std::string(exact ? "bit-exact" : "float") + " ber " + std::to_string(ber).substr(0, 6);
-      row.ebn0 = magnitude;
-      row.frames = frames;
-      std::atomic<int> next(0);
-      std::mutex lock;
-      std::vector<std::thread> workers;
-      for (int t = 0; t < threads; ++t)
-        workers.emplace_back([&]() {
-          for (int index = next++; index < frames; index = next++) {
-            std::mt19937_64 rng(kSeedBsc ^ (0x9E3779B97F4A7C15ull * static_cast<uint64_t>(index + 1)) ^
-                                static_cast<uint64_t>(std::llround(ber * 1e6)));
-            std::vector<uint8_t> data(code.k());
-            for (uint8_t& symbol : data) symbol = static_cast<uint8_t>(rng() % 64);
-            const std::vector<uint8_t> word = encode_symbols(code, data);
-            const std::vector<uint8_t> read = flip_bits(word, ber, rng);
-            const int level = exact ? magnitude : 16;
-            std::vector<std::array<int8_t, 6>> fixed_in(word.size());
-            Llrs real_in(word.size());
-            for (size_t s = 0; s < word.size(); ++s)
-              for (int b = 0; b < 6; ++b) {
-                fixed_in[s][b] = static_cast<int8_t>(((read[s] >> b) & 1) ? -level : level);
-                real_in[s][b] = fixed_in[s][b];
-              }
-            const EmsResult result =
-                exact ? ems_decode(code, fixed_in, 8, true) : ems_decode_float(code, real_in, 8, true);
-            long errors = 0;
-            for (size_t s = 0; s < word.size(); ++s) errors += result.decisions[s] != word[s];
-            std::lock_guard<std::mutex> guard(lock);
-            row.frame_errors += errors != 0;
-            row.symbol_errors += errors;
-            row.iterations += result.iterations;
+      const std::string name = std::string(exact ? "bit-exact" : "float") + " ber " + std::to_string(ber).substr(0, 6);
+      const Row row = run("hard", name, magnitude, budget, [&](int index) {
+        std::mt19937_64 rng = frame_rng(kSeedBsc, ber, index);
+        std::vector<uint8_t> data(code.k());
+        for (uint8_t& symbol : data) symbol = static_cast<uint8_t>(rng() % 64);
+        const std::vector<uint8_t> word = encode_symbols(code, data);
+        const std::vector<uint8_t> read = flip_bits(word, ber, rng);
+        const int level = exact ? magnitude : 16;
+        std::vector<std::array<int8_t, 6>> fixed_in(word.size());
+        Llrs real_in(word.size());
+        for (size_t s = 0; s < word.size(); ++s)
+          for (int b = 0; b < 6; ++b) {
+            fixed_in[s][b] = static_cast<int8_t>(((read[s] >> b) & 1) ? -level : level);
+            real_in[s][b] = fixed_in[s][b];
           }
-        });
-      for (std::thread& worker : workers) worker.join();
+        return score(word, exact ? ems_decode(code, fixed_in, 8, true) : ems_decode_float(code, real_in, 8, true));
+      });
       if (!exact) reference = row;
-      const bool within = row.frame_errors <= reference.frame_errors ||
-                          static_cast<double>(row.frame_errors) / frames <= band_high(reference.frame_errors, frames);
-      std::printf("hard      %-16s magnitude %2d  FER %4d/%-5d  iterations %.2f%s\n", row.setting.c_str(), magnitude,
-                  row.frame_errors, frames, static_cast<double>(row.iterations) / frames,
-                  exact ? (within ? "  within float band" : "  ABOVE float band") : "");
-      std::fflush(stdout);
-      rows.push_back(row);
+      const bool within = fer(row) <= band_high(reference.frame_errors, reference.frames);
+      keep(row, exact ? (within ? "  within float band" : "  ABOVE float band") : "");
     }
   }
 
   // NAND TABLE SCALE
   // Soft reads decoded with the die table of the read model scaled by 0.75 and 1.5 against the
   // unscaled table, on the same frames. The point column holds the cell sigma.
-  const double table_scales[] = {1.0, 0.75, 1.5};
-  std::vector<double> nand_points = {0.0762, 0.0752, 0.0742};
-  if (argc > 6) {
-    nand_points.clear();
-    for (int a = 6; a < argc; ++a) nand_points.push_back(std::atof(argv[a]));
-  }
-  for (double scale : table_scales) {
-    if (!run_nand) break;
-    for (double sigma : nand_points) {
-      Row row;
-      row.decoder = "nand";
-      row.setting = "table x" + std::to_string(scale).substr(0, 4);
-      row.ebn0 = sigma;
-      row.frames = frames;
+  if (section == "nand" && points.empty()) points = {0.0762, 0.0752, 0.0742};
+  for (double scale : {1.0, 0.75, 1.5}) {
+    if (section != "nand") break;
+    for (double sigma : points) {
       const ReadModel model = nand_read_model(sigma);
       const std::array<int8_t, 10> table = llr_table(model, kLlrScale * scale);
-      std::atomic<int> next(0);
-      std::mutex lock;
-      std::vector<std::thread> workers;
-      for (int t = 0; t < threads; ++t)
-        workers.emplace_back([&]() {
-          for (int index = next++; index < frames; index = next++) {
-            std::mt19937_64 rng(kSeedNand ^ (0x9E3779B97F4A7C15ull * static_cast<uint64_t>(index + 1)) ^
-                                static_cast<uint64_t>(std::llround(sigma * 100000.0)));
-            std::vector<uint8_t> data(code.k());
-            for (uint8_t& symbol : data) symbol = static_cast<uint8_t>(rng() % 64);
-            const std::vector<uint8_t> word = encode_symbols(code, data);
-            const ReadPlanes planes = read_word(model, word, rng);
-            std::vector<std::array<int8_t, 6>> fixed_in(word.size());
-            for (size_t n = 0; n < word.size(); ++n)
-              for (int b = 0; b < 6; ++b) {
-                const size_t k = 6 * n + b;
-                fixed_in[n][b] = table[llr_entry(true, get_bit(planes.hard, k), get_bit(planes.soft_a, k),
-                                                 get_bit(planes.soft_b, k))];
-              }
-            const EmsResult result = ems_decode(code, fixed_in, 8, true);
-            long errors = 0;
-            for (size_t s = 0; s < word.size(); ++s) errors += result.decisions[s] != word[s];
-            std::lock_guard<std::mutex> guard(lock);
-            row.frame_errors += errors != 0;
-            row.symbol_errors += errors;
-            row.iterations += result.iterations;
+      keep(run("nand", "table x" + std::to_string(scale).substr(0, 4), sigma, budget, [&](int index) {
+        std::mt19937_64 rng = frame_rng(kSeedNand, sigma, index);
+        std::vector<uint8_t> data(code.k());
+        for (uint8_t& symbol : data) symbol = static_cast<uint8_t>(rng() % 64);
+        const std::vector<uint8_t> word = encode_symbols(code, data);
+        const ReadPlanes planes = read_word(model, word, rng);
+        std::vector<std::array<int8_t, 6>> fixed_in(word.size());
+        for (size_t n = 0; n < word.size(); ++n)
+          for (int b = 0; b < 6; ++b) {
+            const size_t k = 6 * n + b;
+            fixed_in[n][b] =
+                table[llr_entry(true, get_bit(planes.hard, k), get_bit(planes.soft_a, k), get_bit(planes.soft_b, k))];
           }
-        });
-      for (std::thread& worker : workers) worker.join();
-      std::printf("nand      %-16s sigma %.4f  FER %4d/%-5d  iterations %.2f\n", row.setting.c_str(), sigma,
-                  row.frame_errors, frames, static_cast<double>(row.iterations) / frames);
-      std::fflush(stdout);
-      rows.push_back(row);
+        return score(word, ems_decode(code, fixed_in, 8, true));
+      }));
     }
   }
 
-  print_table(rows, "log-SPA", code.n());
-  print_table(rows, "prob-SPA", code.n());
-  print_table(rows, "EMS", code.n());
-  print_table(rows, "hard", code.n());
-  print_table(rows, "nand", code.n());
+  for (const char* decoder : {"inc", "log-SPA", "prob-SPA", "EMS", "hard", "nand"}) print_table(rows, decoder, symbols);
+  std::printf("\nsection %s took %.0f s wall on %d threads\n", section.c_str(),
+              std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count(), threads_used);
   return 0;
 }
