@@ -18,11 +18,13 @@ $(EMS_TOOL_DIR)/%: dv/model/tools/%.cpp $(MODEL_LIB)
 	$(CXX) $(CXXFLAGS_MODEL) $(MODEL_INC) -pthread $< $(MODEL_LIB) -o $@
 
 .PHONY: widths fer
-# Each section writes its own log, so sections can be run one at a time.
+# Each section writes its own log, named after its points when they are given, so sections
+# and points can be run one at a time.
+WIDTH_LOG_POINTS = $(subst $() ,,$(foreach point,$(WIDTH_POINTS),_$(point)))
 widths: $(EMS_TOOL_DIR)/widths
 	set -o pipefail; for section in $(WIDTH_SECTIONS); do \
 	  $(EMS_TOOL_DIR)/widths $$section $(WIDTH_FRAMES) $(WIDTH_THREADS) $(WIDTH_ERRORS) $(WIDTH_MAX_FRAMES) \
-	    $(WIDTH_CURVE_FRAMES) $(WIDTH_POINTS) | tee $(EMS_TOOL_DIR)/widths_$$section.txt || exit 1; \
+	    $(WIDTH_CURVE_FRAMES) $(WIDTH_POINTS) | tee $(EMS_TOOL_DIR)/widths_$${section}$(WIDTH_LOG_POINTS).txt || exit 1; \
 	done
 
 fer: $(EMS_TOOL_DIR)/fer

@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstring>
 #include <stdexcept>
 
 #include "gf64.h"
@@ -84,31 +85,67 @@ Vector to_variable(const Vector& values, uint8_t coef) {
 }
 
 // out[z] = sum over x of a[x] b[x ^ z]. Copies of b with the low three index bits
-// permuted make every inner loop run over eight contiguous entries.
+// permuted make every inner loop run over eight contiguous entries. Two blocks of eight
+// outputs are summed at a time in vector registers, over x in rising order as a plain loop
+// would, so the sums are the same to the last bit.
 Vector convolve(const Vector& a, const Vector& b) {
-  double permuted[8][64];
+  typedef double Pair __attribute__((vector_size(16)));
+  alignas(16) double permuted[8][64];
   for (int low = 0; low < 8; ++low)
     for (int y = 0; y < 64; ++y) permuted[low][y] = b[y ^ low];
-  double sum[64] = {};
-  for (int x = 0; x < 64; ++x) {
-    const double weight = a[x];
-    if (weight == 0.0) continue;
-    const int high = x >> 3;
-    for (int block = 0; block < 8; ++block) {
-      const double* __restrict source = permuted[x & 7] + 8 * (high ^ block);
-      double* __restrict target = sum + 8 * block;
-      for (int j = 0; j < 8; ++j) target[j] += weight * source[j];
+  alignas(16) double sum[64];
+  for (int block = 0; block < 8; block += 2) {
+    Pair s0 = {}, s1 = {}, s2 = {}, s3 = {}, s4 = {}, s5 = {}, s6 = {}, s7 = {};
+    for (int x = 0; x < 64; ++x) {
+      const double weight = a[x];
+      if (weight == 0.0) continue;
+      const Pair scale = {weight, weight};
+      const Pair* low = reinterpret_cast<const Pair*>(permuted[x & 7] + 8 * ((x >> 3) ^ block));
+      const Pair* high = reinterpret_cast<const Pair*>(permuted[x & 7] + 8 * ((x >> 3) ^ (block + 1)));
+      s0 += scale * low[0];
+      s1 += scale * low[1];
+      s2 += scale * low[2];
+      s3 += scale * low[3];
+      s4 += scale * high[0];
+      s5 += scale * high[1];
+      s6 += scale * high[2];
+      s7 += scale * high[3];
     }
+    Pair* target = reinterpret_cast<Pair*>(sum + 8 * block);
+    target[0] = s0;
+    target[1] = s1;
+    target[2] = s2;
+    target[3] = s3;
+    target[4] = s4;
+    target[5] = s5;
+    target[6] = s6;
+    target[7] = s7;
   }
   Vector out;
   std::copy(sum, sum + 64, out.begin());
   return out;
 }
 
+// Same peak as std::max_element and the same quotients, two lanes at a time
 void scale_to_peak(Vector& values) {
-  const double peak = *std::max_element(values.begin(), values.end());
-  if (peak > 0.0)
-    for (double& value : values) value /= peak;
+  typedef double Pair __attribute__((vector_size(16)));
+  Pair lanes[4];
+  std::memcpy(lanes, values.data(), sizeof(lanes));
+  for (int k = 8; k < 64; k += 8) {
+    Pair next[4];
+    std::memcpy(next, values.data() + k, sizeof(next));
+    for (int j = 0; j < 4; ++j) lanes[j] = lanes[j] > next[j] ? lanes[j] : next[j];
+  }
+  double peak = lanes[0][0];
+  for (int j = 0; j < 4; ++j) peak = std::max(peak, std::max(lanes[j][0], lanes[j][1]));
+  if (!(peak > 0.0)) return;
+  const Pair divisor = {peak, peak};
+  for (int k = 0; k < 64; k += 2) {
+    Pair pair;
+    std::memcpy(&pair, values.data() + k, sizeof(pair));
+    pair /= divisor;
+    std::memcpy(values.data() + k, &pair, sizeof(pair));
+  }
 }
 
 bool normalize_sum(Vector& values) {

@@ -1,4 +1,5 @@
 // Usage: widths section [min_frames] [threads] [min_errors] [max_frames] [curve_frames] [point...]
+// Points replace the defaults of the inc, sum-product and nand sections.
 #include <algorithm>
 #include <atomic>
 #include <chrono>
@@ -313,7 +314,8 @@ int main(int argc, char** argv) {
 
   // SUM-PRODUCT, LOG DOMAIN: decoder input, then input and messages. Signed
   // settings hold ln(P(x) / P(0)), unsigned ones the cost ln(max P / P(x)).
-  const double spa_points[] = {4.4, 4.6};
+  std::vector<double> spa_points = {4.4, 4.6};
+  if ((section == "logspa" || section == "probspa" || section == "spa") && !points.empty()) spa_points = points;
   struct LogSetting {
     const char* where;
     int bits;
