@@ -1,7 +1,7 @@
 Width study
 ===========
 
-Before the message widths in the shared definitions are frozen, we repeat on the default code the comparison made in "Computational complexity and quantization effects of decoding algorithms for non-binary LDPC codes" (Wymeersch, Steendam and Moeneclaey): the sum-product algorithm in the probability domain and in the log domain, with fixed-point quantization of the decoder input and of the extrinsic messages. We then compare the bit-exact EMS decoder with a floating-point EMS decoder of the same message length, schedule and iteration cap, at several c2v increment, cost, posterior and bit LLR widths and over the range of LLR table scales that firmware may program.
+Before the message widths in the shared definitions are frozen, we repeat on the default code the comparison made in "Computational complexity and quantization effects of decoding algorithms for non-binary LDPC codes" (Wymeersch, Steendam and Moeneclaey, section 3.1, Quantization): the sum-product algorithm in the probability domain and in the log domain, with fixed-point quantization of the decoder input and of the extrinsic messages. We then compare the bit-exact EMS decoder with a floating-point EMS decoder of the same message length, schedule and iteration cap, at several c2v increment, cost, posterior and bit LLR widths and over the range of LLR table scales that firmware may program.
 
 Setup
 -----
@@ -14,62 +14,107 @@ Every run uses the default code (2 x 32, Z = 192, rate 0.9375), random data enco
 * EMS runs the layered schedule with 8 iterations. The float decoder takes the unquantized LLRs. The bit-exact decoder takes bit LLRs rounded with the clip level of the die table (an entry of 31 stands for 15.5 nats), so a 6-bit LLR has two steps per nat and a 5-bit LLR one.
 * Where compaction leaves fewer than 16 distinct symbols, the float decoder fills in at the cost of the last ECN output entry. The bit-exact decoder fills in at 127 in the check node, and its stored c2v reads the fill back at the last kept cost.
 
-The study is run with ``make widths`` (outside CI). ``WIDTH_SECTIONS`` selects the parts (``spa``, ``ems``, ``hard``, ``nand``, default all but ``spa``), ``WIDTH_FRAMES`` (default 1,000) the frames per point and ``WIDTH_THREADS`` the threads (default every core). An EMS setting runs at least ``WIDTH_FRAMES`` frames and then continues until it has 50 frame errors (``WIDTH_ERRORS``) or 5,000 frames. The log-domain SPA runs half of ``WIDTH_FRAMES`` and the probability-domain SPA all of them.
+Running the study
+-----------------
 
-The sum-product tables below come from an earlier run with 30 frames per point (``make widths WIDTH_SECTIONS=spa WIDTH_FRAMES=30``), which was not repeated because those decoders do not depend on the EMS arithmetic. Their counts are far below what a frame error rate near 1e-2 needs, so they also give the symbol error rate (SER) after decoding.
+The study is run with ``make widths`` (outside CI). Its variables are:
+
+======================  =========================  ===========================================================
+variable                default                    meaning
+======================  =========================  ===========================================================
+``WIDTH_SECTIONS``      ``inc spa ems hard nand``  parts to run, in order (``spa`` is ``logspa`` and ``probspa``)
+``WIDTH_FRAMES``        50                         least frames per point
+``WIDTH_ERRORS``        50                         frame errors at which a point stops
+``WIDTH_MAX_FRAMES``    5,000                      most frames per point
+``WIDTH_CURVE_FRAMES``  5,000                      frames per point of the increment curves (fixed)
+``WIDTH_POINTS``        (section defaults)         Eb/N0 points of ``inc``, ``logspa``, ``probspa``, sigmas of ``nand``
+``WIDTH_THREADS``       every core                 decoding threads
+======================  =========================  ===========================================================
+
+A point stops at the first frame count that holds ``WIDTH_ERRORS`` frame errors and at least ``WIDTH_FRAMES`` frames, or at ``WIDTH_MAX_FRAMES``. Frame i at a point draws its data and noise from its own generator, seeded with the channel's named seed (``kSeedAwgn``, ``kSeedBsc`` or ``kSeedNand``) XOR (i + 1) times 0x9E3779B97F4A7C15 XOR the point times 100,000, rounded. The threads decode frames in any order, and the count is then fixed from the results in frame order, so a row is the same on any number of threads (checked with one and two threads on the hard section). The AWGN frames are those of ``make fer``, so the 4-bit curve below repeats its bit-exact counts at 4.60 and 4.65 dB exactly. Each section writes ``build/ems/widths_<section>[_<points>].txt``.
+
+The whole study at these counts needs about 125,000 thread-seconds on the shared machine, about 17 hours on two cores, estimated from the runs below and single-frame timings. About two thirds of it is the log-domain SPA at 4.6 dB, where most settings run the full 5,000 frames at about 6 iterations of 0.4 thread-seconds each. We therefore ran the parts in this order, each with ``WIDTH_THREADS=2`` on two cores that other jobs also used. Times in parentheses are estimates for the parts that were not run.
+
+==============================================  ===========================  ===========================================
+run                                             wall time                    state
+==============================================  ===========================  ===========================================
+``WIDTH_SECTIONS=inc``                          76 min                       full counts
+``WIDTH_SECTIONS=probspa WIDTH_POINTS=4.4``     6 min                        full counts
+``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.4``      47 min                       full counts
+sum-product sections at 4.6 dB                  (about 13 hours estimated)   not run, rows below from a 15- and 30-frame run
+``WIDTH_SECTIONS=ems``                          (about 45 minutes)           not run, 4.5 dB rows below from a 1,000-frame run
+``WIDTH_SECTIONS=hard``, ``nand``               (about 40 and 55 minutes)    not run, rows below from 1,000-frame runs
+==============================================  ===========================  ===========================================
+
+The rows that were not rerun come from the earlier version of the tool, which drew its frames with other seed rules and ran fixed frame counts.
 
 Sum-product decoders
 --------------------
 
-Log-domain SPA, 15 frames per point:
+The sum-product rows at 4.4 dB run to 50 frame errors. The two float decoders give the same row there (50 errors in 301 frames, SER 2.75e-04, 8.48 iterations), as they should, because the two domains differ only in their arithmetic.
 
-=================  ======  ============  =======  ==========
-setting            Eb/N0   frame errors  SER      iterations
-=================  ======  ============  =======  ==========
-float              4.4 dB  2 / 15        7.8e-04  8.60
-B (8,2) signed     4.4 dB  15 / 15       3.2e-01  10.00
-B (8,1) signed     4.4 dB  9 / 15        3.3e-03  9.87
-B (10,2) signed    4.4 dB  1 / 15        6.9e-04  8.53
-B&C (8,1) signed   4.4 dB  15 / 15       1.1e-02  10.00
-B&C (10,2) signed  4.4 dB  2 / 15        7.5e-04  8.60
-B (6,1) cost       4.4 dB  2 / 15        9.0e-04  8.67
-B&C (6,1) cost     4.4 dB  2 / 15        7.7e-04  8.87
-float              4.6 dB  0 / 15        0        5.87
-B (8,2) signed     4.6 dB  15 / 15       3.4e-01  10.00
-B (8,1) signed     4.6 dB  1 / 15        5.4e-05  7.53
-B (10,2) signed    4.6 dB  0 / 15        0        5.80
-B&C (8,1) signed   4.6 dB  14 / 15       3.0e-03  10.00
-B&C (10,2) signed  4.6 dB  0 / 15        0        5.93
-B (6,1) cost       4.6 dB  0 / 15        0        5.87
-B&C (6,1) cost     4.6 dB  0 / 15        0        6.00
-=================  ======  ============  =======  ==========
+Log-domain SPA at 4.4 dB (``make widths WIDTH_SECTIONS=logspa WIDTH_POINTS=4.4``):
 
-The (7,1) cost settings gave the same rows as (6,1).
+==================  ============  =======  ==========
+setting             frame errors  SER      iterations
+==================  ============  =======  ==========
+float               50 / 301      2.8e-04  8.48
+B (8,2) signed      50 / 50       3.2e-01  10.00
+B (8,1) signed      50 / 84       2.6e-03  9.50
+B (10,2) signed     50 / 288      3.0e-04  8.50
+B&C (8,1) signed    50 / 54       1.0e-02  9.96
+B&C (10,2) signed   50 / 267      2.8e-04  8.52
+B (6,1) cost        50 / 279      3.5e-04  8.56
+B (7,1) cost        50 / 279      3.5e-04  8.56
+B&C (6,1) cost      50 / 263      3.4e-04  8.65
+B&C (7,1) cost      50 / 263      3.4e-04  8.65
+==================  ============  =======  ==========
 
-Probability-domain SPA, 30 frames per point:
+Probability-domain SPA at 4.4 dB (``make widths WIDTH_SECTIONS=probspa WIDTH_POINTS=4.4``):
 
-===========  ======  ============  =======  ==========
-setting      Eb/N0   frame errors  SER      iterations
-===========  ======  ============  =======  ==========
-float        4.4 dB  5 / 30        7.4e-04  8.27
-B (8,8)      4.4 dB  30 / 30       9.7e-03  10.00
-B (12,12)    4.4 dB  16 / 30       9.7e-04  9.03
-B (16,16)    4.4 dB  6 / 30        7.9e-04  8.37
-B&C (12,12)  4.4 dB  24 / 30       5.3e-02  9.60
-B&C (16,16)  4.4 dB  6 / 30        3.4e-03  8.47
-float        4.6 dB  0 / 30        0        5.87
-B (8,8)      4.6 dB  30 / 30       4.3e-02  10.00
-B (12,12)    4.6 dB  11 / 30       3.6e-04  7.43
-B (16,16)    4.6 dB  2 / 30        6.0e-05  6.17
-B&C (12,12)  4.6 dB  19 / 30       9.5e-03  8.87
-B&C (16,16)  4.6 dB  3 / 30        2.2e-03  6.30
-===========  ======  ============  =======  ==========
+===========  ============  =======  ==========
+setting      frame errors  SER      iterations
+===========  ============  =======  ==========
+float        50 / 301      2.8e-04  8.48
+B (8,8)      50 / 51       9.2e-03  10.00
+B (12,12)    50 / 92       6.4e-04  9.20
+B (16,16)    50 / 245      2.8e-04  8.56
+B&C (12,12)  50 / 58       7.4e-02  9.78
+B&C (16,16)  50 / 172      1.6e-02  8.66
+===========  ============  =======  ==========
 
-We draw these conclusions from the two tables:
+At 4.6 dB the float decoders lose about one frame in a hundred or fewer, so most settings need the full 5,000 frames, and these rows were not rerun. They come from the earlier run with 15 frames per point (log domain) and 30 (probability domain), far below what a FER near 1e-2 needs, so they are shown with the SER after decoding and support no comparison of FER:
 
-* The paper's ordering holds on our code. Probabilities need about 16 bits at the input, and even then quantized messages cost frames and raise the SER, because every normalized message loses its small entries. The log domain matches float with far fewer bits.
-* The signed form ln(P(x) / P(0)) needs more range here than in the paper. On a rate-0.94 code at 4.4 to 4.6 dB a symbol LLR relative to symbol 0 reaches about 60 nats, so (8,2) (range 32) clips the correct symbol together with its neighbours and decodes worse than the channel. Ten bits are needed in that form.
-* Costs relative to the best entry need no sign and far less range. Six bits at half-nat steps (the step of the die table) match float at both points, for the input and for the messages.
+=================  ============  =======  ==========
+log-domain         frame errors  SER      iterations
+=================  ============  =======  ==========
+float              0 / 15        0        5.87
+B (8,2) signed     15 / 15       3.4e-01  10.00
+B (8,1) signed     1 / 15        5.4e-05  7.53
+B (10,2) signed    0 / 15        0        5.80
+B&C (8,1) signed   14 / 15       3.0e-03  10.00
+B&C (10,2) signed  0 / 15        0        5.93
+B (6,1) cost       0 / 15        0        5.87
+B&C (6,1) cost     0 / 15        0        6.00
+=================  ============  =======  ==========
+
+===========  ============  =======  ==========
+probability  frame errors  SER      iterations
+===========  ============  =======  ==========
+float        0 / 30        0        5.87
+B (8,8)      30 / 30       4.3e-02  10.00
+B (12,12)    11 / 30       3.6e-04  7.43
+B (16,16)    2 / 30        6.0e-05  6.17
+B&C (12,12)  19 / 30       9.5e-03  8.87
+B&C (16,16)  3 / 30        2.2e-03  6.30
+===========  ============  =======  ==========
+
+We draw these conclusions from the rows at 4.4 dB. With 50 frame errors a FER is known to about 28% either way, so only larger differences are read as real.
+
+* The paper's ordering holds on our code. The log domain with ten signed bits at the input and the messages, B&C (10,2), decodes like float (50 errors in 267 frames against 301, the same SER). The probability domain needs 16 bits at the input to come near float (245 frames), and with 16-bit messages as well it loses 50 frames in 172 and its SER is 60 times that of float, because every normalized message loses its small entries. With 12 bits it loses most frames.
+* The signed form ln(P(x) / P(0)) needs more range here than in the paper. On a rate-0.94 code a symbol LLR relative to symbol 0 reaches about 60 nats, so (8,2) (range 32) clips the correct symbol together with its neighbours and decodes worse than the channel (SER 0.32), and (8,1) (range 64) still loses 50 frames in 84 at the input alone. Ten bits are needed in that form.
+* Costs relative to the best entry need no sign and far less range. Six bits at half-nat steps (the step of the die table) stay within the band of float at the input and at the messages, and seven bits give the same rows as six.
+* The rows at 4.6 dB from the earlier run agree with this ordering but rest on too few frames to show any loss smaller than a frame in two.
 
 Cause of the narrow window
 --------------------------
@@ -101,7 +146,7 @@ posterior cost  7      127
 c2v increment   4      15
 ==============  =====  ===============================
 
-``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB, and the chosen and wider widths at 4.6 dB, each until 50 frame errors. A second run finished every row at 4.5 dB, 1,000 frames each on the same frames, and was stopped before the 4.6 dB rows to free the machine:
+``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB, and the chosen and wider widths at 4.6 dB, each to 50 frame errors. It was not run on this release. The rows below come from the earlier tool, which ran every row at 4.5 dB for 1,000 frames on the same frames and was stopped before the 4.6 dB rows. At 4.6 dB the 4- and 5-bit increments are covered by the increment curves below, with 5,000 frames. The wider cost, posterior and LLR were not run at 4.6 dB.
 
 ==============================  ============  ==========  ==========
 setting                         frame errors  SER         iterations
@@ -119,15 +164,34 @@ inc 4, cost 6, post 7, llr 6    248 / 1000    2.00e-03    6.69
 
 * A wider cost or posterior changes no frame. The posterior clamp does not act at this point.
 * A 7-bit LLR (four steps per nat) gains a great deal, because the input is then quantized more finely. It is not a change of the message arithmetic, and the die table stays 6 bits wide.
-* A 5-bit increment loses 87 more frames than the 4-bit one, outside the 95% band (about 2.7 points either side). Widening the increment therefore hurts. The cap of 15 acts as a scaling of the check messages against the channel, which helps min-sum, and a cap of 31 removes most of it. The chosen width is kept, and the rule that one bit more never hurts does not hold for the increment.
-* A 3-bit increment (cap 7) decodes far better than the chosen 4 bits at this point (109 against 248), and a 2-bit one worse again. Within the cap the increment width sets the scaling of the check messages, so the best width depends on the table scale. We keep 4 bits because a cap of 7 flattens every c2v step above 7 and should lose the hard-input decodes at magnitude 24, as traced above (not measured with the new fill rule). A scale that does not depend on the increment width, applied where the c2v meets the posterior, would separate the two and is not built.
+* A 5-bit increment loses 87 more frames than the 4-bit one, outside the 95% band (about 2.7 points either side), and a 3-bit increment (cap 7) loses far fewer (109 against 248). A 2-bit one is worse again. The cap acts as a scaling of the check messages against the channel, which helps min-sum, so the rule that one bit more never hurts does not hold for the increment. The increment curves below give the difference in dB.
 * A narrower cost (6 bits) changes no frame either.
-* 4.5 dB lies near a FER of 2.5e-1 rather than 1e-1, and the point near 1e-2 (4.6 dB) did not run, so widening is shown at one point only.
+* 4.5 dB lies near a FER of 2.5e-1 rather than 1e-1, so these rows rank the widths but give no distance in dB.
+
+C2V increment curves
+--------------------
+
+``make widths WIDTH_SECTIONS=inc`` runs the bit-exact decoder with 3-, 4- and 5-bit increments (7-bit costs and posterior, 6-bit LLRs) at 4.55, 4.60 and 4.65 dB, 5,000 frames per point and the same frames for every width. The crossing of FER 1e-2 is interpolated on log FER between the two points around it, and a curve that does not bracket it is extended by 0.05 dB on the side that lacks it (none was). The run took 76 minutes of wall time with ``WIDTH_THREADS=2``.
+
+=================  ====================  ====================  ====================
+Eb/N0              3 bits (cap 7)        4 bits (cap 15)       5 bits (cap 31)
+=================  ====================  ====================  ====================
+4.55 dB            146 / 5,000           441 / 5,000           632 / 5,000
+4.60 dB            30 / 5,000            100 / 5,000           171 / 5,000
+4.65 dB            6 / 5,000             19 / 5,000            34 / 5,000
+iterations, 4.60   4.72                  5.09                  5.26
+FER 1e-2 at        4.584 dB              4.621 dB              4.638 dB
+against 4 bits     0.037 dB better       0                     0.017 dB worse
+=================  ====================  ====================  ====================
+
+* The chosen 4-bit increment is 0.037 dB from the best of the three widths (3 bits). On the same frames the 3-bit decoder loses about a third of the 4-bit frames at every point (146 against 441, 30 against 100, 6 against 19), so the order is not noise.
+* The 4-bit counts at 4.60 and 4.65 dB are those of ``make fer``, where the float decoder crosses at 4.643 dB on the same frames. All three widths therefore cross ahead of float and meet the 0.1 dB target.
+* We keep 4 bits. A cap of 7 flattens every c2v step above 7, so on hard input at magnitudes above 14 two checks can no longer outweigh one wrong bit, as traced above at magnitude 24. The hard-input range of 6 to 24 was measured with 4 bits only, and a 3-bit increment was not run on hard input with the present fill rule. A scale that does not depend on the increment width, applied where the c2v meets the posterior, would give the 3-bit scaling on soft input without that limit. It is not built.
 
 Hard-input table magnitude
 --------------------------
 
-A hard-input fallback decode sees one magnitude for every bit (table entries 8 and 9). ``make widths WIDTH_SECTIONS=hard`` sweeps that magnitude on a binary symmetric channel at two raw bit error rates, 1,000 frames per magnitude. The float decoder is scale free, so it runs once per error rate. A bit-exact row is within the band when its FER is at most the upper end of the 95% Wilson interval of the float FER.
+A hard-input fallback decode sees one magnitude for every bit (table entries 8 and 9). ``make widths WIDTH_SECTIONS=hard`` sweeps that magnitude on a binary symmetric channel at two raw bit error rates, each magnitude to 50 frame errors. It was not run on this release, and the table comes from the earlier tool with 1,000 frames per magnitude. The float decoder is scale free, so it runs once per error rate. A bit-exact row is within the band when its FER is at most the upper end of the 95% Wilson interval of the float FER.
 
 =========  =========  ================  ==========  ===============
 raw BER    magnitude  frame errors      iterations  against float
@@ -156,7 +220,7 @@ raw BER    magnitude  frame errors      iterations  against float
 NAND table scale
 ----------------
 
-``make widths WIDTH_SECTIONS=nand`` decodes soft reads with the die table of the read model scaled by 0.75 and 1.5 (entries clipped at 31) against the unscaled table, on the same frames, 1,000 frames per point. The sigma at FER 1e-2 is interpolated between 0.0762 and 0.0752, and the shift is given in dB of sigma against the unscaled table (positive is better).
+``make widths WIDTH_SECTIONS=nand`` decodes soft reads with the die table of the read model scaled by 0.75 and 1.5 (entries clipped at 31) against the unscaled table, on the same frames, each point to 50 frame errors. It was not run on this release, and the table comes from the earlier tool with 1,000 frames per point. The sigma at FER 1e-2 is interpolated between 0.0762 and 0.0752, and the shift is given in dB of sigma against the unscaled table (positive is better).
 
 =============  ==============  ==============  ==============  ===============  =====
 table          sigma 0.0762    sigma 0.0752    sigma 0.0742    sigma at 1e-2    shift

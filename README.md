@@ -69,7 +69,8 @@ Outside CI:
 | `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk) and the scheduler's random traffic (test-sch-long); run time not measured |
 | `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line coverage per unit and the cover bins (see the test plan) |
 | `make mutant-proofs` | eqy equivalence runs for surviving mutant rows |
-| `make widths`, `make fer` | width study and error-rate curves of the bit-exact and float EMS (every core by default) |
+| `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note); the increment curves took 76 minutes with `make widths WIDTH_SECTIONS=inc WIDTH_THREADS=2`, and the whole study is estimated at about 15 hours on two cores |
+| `make fer` | error-rate curves of the bit-exact and float EMS on AWGN and the NAND read model (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners |
@@ -93,6 +94,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | encoder output, DRAM latency 100 to 240 cycles | 32 bytes a cycle (144 cycles per codeword) | 144.00 cycles per codeword | test-enc |
 | bit-exact EMS versus float EMS at FER 1e-2, AWGN | within 0.1 dB, 5,000 frames per point | bit-exact 4.621 dB, float 4.643 dB, gap -0.022 dB (5,000 frames at 4.60 and 4.65 dB) | fer |
 | bit-exact EMS versus float EMS at FER 1e-2, NAND read model | within 0.1 dB, 5,000 frames per point | bit-exact sigma 0.0755, float 0.0751, gap -0.044 dB (5,000 frames at 0.0760, 0.0750 and 0.0740) | fer |
+| c2v increment width, bit-exact EMS at FER 1e-2, AWGN | (reported only) | 3 bits 4.584 dB, 4 bits (chosen) 4.621 dB, 5 bits 4.638 dB (5,000 frames per point) | widths (inc) |
 | hard-input EMS across die-table magnitudes, BSC at 0.14% and 0.11% | no worse than float within the 95% band from 8 to 24 | met from 6 to 24; 31 loses (513 against 144 of 1,000 at 0.14%) | widths (hard) |
 | soft NAND decode with the die table scaled by 0.75 and 1.5 | within 0.1 dB of the unscaled table | -0.003 dB and +0.035 dB (1,000 frames per point) | widths (nand) |
 | bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 396,272 cells, 659 macros, slack +885.3 ps | synth-sch |
@@ -130,10 +132,10 @@ Synthesis is before placement and without wire load, and the reset distribution 
 
 ## Known issues
 
-- A wider c2v increment does not always decode as well: at 4.5 dB a 5-bit increment loses 335 of 1,000 frames against 248 for the chosen 4 bits, and a 3-bit increment loses only 109 (make widths WIDTH_SECTIONS=ems). The increment cap acts as a scale on the check messages, so the rule that one bit more never hurts holds for the cost and posterior widths but not for the increment, and the best width depends on the table scale. The 4.6 dB widening point and the run to 50 frame errors per point were not made.
+- The chosen c2v increment width (4 bits) is 0.037 dB from the best one: at FER 1e-2 on AWGN, 5,000 frames per point on the same frames, 3 bits cross at 4.584 dB, 4 bits at 4.621 dB and 5 bits at 4.638 dB (make widths WIDTH_SECTIONS=inc). The increment cap acts as a scale on the check messages, so one bit more does not decode better. We keep 4 bits because a cap of 7 limits hard-input decoding at large table magnitudes, which was not measured with 3 bits under the present fill rule.
 - Hard-input EMS works for hard LLR magnitudes from 6 to 24 (no worse than float at raw bit error rates of 0.14% and 0.11%, 1,000 frames per magnitude, make widths WIDTH_SECTIONS=hard). At 31 it loses 513 of 1,000 frames against 144 for float. The register notes give 6 to 24 as the working range of the hard entries.
 - The NAND table-scale figures (-0.003 dB at 0.75, +0.035 dB at 1.5) rest on 4 to 7 frame errors near the crossing, because they ran 1,000 frames per point.
-- The sum-product tables of the width study come from an earlier run with 30 frames per point and were not repeated, because those decoders do not depend on the EMS arithmetic.
+- The width study was run at its full counts (50 frame errors or 5,000 frames per point) only for the increment curves and the sum-product rows at 4.4 dB (make widths, sections inc, probspa and logspa at 4.4 dB, 76, 6 and 47 minutes on two threads). The whole study needs about 17 hours on two cores. The sum-product rows at 4.6 dB (15 and 30 frames per point), the EMS width rows (1,000 frames at 4.5 dB, the wider cost, posterior and LLR never at 4.6 dB), the hard-input magnitudes and the NAND table scale (1,000 frames per point) come from earlier runs of the tool.
 - The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
 - The soft engine's posterior and c2v memories use the two-port RAM wrapper (register-file macros in synthesis, with the collision buffer) instead of the plan's one-port macros split by column parity, so the macro count is high. Windows that wrap at Z use one slot for the posterior (row 0 of every bank is kept apart) and two cycles for the soft-slot write.
