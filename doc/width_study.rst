@@ -41,7 +41,8 @@ run                                             wall time                    sta
 ``WIDTH_SECTIONS=inc``                          76 min                       full counts
 ``WIDTH_SECTIONS=probspa WIDTH_POINTS=4.4``     6 min                        full counts
 ``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.4``      47 min                       full counts
-sum-product sections at 4.6 dB                  (about 13 hours estimated)   not run, rows below from a 15- and 30-frame run
+``WIDTH_SECTIONS=probspa WIDTH_POINTS=4.6``     22 min                       full counts
+``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.6``      (about 12 hours)             not run, rows below from a 15-frame run
 ``WIDTH_SECTIONS=ems``                          (about 45 minutes)           not run, 4.5 dB rows below from a 1,000-frame run
 ``WIDTH_SECTIONS=hard``, ``nand``               (about 40 and 55 minutes)    not run, rows below from 1,000-frame runs
 ==============================================  ===========================  ===========================================
@@ -51,7 +52,7 @@ The rows that were not rerun come from the earlier version of the tool, which dr
 Sum-product decoders
 --------------------
 
-The sum-product rows at 4.4 dB run to 50 frame errors. The two float decoders give the same row there (50 errors in 301 frames, SER 2.75e-04, 8.48 iterations), as they should, because the two domains differ only in their arithmetic.
+The sum-product rows below that were run on this release run to 50 frame errors or 5,000 frames. The two float decoders give the same row at 4.4 dB (50 errors in 301 frames, SER 2.75e-04, 8.48 iterations), as they should, because the two domains differ only in their arithmetic.
 
 Log-domain SPA at 4.4 dB (``make widths WIDTH_SECTIONS=logspa WIDTH_POINTS=4.4``):
 
@@ -83,10 +84,23 @@ B&C (12,12)  50 / 58       7.4e-02  9.78
 B&C (16,16)  50 / 172      1.6e-02  8.66
 ===========  ============  =======  ==========
 
-At 4.6 dB the float decoders lose about one frame in a hundred or fewer, so most settings need the full 5,000 frames, and these rows were not rerun. They come from the earlier run with 15 frames per point (log domain) and 30 (probability domain), far below what a FER near 1e-2 needs, so they are shown with the SER after decoding and support no comparison of FER:
+Probability-domain SPA at 4.6 dB (``make widths WIDTH_SECTIONS=probspa WIDTH_POINTS=4.6``):
+
+===========  ============  =======  ==========
+setting      frame errors  SER      iterations
+===========  ============  =======  ==========
+float        5 / 5000      7.2e-07  5.92
+B (8,8)      50 / 50       3.8e-02  10.00
+B (12,12)    50 / 135      9.8e-04  7.44
+B (16,16)    50 / 1000     6.5e-05  6.07
+B&C (12,12)  50 / 68       1.3e-02  9.25
+B&C (16,16)  50 / 588      5.0e-03  6.34
+===========  ============  =======  ==========
+
+At 4.6 dB the float decoders lose about one frame in 1,000, so most log-domain settings need the full 5,000 frames, and the log-domain rows were not rerun. They come from the earlier run with 15 frames per point, far below what such a FER needs, so they support no comparison of FER:
 
 =================  ============  =======  ==========
-log-domain         frame errors  SER      iterations
+setting            frame errors  SER      iterations
 =================  ============  =======  ==========
 float              0 / 15        0        5.87
 B (8,2) signed     15 / 15       3.4e-01  10.00
@@ -98,23 +112,13 @@ B (6,1) cost       0 / 15        0        5.87
 B&C (6,1) cost     0 / 15        0        6.00
 =================  ============  =======  ==========
 
-===========  ============  =======  ==========
-probability  frame errors  SER      iterations
-===========  ============  =======  ==========
-float        0 / 30        0        5.87
-B (8,8)      30 / 30       4.3e-02  10.00
-B (12,12)    11 / 30       3.6e-04  7.43
-B (16,16)    2 / 30        6.0e-05  6.17
-B&C (12,12)  19 / 30       9.5e-03  8.87
-B&C (16,16)  3 / 30        2.2e-03  6.30
-===========  ============  =======  ==========
+We draw these conclusions from the rows at full counts. With 50 frame errors a FER is known to about 28% either way, so only larger differences are read as real.
 
-We draw these conclusions from the rows at 4.4 dB. With 50 frame errors a FER is known to about 28% either way, so only larger differences are read as real.
-
-* The paper's ordering holds on our code. The log domain with ten signed bits at the input and the messages, B&C (10,2), decodes like float (50 errors in 267 frames against 301, the same SER). The probability domain needs 16 bits at the input to come near float (245 frames), and with 16-bit messages as well it loses 50 frames in 172 and its SER is 60 times that of float, because every normalized message loses its small entries. With 12 bits it loses most frames.
+* The paper's ordering holds on our code. The log domain with ten signed bits at the input and the messages, B&C (10,2), decodes like float (50 errors in 267 frames against 301, the same SER). The probability domain needs 16 bits at the input to come near float at 4.4 dB (245 frames), and with 16-bit messages as well it loses 50 frames in 172 and its SER is 60 times that of float, because every normalized message loses its small entries. With 12 bits it loses most frames.
+* The probability domain shows the quantization floor that the paper describes. At 4.6 dB, where float loses 5 frames in 5,000, 16-bit input probabilities lose one frame in 20 and 16-bit messages one in 12, so 16 bits are not enough near a FER of 1e-3.
 * The signed form ln(P(x) / P(0)) needs more range here than in the paper. On a rate-0.94 code a symbol LLR relative to symbol 0 reaches about 60 nats, so (8,2) (range 32) clips the correct symbol together with its neighbours and decodes worse than the channel (SER 0.32), and (8,1) (range 64) still loses 50 frames in 84 at the input alone. Ten bits are needed in that form.
 * Costs relative to the best entry need no sign and far less range. Six bits at half-nat steps (the step of the die table) stay within the band of float at the input and at the messages, and seven bits give the same rows as six.
-* The rows at 4.6 dB from the earlier run agree with this ordering but rest on too few frames to show any loss smaller than a frame in two.
+* The log-domain rows at 4.6 dB from the earlier run agree with this ordering but rest on too few frames to show any loss smaller than a frame in two, so the log domain has no figure near its own floor.
 
 Cause of the narrow window
 --------------------------
