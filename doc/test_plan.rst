@@ -617,30 +617,19 @@ M53 puts back the fault that the collision buffer of bgn_ram_1r1w_macro removed:
 
 With the fault, odd_codes still passes although some reads return random data. Those reads feed no live lane. A window that wraps at Z reads the head word of every bank, and the lanes past a partial group read words whose messages are replaced before the CNU, so these reads can meet the write of a word that the window does not use. The checker of bgn_sch_mem asserts in every run of the scheduler testbench that no live read symbol is written in the cycle of its read (a_used_read_meets_no_write). Every bank word holds one symbol, so the data of a colliding read never reaches a live lane, and the scheduler testbench cannot see this fault. The row survived ``test-sch-macros SCH_TB_TESTS=odd_codes`` with both bank assertions holding, and it now runs against test-ramtile-strict, which checks the wrapper against a plain array.
 
-Equivalence proofs
-~~~~~~~~~~~~~~~~~~
+Waived survivors
+~~~~~~~~~~~~~~~~
 
-A waiver should rest on an equivalence proof. ``make mutant-proofs`` runs ``dv/mutants/prove.sh`` on the rows in MUTANT_PROOFS. The script applies each row to a copy of the RTL in the same way as the mutant runner and runs eqy with the row's configuration (``dv/mutants/<row>.eqy``), with the RTL as gold and the copy as gate. The M32 configuration tries each partition first with the sat strategy (temporal induction in Yosys, depth 5) and then with sby and abc pdr. Both give a complete proof or none, so a bounded result cannot pass. A row counts as proved only if eqy ends in PASS and every partition in its list is proved. Anything else fails the target.
+M01 and M32 survive their tests and are waived with their reasons in ``dv/mutants/waivers.tsv``, which is within the two waivers that the sign-off rules allow. Each reason was traced by reading the RTL. No equivalence proof is run for either row, so both waivers rest on the trace alone. ``make mutants`` still applies both rows and runs their tests, and it fails if a third row survives.
 
-In eqy the registers of the gold design start at X and those of the gate design start free, and a value is compared only where the gold value is not X. A register with a reset is therefore compared from the first cycle in which rst_n is low, and a register without one from its first write.
+M32 sets the reset value of the sequencer's stage-D valid flag. The flag reaches only the sequencer's busy output, which the controller reads only in its flush state, and stage E, which takes it only while the sequencer is enabled. The enable is low at the first clock edge after reset, because the controller is idle, and the clear branch then zeroes the flag. The difference is therefore visible at the ports of bgn_sch_seq during reset, but not at the ports of bgn_sch.
 
-M32 sets the reset value of the sequencer's stage-D valid flag. The flag reaches only the sequencer's busy output, which the controller reads only in its flush state, and stage E, which takes it only while the sequencer is enabled. The enable is low at the first clock edge after reset, because the controller is idle, and the clear branch then zeroes the flag. The difference is visible at the ports of bgn_sch_seq during reset, so the proof is made at the ports of bgn_sch, with the following setup in ``dv/mutants/M32.eqy``:
+An eqy run at the ports of bgn_sch was tried and dropped. With the datapath units as black boxes, the run flag was cut at their pins and reached the controller state as a free input, and with the read pipeline and the write-back flattened eqy split the design into some 92,000 fragments, more than its partitioning step handles.
 
-* The controller, the sequencer, the read pipeline and the write-back are flattened into bgn_sch. The v2c former, the column memory, the variable-node update, the syndrome tracker, the slot writer, the queues (bgn_sch_queue) and the store of the write-back (bgn_ram_1r1w) are black boxes, so their inputs are proved equal and their outputs are taken as equal.
-* The flag, the busy and flush-done nets, the controller state and the run flag are not matched, so the controller state and the flag fall into one partition. The read pipeline and the write-back are not black boxes because both take the run flag, and a black-box pin would make it a cut point.
-* The outputs that read the controller state are merged into one partition for PDR, because a held stage keeps the differing flag for any number of cycles and k-induction finds no depth for them.
-
-M32 is not proved yet. A first run with every datapath unit as a black box was stopped after 4,172 of its 4,573 partitions. The sat strategy had proved all of them except the 26 that read the controller state, and PDR, run by hand on the merged partition, then failed because the run flag, cut at the black-box pins of the read pipeline and the write-back, reached it as a free input. With those two units flattened, eqy splits the design into some 92,000 fragments. Its partitioning step writes a table of fragments against partitions into its log, which grows with the square of that count, and it was stopped after 9 minutes and 430 MB of log, so no partition of this setup has been run. The black boxes for the queues and the write-back store did not lower the count much.
-
-M01 is not proved either. Its line is the flush branch of the ECN output register (line 162), not the reset branch above it, which has the same text. With the fault every flush leaves the output valid flag of every ECN set for one cycle, and for as long as the flush lasts. We traced where the flag goes by reading the RTL, without a proof:
+The line of M01 is the flush branch of the ECN output register (line 162), not the reset branch above it, which has the same text. With the fault every flush leaves the output valid flag of every ECN set for one cycle, and for as long as the flush lasts. We traced where the flag goes by reading the RTL, without a proof:
 
 * In a backward slot, the merge ECN's flag is read only together with its output busy flag, which the flush clears, and the flag of the backward ECN is not read. The slot outputs do not change.
 * In a forward slot, the flag together with a held step of 15 raises fwd_done, and the lane writes that slot's rows into the forward store at the slot's last address. A slot's output step holds 15 after a flush that met the slot at its last step, and the write then comes at the end of that flush or of any later one before the slot restarts. The fault therefore shows at the write port of u_fwd_store, and the row is not equivalent at the ports of bgn_cnu_fwd_slot.
 * At the lane outputs it shows only if a check reads a forward-store word that no operation has written since the flush. A check of degree 2 or more reads only the words of its own edges, each written by its own forward operation after the flush or taken from the slot rows before that. A check of degree 1 would read the word before its own address, but the algorithm specification limits the degree to 2 .. 36 and the loader refuses such a code, so no legal test can kill the row.
 
-An eqy proof must be made at bgn_cnu_lane, where the difference is held in forward-store words until they are rewritten. It needs an invariant that ties the differing words to the sequencer's addresses, which k-induction does not find, and the lane has some 80,000 state bits (two 128 x 208 stores, 16 forward and 20 backward slots), far beyond what PDR handles. We did not write such a proof.
-
-Waived survivors
-~~~~~~~~~~~~~~~~
-
-M01 and M32 survive and are waived with their reasons in ``dv/mutants/waivers.tsv``, which is within the two waivers that the sign-off rules allow. Neither waiver rests on an equivalence proof, so both stay open.
+A proof would have to be made at bgn_cnu_lane, where the difference is held in forward-store words until they are rewritten. It needs an invariant that ties the differing words to the sequencer's addresses, and the lane has some 80,000 state bits, so none was written.

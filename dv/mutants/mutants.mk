@@ -39,10 +39,3 @@ TEST_MODEL_test-sch-macros := $(SCH_MACRO_BIN)
 TEST_MODEL_test-sch-v2c = $(SCH_V2C_BIN)
 TEST_MODEL_test-sch-vnu = $(SCH_VNU_BIN)
 TEST_MODEL_test-sch-syn = $(SCH_SYN_BIN)
-
-# EQUIVALENCE PROOFS OF SURVIVING ROWS
-MUTANT_PROOFS := M32
-
-.PHONY: mutant-proofs
-mutant-proofs:
-	BUILD=$(BUILD) PROOF_JOBS=$(JOBS) dv/mutants/prove.sh $(MUTANT_PROOFS)

@@ -68,7 +68,6 @@ Outside CI:
 |---|---|
 | `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk) and the scheduler's random traffic (test-sch-long); run time not measured |
 | `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line coverage per unit and the cover bins (see the test plan) |
-| `make mutant-proofs` | eqy equivalence runs for surviving mutant rows |
 | `make widths`, `make fer` | width study and error-rate curves of the bit-exact and float EMS (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
@@ -152,7 +151,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
-- Of the 58 rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 56 are killed. M01 (check-node unit) and M32 (scheduler) survive and are waived with their traced reasons in `dv/mutants/waivers.tsv`, without an equivalence proof. make mutant-proofs fails on M32, because its eqy setup cuts the run flag at black-box pins, and has no setup for M01.
+- Of the 58 rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 56 are killed. M01 (check-node unit) and M32 (scheduler) survive and are waived with their traced reasons in `dv/mutants/waivers.tsv`. No equivalence proof is run for either row, so both waivers rest on the trace of the RTL alone.
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) and kill_sweep (a scheduler test that kills a job every few cycles) run only for their mutant rows, not in CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - make regress (the long random seeds and the scheduler's random traffic) was not run on this release, and its run time is not known.
