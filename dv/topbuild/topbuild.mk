@@ -7,11 +7,10 @@ ELAB_TOPS   += bgn_top:rtl/bgn_top.f
 ELAB_OPTS_bgn_top := $(addprefix --blackboxed-module ,$(LANE_MODULES))
 ELAB_TOPS         += bgn_sch_v2c_lane:rtl/sch/sch_lint.f bgn_sch_vnu_lane:rtl/sch/sch_lint.f
 
-# LANE LIBRARY IN THE TOP
-# Once the top's lists reach a lane, the top model is built from a list in the build
-# folder that holds the lane libraries in place of the lane sources.
-TOP_LANE_LIST := $(BUILD)/top-sim/top_lanes.f
-ifneq ($(filter $(LANE_SRCS),$(call flist_files,$(TOP_FLISTS))),)
+# LANE LIBRARIES IN THE TOP
+# The top model is built from a list in the build folder that holds the lane libraries
+# in place of the lane sources.
+TOP_LANE_LIST    := $(BUILD)/top-sim/top_lanes.f
 TOP_SOURCE_LISTS := $(TOP_FLISTS)
 TOP_FLISTS       := $(TOP_LANE_LIST)
 
@@ -19,8 +18,7 @@ $(TOP_LANE_LIST): $(wildcard rtl/*.f rtl/*/*.f)
 	@mkdir -p $(@D)
 	printf '%s\n' $(call lane_sources,$(TOP_SOURCE_LISTS)) > $@
 
-$(TOP_SIM): $(call lane_libs,$(TOP_SOURCE_LISTS)) $(TOP_LANE_LIST)
-endif
+$(TOP_SIM): $(LANE_LIBS) $(TOP_LANE_LIST)
 
 # NAMED TOP-LEVEL TESTS
 # make test-top-named TOP_TESTS=registers,abort_stages runs those tests with every seed they list.
