@@ -523,7 +523,7 @@ scheduler random       every seed of ``make test-sch-long``                the d
 
 ``make regress`` fails on a seed that no group lists.
 
-Lint and elab each check a module once at the parameters it has in bgn_top. The units that bgn_top holds without parameter overrides (bgn_reg, bgn_dma, bgn_enc, bgn_hdd and bgn_syn) have no elab run of their own, because the top's elab flattens them with the same checks. The lanes are black boxes in the top's elab and are elaborated alone. The lint builds of bgn_dma_rd, bgn_cnu_lane, bgn_sch_v2c, bgn_sch_vnu and bgn_sch_syn were dropped, because each module is linted unchanged inside bgn_dma, bgn_cnu or bgn_sch.
+Lint and elab each check a module once at the parameters it has in bgn_top. Every unit and lane sits in bgn_top at its default parameters, so ``make lint`` has one build of the top, which reads each of them with its own sources, and a build of each shared primitive at its defaults. The units have no lint build of their own. The units that bgn_top holds without parameter overrides (bgn_reg, bgn_dma, bgn_enc, bgn_hdd and bgn_syn) have no elab run of their own either, because the top's elab flattens them with the same checks. The lanes are black boxes in the top's elab and are elaborated alone.
 
 Mutants
 -------

@@ -2,4 +2,3 @@
 SYN_UNITS += llr
 SYN_TOP_llr := bgn_llr
 SYN_FILELISTS_llr := rtl/llr/llr.f
-LINT_BUILDS += bgn_llr:rtl/llr/llr.f

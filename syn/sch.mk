@@ -1,9 +1,7 @@
-# Soft-engine scheduler synthesis and lint.
+# Soft-engine scheduler synthesis
 SYN_UNITS += sch
 SYN_TOP_sch := bgn_sch
 SYN_FILELISTS_sch := rtl/common/common.f rtl/sch/sch.f
-
-LINT_BUILDS += bgn_sch:rtl/sch/sch_lint.f
 
 # The v2c and variable-node lanes, sixteen of each in the instance
 SYN_UNITS += sch_v2c_lane sch_vnu_lane

@@ -1,7 +1,3 @@
-# Fast-path decoder and syndrome unit: lint builds. The top's elab covers both units,
-# which bgn_top holds without parameter overrides.
-LINT_BUILDS += bgn_hdd:rtl/hdd/hdd_lint.f bgn_syn:rtl/syn/syn_lint.f
-
 # SYNDROME UNIT TESTBENCH
 # The model library is named by its path, because its variable is set by a
 # fragment read after this one.

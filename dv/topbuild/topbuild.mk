@@ -1,5 +1,7 @@
-# Instance top and the command and power units: lint and elaboration builds.
-LINT_BUILDS += bgn_top:rtl/bgn_top.f bgn_cmd:rtl/cmd/cmd_lint.f bgn_pwr:rtl/pwr/pwr.f
+# Instance top: lint and elaboration builds.
+# Every unit and lane sits in bgn_top at its default parameters, so the top's lint build
+# reads each one as a build of its own would, and the units have no lint build of their own.
+LINT_BUILDS += bgn_top:rtl/bgn_top.f
 ELAB_TOPS   += bgn_top:rtl/bgn_top.f
 
 # Sixteen copies of each lane make most of the flattened top, so the top is read with the lanes
