@@ -21,8 +21,12 @@ export CCACHE_NOHASHDIR = 1
 # Verilator groups its C++ into a few large files when it builds in parallel. That is
 # turned off, so that ccache sees every class file on its own and a mutant recompiles
 # only the files it changes.
+# The code that runs every cycle is compiled at -O1 and the code that runs once at start
+# (the __Slow files, a third of the top model) at -O0, which compiles three times faster.
+# -Os, Verilator's default for the first, compiles slower than -O1 on these files.
 VFLAGS_LIB := --cc --build -j $(JOBS) --assert --timing -Wall -Wno-fatal --output-groups 0 \
-              -Irtl/include -CFLAGS "-O1 -std=c++17" -O2 --x-assign unique --x-initial unique
+              -Irtl/include -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+              -O2 --x-assign unique --x-initial unique
 VFLAGS     := $(VFLAGS_LIB) --exe
 
 # LANE LIBRARIES
