@@ -552,6 +552,8 @@ Rows M35 to M58 were placed by feature rather than drawn. ``dv/mutants/draw.sh -
 
 Each row runs against the cheapest test that should catch it. A scheduler row names one test of the scheduler testbench through ``SCH_TB_TESTS`` (``test-sch SCH_TB_TESTS=back_to_back``), and the datapath rows run the unit tests of the v2c former, the variable-node update and the syndrome tracker.
 
+A row of the drawn part also moves to a unit testbench where one holds its line, because every top-level row Verilates the whole top model again. M22 (the read engine's outstanding-burst count) runs against ``test-enc``, whose testbench holds bgn_dma_rd, instead of the top-level single_job_idle. With the fault the encoder testbench fails its throughput check and finds the read engine busy after the last completion.
+
 ==========  ======================================================  ========================================
 row         feature                                                 test
 ==========  ======================================================  ========================================
