@@ -101,7 +101,7 @@ test-sch-vnu   9,100 slots: v2c from the model v2c of random posteriors, c2v fro
 test-sch-syn   2,100 tests over 68,000 updates: random codes with Z from 32 to 192 (multiples of 16 and others) and zero entries, random windows and masks, wrapping windows split in two, codes with twin columns and codewords of the default code so that both results occur, tests followed directly by further updates, clears around tests and beside updates
 =============  ==================================================================================
 
-The VNU testbench is built with LANES = 4 by default (SCH_VNU_TB_LANES), because the sixteen-lane model takes the better part of an hour to compile. The lanes are identical and share only h, so four lanes still cover the lane slicing of every bus.
+The v2c and VNU testbenches run all sixteen lanes. Both link the lane libraries of the top model instead of Verilating the lanes from source, so each builds in about a minute. A flat sixteen-lane VNU model took the better part of an hour to compile. SCH_VNU_TB_LANES sets a smaller VNU build.
 
 The expected test result is the model syndrome of the decision vector that the testbench keeps. About one test in five expects zero.
 

@@ -141,7 +141,6 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
-- The variable-node update's own testbench runs 4 lanes, because its flat 16-lane Verilator build does not finish in time. The 16-lane unit runs in the scheduler and top-level tests through the lane library.
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
 - The whole instance has no synthesis figure on this release. make synth-top was run twice before this release (-791.3 ps in bgn_cmd and -421.2 ps in bgn_sch at best) and twice on this RTL with the lane budgets. The first of those was stopped under the load of the machine, and the second had not finished its rest run when it was stopped. Both failing paths were fixed in the RTL since: bgn_cmd registers the fast path's page and column before its page decode (make synth-cmd +970.9 ps), and bgn_sch registers its posterior read controls per bank (make synth-sch +885.3 ps, with the collision compare). Paths that cross a lane port are now timed on both sides with the shares of `syn/port_budgets.tcl`, but the drivers' shares of 600 ps and 550 ps at the v2c and variable-node lanes' `lane_c2v` inputs are not yet confirmed by a rest run, and the lane runs with budgets (make synth-sch_v2c_lane +65.4 ps, make synth-sch_vnu_lane +131.9 ps) were made before the 4-bit increment.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
