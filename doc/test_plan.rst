@@ -554,6 +554,8 @@ Each row runs against the cheapest test that should catch it. A scheduler row na
 
 A row of the drawn part also moves to a unit testbench where one holds its line, because every top-level row Verilates the whole top model again. M22 (the read engine's outstanding-burst count) runs against ``test-enc``, whose testbench holds bgn_dma_rd, instead of the top-level single_job_idle. With the fault the encoder testbench fails its throughput check and finds the read engine busy after the last completion.
 
+The drawn scheduler rows M33 and M34 (the slot writer's wrap lane and its live-lane test) run only ``odd_codes``, whose codes have circulant sizes that are not multiples of 16. Both fail its model compare. M32, a waived survivor, still runs the whole scheduler testbench.
+
 ==========  ======================================================  ========================================
 row         feature                                                 test
 ==========  ======================================================  ========================================
