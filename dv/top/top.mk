@@ -70,8 +70,10 @@ perf-fast: $(TOP_SIM)
 perf-soft: $(TOP_SIM)
 	$(call top_group,perf_soft,perf-soft)
 
-# The top model is the longest build of make test, so its targets come first
-TEST_TARGETS := test-top test-top-random perf-fast test-top-encode test-top-soft perf-soft perf-power $(TEST_TARGETS)
+# The top model is the longest build of make test, so its targets come first. The groups that
+# hold the two longest runs of make test (random_soft and random_traffic) lead, so that neither
+# starts late and runs on alone at the end.
+TEST_TARGETS := test-top-soft test-top-random perf-soft perf-power test-top perf-fast test-top-encode $(TEST_TARGETS)
 
 # REGRESSION
 # Fails on an entry that no group lists
