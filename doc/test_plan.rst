@@ -505,7 +505,7 @@ Building the simulator takes about 6 minutes with two compile jobs.
 CI and regression
 -----------------
 
-CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses, runs ``make lint``, ``make elab``, ``make prove`` and ``make test`` side by side and then ``make mutants``, and ends with a line ``N passed, N failed`` over those five targets. A target that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test and the mutant copies use half the cores but never fewer than two make jobs, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
+CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses, runs ``make lint``, ``make elab``, ``make prove`` and ``make test`` side by side and then ``make mutants``, and ends with a line ``N passed, N failed`` over those five targets. A target that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test and the mutant copies use half the cores but never fewer than two make jobs, and every model compiles with two jobs. The top model is built before the rest of ``make test``, because the top-level runs are the longest of the phase. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
 
 The run must finish in under 100 minutes on two cores and under 30 minutes on eight.
 
