@@ -110,6 +110,7 @@ class Env {
   bool encoder = true;          // the RTL carries the encoder
   bool live_budget = false;     // budget writes need not wait for a drain
   bool trace = false;           // print every header, write burst and completion
+  int length_percent = 100;     // share of the frames that the long random tests send
   bool final_statistics = true; // compare the counters once more after the test body
   uint64_t watchdog = 100000;   // cycles without a completion while jobs are active
   uint64_t cycle_cap = 20000000;

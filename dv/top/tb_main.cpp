@@ -45,6 +45,9 @@ int main(int argc, char** argv) {
   try {
     env.reset(new tb::Env(name, seed_name, argc, argv));
     env->trace = !plusarg(argc, argv, "trace").empty();
+    const std::string length = plusarg(argc, argv, "length");
+    if (!length.empty()) env->length_percent = std::stoi(length);
+    if (env->length_percent < 1 || env->length_percent > 100) env->fail("+length must be 1 to 100");
     test->run(*env);
 
     // Counters against the scoreboard after every test, unless it ends stopped or in reset

@@ -152,6 +152,7 @@ static void random_traffic(Env& env, int frames, bool with_resets, bool soft_mix
   busy_ports(env);
   load_traffic_codes(env, soft_mix);
   uint64_t stall_end = 0;
+  frames = std::max(10, frames * env.length_percent / 100);
   env.monitors.push_back([&] {
     if (env.cpl.stall && env.cycle() >= stall_end) env.cpl.stall = false;
   });

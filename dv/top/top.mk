@@ -25,15 +25,20 @@ $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
 TOP_REGRESS  ?= random_traffic:seed_mixed_codes random_traffic:seed_tag_churn random_traffic:seed_abort_rain \
                 random_reset:seed_reset_drizzle random_soft:seed_soft_churn random_soft_reset:seed_soft_reset_rain
 
+# The random tests that stay in make test send TOP_LENGTH percent of their frames there, and
+# make regress runs them once more at full length.
+TOP_LENGTH   ?= 35
+TOP_SHORT    := random_traffic:seed_busy_ports random_reset:seed_reset_storm random_soft:seed_soft_mix
+
 # Runs every test:seed pair that the command $(1) prints, one process each, TOP_PAR at a time,
-# and fails on any failure or on an empty list.
+# with the plusargs $(3), and fails on any failure or on an empty list.
 TOP_PAR      ?= 4
 define top_run
 	@mkdir -p $(BUILD)/$(2) && rm -f $(BUILD)/$(2)/*.rc
 	@set -o pipefail; list=$$($(1)) && [ -n "$$list" ] || { echo "$(2): no tests to run"; exit 1; }; \
 	printf '%s\n' $$list | xargs -P $(TOP_PAR) -I{} sh -c \
 	  'entry={}; test=$${entry%%:*}; seed=$${entry#*:}; log=$(BUILD)/$(2)/$$test.$$seed; \
-	   timeout $(TOP_TIMEOUT) $(TOP_SIM) $(TOP_PLUSARGS) +test=$$test +seed=$$seed > $$log.log 2>&1; \
+	   timeout $(TOP_TIMEOUT) $(TOP_SIM) $(TOP_PLUSARGS) $(3) +test=$$test +seed=$$seed > $$log.log 2>&1; \
 	   echo $$? > $$log.rc'; \
 	fail=0; for entry in $$list; do \
 	  test=$${entry%%:*}; seed=$${entry#*:}; log=$(BUILD)/$(2)/$$test.$$seed; \
@@ -46,7 +51,7 @@ endef
 
 # Entries of a group less those kept for make regress
 top_skip = awk -v skip="$(TOP_REGRESS)" 'BEGIN { n = split(skip, entry, " "); for (i = 1; i <= n; i++) out[entry[i]] = 1 } !($$0 in out)'
-top_group = $(call top_run,$(TOP_SIM) +list=$(1) | $(top_skip),$(2))
+top_group = $(call top_run,$(TOP_SIM) +list=$(1) | $(top_skip),$(2),+length=$(TOP_LENGTH))
 
 .PHONY: test-top test-top-random test-top-soft test-top-encode perf-fast perf-soft perf-power
 test-top: $(TOP_SIM)
@@ -78,7 +83,7 @@ TEST_TARGETS := test-top-soft test-top-random perf-soft perf-power test-top perf
 # REGRESSION
 # Fails on an entry that no group lists
 top_regress_list = listed=$$(for group in $(TOP_GROUPS); do $(TOP_SIM) +list=$$group; done); \
-  for entry in $(TOP_REGRESS); do printf '%s\n' $$listed | grep -qxF $$entry \
+  for entry in $(TOP_REGRESS) $(TOP_SHORT); do printf '%s\n' $$listed | grep -qxF $$entry \
     || { echo "regress-top: no group lists $$entry" >&2; exit 1; }; echo $$entry; done
 
 .PHONY: regress-top
