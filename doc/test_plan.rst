@@ -601,11 +601,11 @@ The check was shown to fail on two faults made by hand: bgn_pwr with the reset p
 CI and regression
 -----------------
 
-CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses, runs ``make lint``, ``make elab``, ``make prove`` and ``make test`` side by side and then ``make mutants``, and ends with a line ``N passed, N failed`` over those five targets. A target that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test and the mutant copies use half the cores but never fewer than two make jobs, and every model compiles with two jobs. The top model is built before the rest of ``make test``, because the top-level runs are the longest of the phase. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
+CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses and builds the top model first, with ``make lint``, ``make elab`` and ``make prove`` beside it. Once the top model is built, ``make test`` and ``make mutants`` run side by side, because the top-level mutant rows start from the top model's ccache entries and every phase is bound by processor time. The run ends with a line ``N passed, N failed`` over the six phases (the top model counts as one), and a phase that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test and the mutant copies use half the cores each but never fewer than two make jobs, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
 
 The run must finish in under 100 minutes on two cores and under 30 minutes on eight.
 
-Long random runs are in ``make regress`` instead, which is not part of CI. Every random test keeps its first seed in ``make test``, and the seeds differ only in their random stream, so every feature of the random traffic stays in CI:
+Long random runs are in ``make regress`` instead, which is not part of CI. Every random test keeps its first seed in ``make test``, and the seeds differ only in their random stream, so every feature of the random traffic stays in CI. In ``make test`` the kept seeds of random_traffic, random_reset and random_soft send 35% of their frames (``TOP_LENGTH``, the plusarg ``+length``), at least 10, and ``make regress`` runs them again at full length:
 
 =====================  ==================================================  ==============================================
 test                   seeds in ``make regress``                           kept in ``make test``

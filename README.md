@@ -66,7 +66,7 @@ Outside CI:
 
 | target | what it runs |
 |---|---|
-| `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk) and the scheduler's random traffic (test-sch-long); run time not measured |
+| `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk), the three random seeds that CI runs at 35% of their frames again at full length, and the scheduler's random traffic (test-sch-long); run time not measured |
 | `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line and branch coverage per unit and the cover bins (see the test plan); 65 minutes on six shared cores with the small models prebuilt |
 | `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note); the increment curves took 76 minutes with `make widths WIDTH_SECTIONS=inc WIDTH_THREADS=2`, and the whole study is estimated at about 17 hours on two cores |
 | `make fer` | error-rate curves of the bit-exact and float EMS on AWGN and the NAND read model (every core by default) |
