@@ -243,7 +243,7 @@ The soft engine decodes with costs of 7 bits and c2v steps of at most 15, which 
 Power
 -----
 
-Each engine (encoder, fast path, soft engine, output path) has its own clock enable, made by bgn_pwr and taken to a clock gate in bgn_top. An enable is on in every cycle in which its engine has work and is off again no later than the 16th cycle after the last such cycle (bgn_pwr holds it for 12). An engine's queue emptying and its work ending are thus covered by one rule. The register file, the command unit and the power unit stay ungated. An engine has work while:
+Each engine (encoder, fast path, soft engine, output path) has its own clock enable and clock gate, both in bgn_pwr, which hands the gated clocks to bgn_top. An enable is on in every cycle in which its engine has work and is off again no later than the 16th cycle after the last such cycle (bgn_pwr holds it for 12). An engine's queue emptying and its work ending are thus covered by one rule. The register file, the command unit and the power unit stay ungated. An engine has work while:
 
 ==============  ============  ================================================================================================
 engine          enable        work
@@ -256,7 +256,9 @@ output path     pwr_out_en    bgn_dma holds a result, a claimed output slot, a C
 
 A decoder that iterates on a job does not keep the output path clocked. Its slot writes come only after its slot claim, and the claimed slot counts as output-path work until it is released, so the fast path's decode runs with the output path gated. The soft engine claims its slot before it requests the token, so the output path does stay clocked through a soft decode. Note that the output path's enable is also on for the first 12 cycles after reset, with no work, because a slot's free flag is raised only at the output path's first clock edge out of reset and both decoders wait on it before they claim.
 
-The enables are not ports. Their wires in bgn_top carry a Verilator public attribute (``public_flat_rd``), so a Verilated testbench reads them from the model without a port being added. The bound checker of bgn_pwr asserts the rule above with its own copy of the work terms.
+The enables are combinational from the busy flags of the engines, so an engine is clocked in the cycle its first request reaches it. They end at the clock gates in bgn_pwr and are not ports. A path from an engine's busy flag to its gate therefore crosses one unit port, where it is split like any other path (see the unit synthesis note, section Layout), and not a second one on the way to bgn_top. The statistics counter SOFT_CYCLES counts a registered copy of the soft enable (``pwr_soft_en_s1``).
+
+The enable wires in bgn_pwr carry a Verilator public attribute (``public_flat_rd``), so a Verilated testbench reads them from the model without a port being added. The bound checker of bgn_pwr asserts the rule above with its own copy of the work terms.
 
 Q-channel. When ``qreq_n`` falls, the command port stops accepting headers at the next header boundary (a frame in progress is received to its TLAST). From the next cycle on, the instance accepts (``qaccept_n`` low) once no tag is active, no AXI transaction is outstanding, the completion queue is empty and no token is held or requested (``tok_req`` and ``tok_gnt`` both low). It denies instead (``qdeny`` high) if a header was accepted in the closing cycle or ``s_cmd_tvalid`` is high while it waits. While stopped, ``s_cmd_tready`` stays low and every engine clock enable is off. The handshake is the four-phase AMBA Q-channel: after an accept, ``qreq_n`` rising makes ``qaccept_n`` rise and normal operation resume; after a deny, ``qreq_n`` rising makes ``qdeny`` fall. ``qactive`` is high whenever work is pending or a command is offered, and low when the instance is idle with no command offered. ``qactive`` and ``irq`` follow their conditions within two cycles.
 

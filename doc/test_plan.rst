@@ -335,6 +335,8 @@ property                        meaning
 
 The engines' idle flags and work terms are left free. A first version of the proof assumed instead that an engine has work only while a tag is active, a completion is queued, the output path is busy or the token is held, because the power unit then read the engines only through those terms. The top-level tests showed that the neighbours do not keep that rule: the encoder's idle flag is low in the first cycle after reset with no job. So the power unit now counts every engine's work term in its accept decision and in QACTIVE, and the proof needs no rule about the engines.
 
+The enables end at the clock gates inside ``bgn_pwr``, so the wrapper reads them from the unit's own wires by hierarchical reference. The gates themselves and their clocks are not part of the proof.
+
 Not proved here: that a request is answered at all, because that depends on the instance draining, which the directed tests single_job_idle and qchannel_header and the power tests cover.
 
 Cover points

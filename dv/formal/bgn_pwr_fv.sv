@@ -33,14 +33,16 @@ module bgn_pwr_fv (
   wire qactive;
   wire pwr_cmd_close;
   wire pwr_stopped;
-  wire pwr_hdd_en;
-  wire pwr_out_en;
-  wire pwr_soft_en;
-  wire pwr_enc_en;
+  wire pwr_hdd_clk;
+  wire pwr_out_clk;
+  wire pwr_soft_clk;
+  wire pwr_enc_clk;
+  wire pwr_soft_en_s1;
 
   bgn_pwr u_pwr (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (1'b0),
       .qreq_n             (qreq_n),
       .qaccept_n          (qaccept_n),
       .qdeny              (qdeny),
@@ -67,11 +69,19 @@ module bgn_pwr_fv (
       .tok_gnt            (tok_gnt),
       .pwr_cmd_close      (pwr_cmd_close),
       .pwr_stopped        (pwr_stopped),
-      .pwr_hdd_en         (pwr_hdd_en),
-      .pwr_out_en         (pwr_out_en),
-      .pwr_soft_en        (pwr_soft_en),
-      .pwr_enc_en         (pwr_enc_en)
+      .pwr_hdd_clk        (pwr_hdd_clk),
+      .pwr_out_clk        (pwr_out_clk),
+      .pwr_soft_clk       (pwr_soft_clk),
+      .pwr_enc_clk        (pwr_enc_clk),
+      .pwr_soft_en_s1     (pwr_soft_en_s1)
   );
+
+  // ENABLES
+  // The enables end at the clock gates inside the unit, so they are read from there
+  wire pwr_hdd_en = u_pwr.pwr_hdd_en;
+  wire pwr_out_en = u_pwr.pwr_out_en;
+  wire pwr_soft_en = u_pwr.pwr_soft_en;
+  wire pwr_enc_en = u_pwr.pwr_enc_en;
 
   // RESET
   reg fv_first_q = 1'b1;

@@ -8,17 +8,17 @@
 namespace tb {
 
 // CLOCK ENABLES
-// The four enables are not ports. bgn_top marks their wires public for reading, so Verilator keeps
+// The four enables are not ports. bgn_pwr marks their wires public for reading, so Verilator keeps
 // them as members of the model's root under their flattened names.
 enum Engine { kEngineFast, kEngineOutput, kEngineSoft, kEngineEncoder, kEngines };
 
 inline bool clock_enable(const Vbgn_top& top, int engine) {
   const Vbgn_top___024root& root = *top.rootp;
   switch (engine) {
-    case kEngineFast: return root.bgn_top__DOT__pwr_hdd_en;
-    case kEngineOutput: return root.bgn_top__DOT__pwr_out_en;
-    case kEngineSoft: return root.bgn_top__DOT__pwr_soft_en;
-    default: return root.bgn_top__DOT__pwr_enc_en;
+    case kEngineFast: return root.bgn_top__DOT__u_pwr__DOT__pwr_hdd_en;
+    case kEngineOutput: return root.bgn_top__DOT__u_pwr__DOT__pwr_out_en;
+    case kEngineSoft: return root.bgn_top__DOT__u_pwr__DOT__pwr_soft_en;
+    default: return root.bgn_top__DOT__u_pwr__DOT__pwr_enc_en;
   }
 }
 

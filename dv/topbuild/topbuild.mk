@@ -1,5 +1,5 @@
 # Instance top and the command and power units: lint and elaboration builds.
-LINT_BUILDS += bgn_top:rtl/bgn_top.f bgn_cmd:rtl/cmd/cmd_lint.f bgn_pwr:rtl/pwr/pwr.f
+LINT_BUILDS += bgn_top:rtl/bgn_top.f bgn_cmd:rtl/cmd/cmd_lint.f bgn_pwr:rtl/pwr/pwr_lint.f
 ELAB_TOPS   += bgn_top:rtl/bgn_top.f
 
 # Sixteen copies of each lane make most of the flattened top, so the top is read with the lanes

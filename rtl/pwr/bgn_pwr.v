@@ -2,6 +2,7 @@
 module bgn_pwr (
     input wire clk,
     input wire rst_n,
+    input wire test_en,
     input wire qreq_n,
     output wire qaccept_n,
     output wire qdeny,
@@ -28,10 +29,11 @@ module bgn_pwr (
     input wire tok_gnt,
     output wire pwr_cmd_close,
     output wire pwr_stopped,
-    output wire pwr_hdd_en,
-    output wire pwr_out_en,
-    output wire pwr_soft_en,
-    output wire pwr_enc_en
+    output wire pwr_hdd_clk,
+    output wire pwr_out_clk,
+    output wire pwr_soft_clk,
+    output wire pwr_enc_clk,
+    output reg pwr_soft_en_s1
 );
 
   localparam [2:0] Q_RUN = 3'd0;
@@ -123,7 +125,9 @@ module bgn_pwr (
 
   // CLOCK ENABLES
   // Busy terms are combinational into the gates, so an engine is clocked in
-  // the very cycle a request reaches it and no handshake edge is missed.
+  // the very cycle a request reaches it and no handshake edge is missed. The
+  // gates sit in this unit, so an enable path ends here and never crosses a
+  // second unit port on its way from a busy flag to its gate.
   reg  [        3:0] pwr_idle_q[0:ENGINES-1];
   wire [ENGINES-1:0] pwr_en;
 
@@ -157,9 +161,56 @@ module bgn_pwr (
     end
   endgenerate
 
+  wire pwr_hdd_en  /* verilator public_flat_rd */;
+  wire pwr_out_en  /* verilator public_flat_rd */;
+  wire pwr_soft_en  /* verilator public_flat_rd */;
+  wire pwr_enc_en  /* verilator public_flat_rd */;
+
   assign pwr_hdd_en  = pwr_en[ENG_HDD];
   assign pwr_out_en  = pwr_en[ENG_OUT];
   assign pwr_soft_en = pwr_en[ENG_SOFT];
   assign pwr_enc_en  = pwr_en[ENG_ENC];
+
+  // SOFT ENABLE COUNT
+  // The statistics count the soft enable from this register, so the enable
+  // itself never leaves the unit as data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_soft_en_s1 <= 1'b0;
+    end else begin
+      pwr_soft_en_s1 <= pwr_soft_en;
+    end
+  end
+
+  // CLOCK GATES
+  // Gated clocks run while the instance is in reset, so every flop behind a
+  // gate also sees reset at a clock edge in a simulation that starts from X.
+  bgn_clk_gate u_hdd_clk_gate (
+      .clk       (clk),
+      .cg_en     (pwr_hdd_en || !rst_n),
+      .cg_test_en(test_en),
+      .cg_gclk   (pwr_hdd_clk)
+  );
+
+  bgn_clk_gate u_out_clk_gate (
+      .clk       (clk),
+      .cg_en     (pwr_out_en || !rst_n),
+      .cg_test_en(test_en),
+      .cg_gclk   (pwr_out_clk)
+  );
+
+  bgn_clk_gate u_enc_clk_gate (
+      .clk       (clk),
+      .cg_en     (pwr_enc_en || !rst_n),
+      .cg_test_en(test_en),
+      .cg_gclk   (pwr_enc_clk)
+  );
+
+  bgn_clk_gate u_soft_clk_gate (
+      .clk       (clk),
+      .cg_en     (pwr_soft_en || !rst_n),
+      .cg_test_en(test_en),
+      .cg_gclk   (pwr_soft_clk)
+  );
 
 endmodule

@@ -54,7 +54,7 @@ module bgn_reg (
     input  wire [63:0] cmd_cpl_data,
     input  wire        cmd_dup_tag,
     input  wire        cmd_abort_ignored,
-    input  wire        pwr_soft_en
+    input  wire        pwr_soft_en_s1
 );
 
   `include "bgn_defs.vh"
@@ -446,7 +446,7 @@ module bgn_reg (
       .cmd_cpl_data     (cmd_cpl_data),
       .cmd_dup_tag      (cmd_dup_tag),
       .cmd_abort_ignored(cmd_abort_ignored),
-      .pwr_soft_en      (pwr_soft_en),
+      .pwr_soft_en_s1   (pwr_soft_en_s1),
       .stat_clear       (wr_commit && (acc_class_q == CLS_STAT)),
       .stat_clear_idx   (acc_stat_q),
       .stat_rd_idx      (dec_stat),

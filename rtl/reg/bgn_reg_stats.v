@@ -6,7 +6,7 @@ module bgn_reg_stats (
     input  wire [63:0] cmd_cpl_data,
     input  wire        cmd_dup_tag,
     input  wire        cmd_abort_ignored,
-    input  wire        pwr_soft_en,
+    input  wire        pwr_soft_en_s1,     // soft enable, already one stage late
     input  wire        stat_clear,
     input  wire [ 4:0] stat_clear_idx,
     input  wire [ 4:0] stat_rd_idx,
@@ -29,7 +29,6 @@ module bgn_reg_stats (
   reg [      BGN_FLIP_W-1:0] stat_flip10_s1;
   reg                        stat_dup_s1;
   reg                        stat_abort_s1;
-  reg                        stat_soft_s1;
   reg                        stat_clear_s1;
   reg [                 4:0] stat_clear_idx_s1;
 
@@ -43,7 +42,6 @@ module bgn_reg_stats (
       stat_flip10_s1 <= {BGN_FLIP_W{1'b0}};
       stat_dup_s1    <= 1'b0;
       stat_abort_s1  <= 1'b0;
-      stat_soft_s1   <= 1'b0;
       stat_clear_s1  <= 1'b0;
       stat_clear_idx_s1 <= 5'd0;
     end else begin
@@ -55,7 +53,6 @@ module bgn_reg_stats (
       stat_flip10_s1 <= cmd_cpl_data[BGN_CPL_F10_LSB+:BGN_FLIP_W];
       stat_dup_s1    <= cmd_dup_tag;
       stat_abort_s1  <= cmd_abort_ignored;
-      stat_soft_s1   <= pwr_soft_en;
       stat_clear_s1  <= stat_clear;
       stat_clear_idx_s1 <= stat_clear_idx;
     end
@@ -79,7 +76,7 @@ module bgn_reg_stats (
     if (stat_cpl_s1 && (stat_path_s1 == BGN_PATH_SOFT)) begin
       stat_inc[BGN_STAT_SOFT_ITER] = {{(INC_W - BGN_ITER_W) {1'b0}}, stat_iter_s1};
     end
-    stat_inc[BGN_STAT_SOFT_CYCLES] = {{(INC_W - 1) {1'b0}}, stat_soft_s1};
+    stat_inc[BGN_STAT_SOFT_CYCLES] = {{(INC_W - 1) {1'b0}}, pwr_soft_en_s1};
     if (stat_cpl_s1) begin
       stat_inc[BGN_STAT_FLIP01] = stat_flip01_s1;
       stat_inc[BGN_STAT_FLIP10] = stat_flip10_s1;

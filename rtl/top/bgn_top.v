@@ -142,10 +142,7 @@ module bgn_top (
   // POWER UNIT
   wire pwr_cmd_close;
   wire pwr_stopped;
-  wire pwr_hdd_en  /* verilator public_flat_rd */;
-  wire pwr_out_en  /* verilator public_flat_rd */;
-  wire pwr_soft_en  /* verilator public_flat_rd */;
-  wire pwr_enc_en  /* verilator public_flat_rd */;
+  wire pwr_soft_en_s1;
 
   // ENCODER
   wire enc_cmd_ready;
@@ -253,36 +250,6 @@ module bgn_top (
       .rst_n_out(top_rst_n)
   );
 
-  // Gated clocks run while the instance is in reset, so every flop behind a
-  // gate also sees reset at a clock edge in a simulation that starts from X.
-  bgn_clk_gate u_hdd_clk_gate (
-      .clk       (clk),
-      .cg_en     (pwr_hdd_en || !top_rst_n),
-      .cg_test_en(test_en),
-      .cg_gclk   (top_hdd_clk)
-  );
-
-  bgn_clk_gate u_out_clk_gate (
-      .clk       (clk),
-      .cg_en     (pwr_out_en || !top_rst_n),
-      .cg_test_en(test_en),
-      .cg_gclk   (top_out_clk)
-  );
-
-  bgn_clk_gate u_enc_clk_gate (
-      .clk       (clk),
-      .cg_en     (pwr_enc_en || !top_rst_n),
-      .cg_test_en(test_en),
-      .cg_gclk   (top_enc_clk)
-  );
-
-  bgn_clk_gate u_soft_clk_gate (
-      .clk       (clk),
-      .cg_en     (pwr_soft_en || !top_rst_n),
-      .cg_test_en(test_en),
-      .cg_gclk   (top_soft_clk)
-  );
-
   bgn_reg u_reg (
       .clk              (clk),
       .rst_n            (top_rst_n),
@@ -332,7 +299,7 @@ module bgn_top (
       .cmd_cpl_data     (m_cpl_tdata),
       .cmd_dup_tag      (cmd_dup_tag),
       .cmd_abort_ignored(cmd_abort_ignored),
-      .pwr_soft_en      (pwr_soft_en)
+      .pwr_soft_en_s1   (pwr_soft_en_s1)
   );
 
   bgn_cmd u_cmd (
@@ -416,6 +383,7 @@ module bgn_top (
   bgn_pwr u_pwr (
       .clk                (clk),
       .rst_n              (top_rst_n),
+      .test_en            (test_en),
       .qreq_n             (qreq_n),
       .qaccept_n          (qaccept_n),
       .qdeny              (qdeny),
@@ -442,10 +410,11 @@ module bgn_top (
       .tok_gnt            (tok_gnt),
       .pwr_cmd_close      (pwr_cmd_close),
       .pwr_stopped        (pwr_stopped),
-      .pwr_hdd_en         (pwr_hdd_en),
-      .pwr_out_en         (pwr_out_en),
-      .pwr_soft_en        (pwr_soft_en),
-      .pwr_enc_en         (pwr_enc_en)
+      .pwr_hdd_clk        (top_hdd_clk),
+      .pwr_out_clk        (top_out_clk),
+      .pwr_soft_clk       (top_soft_clk),
+      .pwr_enc_clk        (top_enc_clk),
+      .pwr_soft_en_s1     (pwr_soft_en_s1)
   );
 
   bgn_syn u_syn (

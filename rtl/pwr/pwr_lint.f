@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+-f rtl/pwr/pwr.f
