@@ -35,7 +35,7 @@ set bgn_lane_ports {
   bgn_cnu_lane     cnu_out_last   registered
   bgn_cnu_lane     cnu_out_c2v    registered
   bgn_cnu_lane     cnu_out_v2c    registered
-  bgn_sch_v2c_lane lane_post      split
+  bgn_sch_v2c_lane lane_post      1050
   bgn_sch_v2c_lane lane_c2v       600
   bgn_sch_v2c_lane lane_c2v_zero  split
   bgn_sch_v2c_lane lane_coef      registered
@@ -74,4 +74,25 @@ proc bgn_lane_drive_ps {group direction} {
     return [expr {$bgn_clock_ps - $bgn_register_ps}]
   }
   return $bgn_register_ps
+}
+
+# CLOCK OUTPUTS
+# bgn_pwr holds the engine clock gates and hands the gated clocks to bgn_top. They
+# belong to the clock network, like clk itself, so they get no data delay.
+set bgn_clock_outputs {
+  bgn_pwr pwr_hdd_clk
+  bgn_pwr pwr_out_clk
+  bgn_pwr pwr_soft_clk
+  bgn_pwr pwr_enc_clk
+}
+
+# Whether a port of a module is one of its clock outputs
+proc bgn_clock_output {module port} {
+  global bgn_clock_outputs
+  foreach {entry_module entry_port} $bgn_clock_outputs {
+    if {$entry_module eq $module && $entry_port eq $port} {
+      return 1
+    }
+  }
+  return 0
 }

@@ -17,12 +17,19 @@ set_input_delay -max $bgn_input_delay_max -clock clk $inputs
 set_input_delay -min $bgn_input_delay_min -clock clk $inputs
 
 # OUTPUTS
-set_output_delay -max $bgn_output_delay_max -clock clk [all_outputs]
-set_output_delay -min $bgn_output_delay_min -clock clk [all_outputs]
+# A gated clock that leaves the unit is part of the clock network, not data
+set outputs {}
+foreach port [all_outputs] {
+  if {![bgn_clock_output $::env(DESIGN_NAME) [get_full_name $port]]} {
+    lappend outputs $port
+  }
+}
+set_output_delay -max $bgn_output_delay_max -clock clk $outputs
+set_output_delay -min $bgn_output_delay_min -clock clk $outputs
 
 # LANE PORTS
 # A lane takes the shares of its port groups, as in the whole-instance synthesis
-foreach port [concat $inputs [all_outputs]] {
+foreach port [concat $inputs $outputs] {
   set group [bgn_lane_port_group $::env(DESIGN_NAME) [get_full_name $port]]
   if {$group eq ""} {
     continue
