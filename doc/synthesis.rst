@@ -154,9 +154,12 @@ syn/pnr/constraint.sdc reads the port budgets of syn/port_budgets.tcl and applie
 * a 2,500 ps clock on ``clk``, ideal until CTS and propagated after it,
 * on every input, ``rst_n`` included, a maximum delay of the driving side's share (1,250 ps) and a minimum delay of 0 ps,
 * on every output, a maximum delay of the receiving side's share (1,250 ps) and a minimum delay of 0 ps,
-* on a lane's ports, the maximum delays of their port groups in syn/port_budgets.tcl instead, as in the whole-instance synthesis.
+* on a lane's ports, the maximum delays of their port groups in syn/port_budgets.tcl instead, as in the whole-instance synthesis,
+* no delay on the four gated clocks that bgn_pwr hands to bgn_top (``pwr_hdd_clk``, ``pwr_out_clk``, ``pwr_soft_clk``, ``pwr_enc_clk``), which are listed as clock outputs in syn/port_budgets.tcl. They belong to the clock network like ``clk``, and an output delay would time the clock edge as data.
 
 The units receive the reset already synchronized in bgn_top, so ``rst_n`` is an ordinary budgeted input here. It is buffered by the placement repair, and the recovery and removal checks of every asynchronous set and reset pin are part of the setup and hold figures. The SDC has no timing exception.
+
+bgn_pwr holds the engine clock gates, so a path from an engine's busy flag to its clock enable ends at a gate inside the unit and gets the receiving side's share like any other input. The enables stay combinational, which keeps every engine clocked in the cycle its first request arrives.
 
 syn/pnr/corners.tcl runs after the last stage. It loads the result, reads the extracted parasitics of a routed design (placement estimates otherwise) and writes the worst setup and hold slack at each corner to bgn_corners.txt, with the worst register-to-register setup slack on its own line. The worst paths at both corners go to bgn_paths.txt. syn/pnr/pnr_report.py reads these and the flow's metrics and prints one line per unit. It fails when a unit has no placed result or when a figure is missing.
 
