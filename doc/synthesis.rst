@@ -166,29 +166,36 @@ syn/pnr/corners.tcl runs after the last stage. It loads the result, reads the ex
 Layout results
 --------------
 
-The figures below were produced by make pnr on commit 8eacf37 of the RTL and printed by make pnr-report. Cells count the standard cells of the layout, tap cells and the buffers of the repair steps included. Area is the instance area (cells and macros) in um2. The slack is the worst over every path group, recovery and removal included. The register-to-register column leaves out the paths that start or end at a port. The figures hold for that commit only, and the RTL of bgn_cmd and bgn_sch changes after it.
+The figures below were produced by make pnr and printed by make pnr-report. Cells count the standard cells of the layout, tap cells and the buffers of the repair steps included. Area is the instance area (cells and macros) in um2. The slack is the worst over every path group, recovery and removal included. The register-to-register column leaves out the paths that start or end at a port. Each row holds for the commit it names only.
 
-================  ==========  ======  ======  =========  ======  ========  ========  ========  ========  ===========  ===
-unit              stage       cells   macros  area       util    WC setup  WC hold   BC setup  BC hold   WC register  DRC
-                                              (um2)      (%)     (ps)      (ps)      (ps)      (ps)      to register
-================  ==========  ======  ======  =========  ======  ========  ========  ========  ========  ===========  ===
-bgn_pwr           routed      350     0       29.2       8.6     -234.9    +8.8      -105.3    +1.6      +2,163.5     0
-bgn_sch_v2c_lane  clock tree  15,490  0       1,863.5    54.2    -1.1      +44.3     +675.3    -1.2      +618.2       not routed
-================  ==========  ======  ======  =========  ======  ========  ========  ========  ========  ===========  ===
+================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
+unit              commit   stage   cells   area     util  WC setup  WC hold  BC setup  BC hold  WC register  DRC
+                                           (um2)    (%)   (ps)      (ps)     (ps)      (ps)     to register
+================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
+bgn_pwr           036906c  routed  425     34.2     8.7   +831.9    +8.2     +1,060.3  +1.3     +2,128.8     0
+bgn_sch_v2c_lane  ae5c878  routed  15,271  1,850.0  53.3  -5.5      +53.9    +156.7    +17.8    +490.8       0
+================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
 
-bgn_pwr ran to the end of the flow (make pnr UNIT=bgn_pwr) and is DRC clean. bgn_sch_v2c_lane (make pnr UNIT=bgn_sch_v2c_lane) was stopped early in detailed routing, after about 95 minutes in the flow, so its figures are those of the clock-tree stage with wires estimated from placement. After global routing and the flow's repair the flow reported a worst setup slack of -33.6 ps and a worst hold slack of +7.7 ps over both corners. The hold slack of -1.2 ps at the fast corner is left after the clock-tree hold repair.
+Neither unit has a macro. Both runs used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and were measured with /usr/bin/time -v:
 
-Both units fail setup at the slow corner, and both failures are at the ports:
+================  ==========  ===========
+unit              wall time   peak memory
+================  ==========  ===========
+bgn_pwr           5 min 45 s  1.2 GB
+bgn_sch_v2c_lane  3 h 6 min   4.8 GB
+================  ==========  ===========
 
-* In bgn_pwr the clock enables (``pwr_out_en``, ``pwr_hdd_en``, ``pwr_enc_en``) are combinational from unit inputs (``sch_res_valid``, ``cmd_hdd_valid``, ``enc_idle``). A path from port to port gets the driver's 1,250 ps as input delay and the receiver's 1,250 ps as output delay, so it has no time left inside the unit and fails by the delay of its gates (-234.9 ps). Every path between registers has more than 2 ns of slack. This cannot be fixed by the flow. Either the enables are registered in the RTL or the port budgets give these feed-through paths a share of their own.
-* In bgn_sch_v2c_lane the worst paths start at ``lane_c2v`` and end at the ``diff_s1`` registers after about 20 levels of XOR and majority logic. They need more than the 1,250 ps that the receiving side gets. A change of placement density would not shorten this logic, so we did not try one. The fix belongs in the RTL (a register on ``lane_c2v``) or in the budget of that port.
+bgn_pwr is routed, DRC clean and has no negative slack at either corner (make pnr UNIT=bgn_pwr). Its enable paths now end at the clock gates inside the unit, and the gates' enable checks are part of the setup figures. An earlier run with the gates in place but without the clock-output entries of syn/port_budgets.tcl showed -94.5 ps, which was the clock edge at the gated clock outputs timed as data against the 1,250 ps output delay. Before the gates moved, the unit failed by 234.9 ps on its port-to-port enable paths.
+
+bgn_sch_v2c_lane is routed and DRC clean (make pnr UNIT=bgn_sch_v2c_lane), but it misses setup at the slow corner by 5.5 ps. Detailed routing took about two and a half hours of the run. The failing paths run from ``lane_post`` through the symbol compare, the first-match select and the cost subtraction into the ``diff_s1`` registers. The hold repair put about 200 ps of buffers on ``lane_post``, because the same input also feeds ``sym_s1`` directly and has a minimum input delay of 0 ps. The run used an even split of ``lane_post``. The rest run of make synth-top on the same commit shows 896.2 ps of slack on the driving side of that port (bgn_sch, in sta_budgets.txt), against 5.5 ps short on the lane side, so the split was wrong on both sides. The driver's share of ``lane_post`` is now 1,050 ps, which gives the lane 200 ps more. The layout has not been run again with that share.
 
 Units not taken through the flow
 --------------------------------
 
-The machine we ran on has 8 cores and 23 GB shared with other work, and a 60,000-cell ASAP7 layout takes about 18 GB, so layouts ran one at a time. Under the load of the other work a stage took many times its usual run time (global routing of bgn_sch_v2c_lane alone took 54 minutes), and the remaining units could not be run in the time we had:
+Layouts ran one at a time, because a 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB:
 
-* bgn_reg (about 23,000 cells and 15 macros) and bgn_sch_vnu_lane (about 28,000 cells) are small enough to route. Neither was started, because a new layout waited for the previous one to end and for 12 GB of free memory, and bgn_sch_v2c_lane was still routing at the end of the time we had for layout.
+* bgn_sch_vnu_lane (about 28,000 cells) was started on commit 0223ecd after bgn_pwr and had not finished when this note was written.
+* bgn_reg (about 23,000 cells and 15 macros) was not started. Its first detailed routing in an earlier attempt was killed by the kernel when the machine ran out of memory.
 * bgn_cnu_lane (about 216,000 cells), bgn_cmd (125,000 to 200,000 cells), bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells) are meant to stop after placement with ``PNR_TARGET=place_repair_timing``. None was run.
 * bgn_cnu (sixteen CNU lanes, about 3.5 million cells) and bgn_sch with its lanes (over a million cells and 659 macros) are beyond a flat layout on this machine. Neither has a parameter that reduces the lane count, and the lanes have no abstract that the flow could place as a hard macro, so neither was run.
 

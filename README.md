@@ -114,8 +114,8 @@ Layout with make pnr (OpenROAD flow on ASAP7, slow corner WC and fast corner BC,
 
 | unit | stage | cells | util | WC setup / hold (ps) | BC setup / hold (ps) | DRC | make target |
 |---|---|---|---|---|---|---|---|
-| bgn_pwr | routed | 350 | 8.6% | -234.9 / +8.8 | -105.3 / +1.6 | 0 | pnr UNIT=bgn_pwr |
-| bgn_sch_v2c_lane (before the 4-bit increment, even port split) | clock tree | 15,490 | 54.2% | -1.1 / +44.3 | +675.3 / -1.2 | not routed | pnr UNIT=bgn_sch_v2c_lane |
+| bgn_pwr | routed | 425 | 8.7% | +831.9 / +8.2 | +1,060.3 / +1.3 | 0 | pnr UNIT=bgn_pwr |
+| bgn_sch_v2c_lane (even split of `lane_post`) | routed | 15,271 | 53.3% | -5.5 / +53.9 | +156.7 / +17.8 | 0 | pnr UNIT=bgn_sch_v2c_lane |
 
 Synthesis is before placement and without wire load, and the reset distribution is not timed there. Paths that cross a lane port are timed on both sides with the shares of `syn/port_budgets.tcl` (see the synthesis note).
 
@@ -146,7 +146,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
 - The whole instance has no synthesis figure on this release. make synth-top was run twice before this release (-791.3 ps in bgn_cmd and -421.2 ps in bgn_sch at best) and twice on this RTL with the lane budgets. The first of those was stopped under the load of the machine, and the second had not finished its rest run when it was stopped. Both failing paths were fixed in the RTL since: bgn_cmd registers the fast path's page and column before its page decode (make synth-cmd +970.9 ps), and bgn_sch registers its posterior read controls per bank (make synth-sch +885.3 ps, with the collision compare). Paths that cross a lane port are now timed on both sides with the shares of `syn/port_budgets.tcl`, but the drivers' shares of 600 ps and 550 ps at the v2c and variable-node lanes' `lane_c2v` inputs are not yet confirmed by a rest run, and the lane runs with budgets (make synth-sch_v2c_lane +65.4 ps, make synth-sch_vnu_lane +131.9 ps) were made before the 4-bit increment.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
-- Layout: make pnr runs every unit and lane from one config and SDC, but only bgn_pwr has been routed (DRC clean). It fails setup by 234.9 ps at the slow corner because its clock enables are combinational from unit inputs (`sch_res_valid` to `pwr_out_en`, also `pwr_hdd_en` and `pwr_enc_en`), so a port-to-port path gets both port shares and no time inside the unit. Register-to-register setup has +2,163.5 ps. bgn_sch_v2c_lane reached clock-tree synthesis (-1.1 ps setup at WC, -1.2 ps hold at BC) before the 4-bit increment and with an even port split. bgn_reg and the v2c lane on this release (with its port groups) were started and had not finished detailed routing when they were stopped. The first detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_sch_vnu_lane, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
+- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed and DRC clean but misses setup at the slow corner by 5.5 ps, from `lane_post` into `diff_s1`, with an even split of that port. The driver's share of `lane_post` is now 1,050 ps (the rest run of make synth-top shows 896.2 ps of slack on the driving side), and the lane has not been laid out again with it. bgn_sch_vnu_lane was started and had not finished. bgn_reg, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run on this release, so placement of the large units is not shown. An earlier detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - The gate-level check from X (the synthesized netlist in Icarus) is not built.
 - make coverage has not completed a full run. The top-model coverage build took about 70 minutes on a loaded machine, most of it compiling one generated file of 27,052 coverage points at -O1, and the random and soft groups were not run under coverage. From the partial run (40 data files, before the last testbench changes) line coverage is 97% to 100% per unit except common (69.5%) and llr (64.0%), where Verilator counts lines of functions that run only at elaboration. The report applies the 90% bar to the lines that the test plan does not list, and that list also holds reachable lines that lack a test. 105 of 132 cover bins were hit. Three holes need a new test: an encode job stopped before its reads, a die-table entry of -32 used by a soft job, and a full-parity code with loop shift d = 0. The bin for a stalled write response can never be hit, because BREADY is high whenever the output path is out of reset.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
