@@ -1,2 +1,0 @@
--f rtl/common/common.f
--f rtl/cmd/cmd.f
