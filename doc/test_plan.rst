@@ -603,7 +603,7 @@ The check was shown to fail on two faults made by hand: bgn_pwr with the reset p
 CI and regression
 -----------------
 
-CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses and builds the top model first, with ``make lint``, ``make elab`` and ``make prove`` beside it. Once the top model is built, ``make test`` and ``make mutants`` run side by side, because the top-level mutant rows start from the top model's ccache entries and every phase is bound by processor time. The run ends with a line ``N passed, N failed`` over the six phases (the top model counts as one), and a phase that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test and the mutant copies use half the cores each but never fewer than two make jobs, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
+CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses and builds the top model first, with ``make lint``, ``make elab`` and ``make prove`` beside it. Once the top model is built, ``make test`` and ``make mutants`` run side by side, because the top-level mutant rows start from the top model's ccache entries and every phase is bound by processor time. The run ends with a line ``N passed, N failed`` over the six phases (the top model counts as one), and a phase that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test uses half the cores and the mutant copies three quarters, but never fewer than two make jobs each, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
 
 The run must finish in under 100 minutes on two cores and under 30 minutes on eight.
 
