@@ -163,4 +163,4 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) and kill_sweep (a scheduler test that kills a job every few cycles) run only for their mutant rows, not in CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - make regress (the long random seeds and the scheduler's random traffic) was not run on this release, and its run time is not known.
-- CI time is above its limit on two cores and not shown to meet it on eight. On six cores (`taskset -c 2-7`, a clean clone of the released tree, an empty HOME and CI=true, with another CI run on cores 0 and 1) .ci/run ended `6 passed, 0 failed` in 2,109 s (35 minutes): the top model 408 s, with lint (278 s), elab (282 s) and prove (18 s) beside it, then make test (1,033 s) and make mutants (1,698 s, 56 killed and the two waived) side by side. Its processor time was about 12,100 s, so eight cores need at least 25 minutes, and the 30 minutes allowed were not measured there, because the two-core run held two of the eight cores until the end of the session. On two cores (`taskset -c 0,1`, the same conditions, the tree before the clock gates moved into bgn_pwr, which changes little processor time) the top model took 906 s and make test 2,815 s beside the first mutant rows, and 80 minutes into the run make mutants had finished 21 of its 58 rows, so the run will take more than the 100 minutes allowed. It was still running when the session ended and has no end figure. Most of the mutant time goes to the 16 top-level rows, which took 150 s to 510 s each on two cores because each Verilates the whole top model again (about 100 s on one core), and to M50 (1,174 s), whose fault moves Verilator's file boundaries so that most of the top model misses ccache. The long random seeds now run at 35% of their frames in make test, which cut the two-core test phase from 3,345 s to 2,815 s. A top model for the mutant rows that links the soft engine as a library, like the lanes, is the next step, and a CI run on two cores must be measured before work lands on a two-core machine.
+- CI time is above its limit on two cores and not shown to meet it on eight. On six cores (`taskset -c 2-7`, a clean clone of the released tree, an empty HOME and CI=true, with another CI run on cores 0 and 1) .ci/run ended `6 passed, 0 failed` in 2,109 s (35 minutes): the top model 408 s, with lint (278 s), elab (282 s) and prove (18 s) beside it, then make test (1,033 s) and make mutants (1,698 s, 56 killed and the two waived) side by side. Its processor time was about 12,100 s, so eight cores need at least 25 minutes, and the 30 minutes allowed were not measured there, because the two-core run held two of the eight cores until the end of the session. On two cores (`taskset -c 0,1`, the same conditions, the tree before the clock gates moved into bgn_pwr, which changes little processor time) the top model took 906 s and make test 2,815 s beside the first mutant rows, and 80 minutes into the run make mutants had finished 21 of its 58 rows, so the run will take more than the 100 minutes allowed. It was still running when the session ended and has no end figure. Most of the mutant time goes to the 16 top-level rows, which took 150 s to 510 s each on two cores because each Verilates the whole top model again (about 100 s on one core), and to M50 (1,174 s), whose fault moves Verilator's file boundaries so that most of the top model misses ccache. The long random seeds of make test run at 35% of their frames since this release. A top model for the mutant rows that links the soft engine as a library, like the lanes, is the next step, and a CI run on two cores must be measured before work lands on a two-core machine.
