@@ -7,6 +7,8 @@ YOSYS      ?= yosys
 PYTHON     ?= python3
 JOBS       ?= 2
 MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+# Plusargs of every simulation run. The mutant runner sets them in its copies of the tree only.
+MUTANT_ARGS ?=
 CXXFLAGS_MODEL := -O2 -std=c++17 -Wall -Wextra
 
 # Verilated C++ goes through ccache when it is installed, so mutant builds that

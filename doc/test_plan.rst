@@ -626,19 +626,22 @@ Lint and elab each check a module once at the parameters it has in bgn_top. Ever
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the tree and runs the row's test there. The rows run in parallel (``MUTANT_JOBS``, half the cores by default), and the copies share one ccache, so a mutant recompiles only the generated files that its line changes. The reference model library is copied from the main build rather than rebuilt, and so are the lane libraries with their stubs. A copy rebuilds a lane library only when its mutant touches the lane sources.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's test there. Rows that name the same test target share one copy, so that the model of a target is Verilated and compiled once for all of its rows. In that copy ``dv/mutants/schemata.py`` puts the fault of each row into its own copy of the module that holds the line (``bgn_reg__M17``), renames the unchanged module (``bgn_reg__base``) and adds a selector module under the original name. The selector holds every copy and takes its outputs from the copy that the plusarg ``+bgn_mutant=<row>`` names, or from the base when the plusarg names none of them. It drives every input of the copies that it does not select to zero, so that they sit in reset with no clock and their checkers stay quiet. Each bind of the module is repeated for every copy, so that the selected copy carries its own bound checker, and the signals that a checker or the testbench reads through the hierarchy are taken from the selected copy.
 
-The last column of a row names a make target, optionally followed by make variable settings. A top-level row can name single tests, for example ``test-top-named TOP_TESTS=registers,abort_stages``, which runs those tests with every seed that their groups list. A name that no group lists fails the run.
+A group's model is built once (``make model-<target>``). Each distinct test of the group then runs with no fault selected and must pass, and every row runs its test with its own plusarg. A run takes hard links of the built copy, so that runs side by side keep their logs apart and nothing is rebuilt. A group whose copy does not build falls back to one copy per row, each with its own build, as every row ran before. The groups and then the runs go in parallel (``MUTANT_JOBS``, half the cores by default). The reference model library is copied from the main build rather than rebuilt, and so are the lane libraries with their stubs. A copy rebuilds a lane library only when one of its rows touches the lane sources.
 
-Each copy first builds the model of the target alone (``make model-<target>``) and then runs the test. The verdicts are:
+The last column of a row names a make target, optionally followed by make variable settings. A top-level row can name single tests, for example ``test-top-named TOP_TESTS=registers,abort_stages``, which runs those tests with every seed that their groups list. A name that no group lists fails the run. Every simulation run of the Makefile passes ``MUTANT_ARGS`` to its model, which is empty outside the mutant copies.
+
+The verdicts are:
 
 =====================  ==========================================================================================
 verdict                meaning
 =====================  ==========================================================================================
 killed                 the model built and the test then failed on a check (model mismatch, assertion, watchdog)
 SURVIVED               the test passed, failed without a reported check, or hit its wall-clock limit
-does not build         the mutant broke the build, which is never counted as a kill
+does not build         the mutant broke the build of its own copy, which is never counted as a kill
 line gone              the old text is no longer at its line and does not occur exactly once in the file
+not run                the group's copy failed one of its tests with no fault selected
 =====================  ==========================================================================================
 
 A line moved by later edits is followed when its old text occurs exactly once in the file. The run fails on any survivor that is not waived in ``dv/mutants/waivers.tsv``, on more than two waivers, and on any row that did not run.

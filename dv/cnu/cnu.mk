@@ -14,7 +14,7 @@ $(CNU_TB_BIN): $(CNU_TB_SRC) dv/model/ems.h $(call lane_libs,rtl/cnu/cnu_lint.f)
 
 .PHONY: test-cnu
 test-cnu: $(CNU_TB_BIN)
-	timeout 300 $(CNU_TB_BIN) +verilator+rand+reset+2 +verilator+seed+11
+	timeout 300 $(CNU_TB_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +verilator+seed+11
 
 TEST_TARGETS += test-cnu
 TEST_MODEL_test-cnu := $(CNU_TB_BIN)

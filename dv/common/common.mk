@@ -19,6 +19,6 @@ $(COMMON_TB_BIN): dv/common/tb_common.v dv/common/tb_common.cpp rtl/common/commo
 
 .PHONY: test-common
 test-common: $(COMMON_TB_BIN)
-	timeout 300 $(COMMON_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(COMMON_TB_SEED)
+	timeout 300 $(COMMON_TB_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +verilator+seed+$(COMMON_TB_SEED)
 
 TEST_MODEL_test-common := $(COMMON_TB_BIN)

@@ -18,6 +18,6 @@ ENC_TB_WORDS := $(ENC_TB_DIR)/words
 .PHONY: test-enc
 test-enc: $(ENC_TB_BIN)
 	@rm -rf $(ENC_TB_WORDS)
-	timeout 300 $(ENC_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(ENC_TB_SEED) +words=$(ENC_TB_WORDS)
+	timeout 300 $(ENC_TB_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +verilator+seed+$(ENC_TB_SEED) +words=$(ENC_TB_WORDS)
 TEST_TARGETS += test-enc
 TEST_MODEL_test-enc := $(ENC_TB_BIN)

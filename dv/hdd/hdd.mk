@@ -13,5 +13,5 @@ $(HDD_TB_BIN): dv/hdd/tb_hdd.cpp $(MODEL_LIB) $(HDD_TB_RTL)
 
 .PHONY: test-hdd
 test-hdd: $(HDD_TB_BIN)
-	timeout 600 $(HDD_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(HDD_TB_SEED)
+	timeout 600 $(HDD_TB_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +verilator+seed+$(HDD_TB_SEED)
 TEST_TARGETS += test-hdd

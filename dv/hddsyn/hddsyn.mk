@@ -14,7 +14,7 @@ $(SYN_TB_BIN): dv/hddsyn/tb_syn.cpp $(SYN_TB_MODEL) $(wildcard rtl/syn/*.v rtl/s
 
 .PHONY: test-syn
 test-syn: $(SYN_TB_BIN)
-	timeout 300 $(SYN_TB_BIN) +verilator+rand+reset+2 +verilator+seed+7
+	timeout 300 $(SYN_TB_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +verilator+seed+7
 TEST_TARGETS += test-syn
 TEST_MODEL_test-syn := $(SYN_TB_BIN)
 

@@ -11,7 +11,7 @@ $(LLR_TB_BIN): $(LLR_TB_SRC) dv/model/demap.h dv/model/job.h rtl/llr/llr.f rtl/l
 
 .PHONY: test-llr
 test-llr: $(LLR_TB_BIN)
-	timeout 300 $(LLR_TB_BIN) +verilator+rand+reset+2 +verilator+seed+13
+	timeout 300 $(LLR_TB_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +verilator+seed+13
 
 TEST_TARGETS += test-llr
 TEST_MODEL_test-llr := $(LLR_TB_BIN)

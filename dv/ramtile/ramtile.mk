@@ -19,13 +19,13 @@ $(RAMTILE_BIN): $(RAMTILE_RTL) $(RAMTILE_TB) dv/ramtile/tb_ramtile.cpp rtl/commo
 
 .PHONY: test-ramtile
 test-ramtile: $(RAMTILE_BIN)
-	timeout 120 $(RAMTILE_BIN) +verilator+rand+reset+2 +seed=$(RAMTILE_SEED)
+	timeout 120 $(RAMTILE_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +seed=$(RAMTILE_SEED)
 
 TEST_MODEL_test-ramtile := $(RAMTILE_BIN)
 
 # Same test with undefined read data on a same-word read and write of a fakeregfile macro
 .PHONY: test-ramtile-strict
 test-ramtile-strict: $(RAMTILE_BIN)
-	timeout 120 $(RAMTILE_BIN) +verilator+rand+reset+2 +seed=$(RAMTILE_SEED) +ramtile_strict_collision
+	timeout 120 $(RAMTILE_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +seed=$(RAMTILE_SEED) +ramtile_strict_collision
 
 TEST_MODEL_test-ramtile-strict := $(RAMTILE_BIN)

@@ -27,7 +27,7 @@ define sch_tb_run
 	@mkdir -p $(SCH_TB_DIR)/logs
 	@printf '%s\n' $(1) | xargs -P $(SCH_TB_PAR) -I{} sh -c \
 	  'entry={}; test=$${entry%%:*}; seed=$${entry#*:}; log=$(SCH_TB_DIR)/logs/$$test.$$seed; \
-	   timeout $(SCH_TB_TIMEOUT) $(SCH_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$(($$seed)) +test=$$test +seed=$$seed > $$log.log 2>&1; \
+	   timeout $(SCH_TB_TIMEOUT) $(SCH_TB_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +verilator+seed+$$(($$seed)) +test=$$test +seed=$$seed > $$log.log 2>&1; \
 	   echo $$? > $$log.rc'
 	@fail=0; for entry in $(1); do \
 	  log=$(SCH_TB_DIR)/logs/$${entry%%:*}.$${entry#*:}; \

@@ -40,7 +40,7 @@ $(SCH_VNU_BIN): dv/schdp/tb_sch_vnu.cpp $(SCHDP_TB_HDR) $(SCHDP_RTL) $(SCHDP_LAN
 
 .PHONY: test-sch-vnu
 test-sch-vnu: $(SCH_VNU_BIN)
-	timeout 300 $(SCH_VNU_BIN) +verilator+rand+reset+2 +verilator+seed+22
+	timeout 300 $(SCH_VNU_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +verilator+seed+22
 
 TEST_TARGETS += test-sch-vnu
 
@@ -52,6 +52,6 @@ $(SCH_SYN_BIN): dv/schdp/tb_sch_syn.cpp $(SCHDP_TB_HDR) dv/model/code.h dv/model
 
 .PHONY: test-sch-syn
 test-sch-syn: $(SCH_SYN_BIN)
-	timeout 300 $(SCH_SYN_BIN) +verilator+rand+reset+2 +verilator+seed+23
+	timeout 300 $(SCH_SYN_BIN) +verilator+rand+reset+2 $(MUTANT_ARGS) +verilator+seed+23
 
 TEST_TARGETS += test-sch-syn

@@ -7,7 +7,7 @@ TOP_SRCS     := $(sort $(wildcard $(TOP_DIR)/*.cpp))
 TOP_DEPS     := $(TOP_SRCS) $(wildcard $(TOP_DIR)/*.h) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh)
 
 TOP_TIMEOUT  ?= 1800
-TOP_PLUSARGS := +verilator+rand+reset+2
+TOP_PLUSARGS := +verilator+rand+reset+2 $(MUTANT_ARGS)
 
 $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
 	@for f in $(TOP_FLISTS); do test -f $$f || { echo "top-level testbench: file list $$f not found"; exit 1; }; done
