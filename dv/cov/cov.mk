@@ -16,17 +16,16 @@ COV_TESTS  = $(foreach target,$(COV_FIRST),$(filter $(target),$(TEST_TARGETS))) 
 COV_SIM_PAR ?= 2
 
 # The coverage setup of the top model registers some 27,000 points. In one function that file
-# took most of an hour at -O1, so coverage builds split the generated functions and files and
-# compile the cold files (construction, coverage setup) at -O0. The evaluation code stays at -O1.
-COV_SPLIT    := --output-split 4000 --output-split-cfuncs 1000
-COV_OPT_FROM := -CFLAGS "-O1 -std=c++17"
-COV_OPT_TO   := -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# took most of an hour at -O1, so coverage builds split the generated functions and files. They
+# also need the cold files (construction, coverage setup) at -O0, which VFLAGS_LIB sets for every build.
+COV_SPLIT  := --output-split 4000 --output-split-cfuncs 1000
+COV_OPT    := OPT_SLOW=-O0
 
 ifeq ($(COVERAGE),1)
-ifeq ($(findstring $(COV_OPT_FROM),$(VFLAGS_LIB)),)
-$(error coverage: VFLAGS_LIB no longer holds $(COV_OPT_FROM))
+ifeq ($(findstring $(COV_OPT),$(VFLAGS_LIB)),)
+$(error coverage: VFLAGS_LIB no longer holds $(COV_OPT))
 endif
-VFLAGS_LIB := $(subst $(COV_OPT_FROM),$(COV_OPT_TO),$(VFLAGS_LIB)) $(COV_FLAGS) $(COV_SPLIT)
+VFLAGS_LIB := $(VFLAGS_LIB) $(COV_FLAGS) $(COV_SPLIT)
 VFLAGS     := $(VFLAGS_LIB) --exe $(abspath dv/cov/cov_dump.sv dv/cov/cov_write.cpp)
 SCH_TB_JOBS := $(JOBS)
 export BGN_COV_DIR := $(abspath $(BUILD))/data
