@@ -150,7 +150,7 @@ Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` a
 Cover closure tests
 ~~~~~~~~~~~~~~~~~~~
 
-These tests aim at the cover bins that the partial coverage run left at zero (see Cover holes). They are in ``dv/top/tb_closure.cpp`` and run in the directed, encode and soft groups. Besides the field-by-field check of every completion against the model, each test asserts the case it was written for (a status, a path, a bin reached), so a timing change that misses the case fails the test instead of passing it. The run times are wall time of one process with ``make test-top-named`` on a loaded machine (load about 16 on 8 cores), most of it the model drawing words.
+These tests aim at cover bins and lines that the other tests leave at zero (see Code coverage). They are in ``dv/top/tb_closure.cpp`` and run in the directed, encode and soft groups. Besides the field-by-field check of every completion against the model, each test asserts the case it was written for (a status, a path, a bin reached), so a timing change that misses the case fails the test instead of passing it. The run times are wall time of one process with ``make test-top-named`` on a loaded machine (load about 16 on 8 cores), most of it the model drawing words.
 
 =======================  ========  ===========================  ====================  ================================================================================
 test                     group     seed                         run                   checks
@@ -423,7 +423,7 @@ Code coverage
 
 ``make coverage`` rebuilds every simulation model under ``build/cov`` with Verilator line coverage (``--coverage-line``, which also gives the branch points of every if, else and case item) and user coverage (``--coverage-user``), runs the simulation targets of ``make test`` there (all but ``test-model`` and ``test-galois``, which simulate no RTL), merges the data files with ``verilator_coverage`` and prints the figures with ``dv/cov/cov_report.py``. It stays outside CI. Every model writes its data from a final block that ``dv/cov/cov_dump.sv`` binds to each testbench top, into a file named after the model, test and seed.
 
-The top model registers about 27,000 coverage points. Verilator puts their setup into one function, and that file alone took most of an hour to compile at -O1. Coverage builds therefore split the generated functions and files (``--output-split 4000 --output-split-cfuncs 1000``) and compile the cold files, which hold construction and the coverage setup, at -O0. The evaluation code stays at -O1. The lane libraries are built with coverage too, so the check-node, v2c and variable-node lanes count in the top model and in the scheduler testbench. The top and scheduler models are built first, because make would otherwise start the small unit builds ahead of them, and the test targets then run ``COV_PAR`` at a time (3 by default) with ``COV_SIM_PAR`` simulations each (2 by default).
+The top model registers about 27,000 coverage points. Verilator puts their setup into one function, and that file alone took most of an hour to compile at -O1. Coverage builds therefore split the generated functions and files (``--output-split 4000 --output-split-cfuncs 1000``). The cold files, which hold construction and the coverage setup, are compiled at -O0 as in every build, and the evaluation code at -O1. The lane libraries are built with coverage too, so the check-node, v2c and variable-node lanes count in the top model and in the scheduler testbench. The top and scheduler models are built first, because make would otherwise start the small unit builds ahead of them, and the test targets then run ``COV_PAR`` at a time (3 by default) with ``COV_SIM_PAR`` simulations each (2 by default).
 
 A line of ``rtl/<unit>`` counts when it lies in a line or branch point of Verilator, and it is hit when any point that holds it was hit in any instance of any model by any test. Branch points are merged the same way by their source position. Bound checkers (``*_chk.sv``) and the RAM macro mappings (``bgn_ram_1p_macro.v``, ``bgn_ram_1r1w_macro.v`` and their tiling functions in ``bgn_ram_tiling.vh``, which only synthesis and ``test-ramtile`` read) are left out. Toggle and expression coverage are not measured.
 
@@ -432,7 +432,7 @@ The report fails when a test or seed of ``make test`` has no data file, when a l
 Results
 ~~~~~~~
 
-``make coverage JOBS=2 COV_PAR=2 COV_SIM_PAR=1`` was run on six cores of the shared machine (``taskset -c 2-7``, load 15 to 18 from other work), so at most two compile jobs or two simulations ran at a time. All 75 runs passed and wrote their data files. The top and scheduler models took 1,229 s to build (the top model 1,051 s) and the test targets 2,660 s, 65 minutes together. That run reused the lane libraries and the smaller unit models of a first run, which had built them in about 20 minutes with two jobs, so we expect about 85 minutes from an empty build folder. That figure was not measured in one piece.
+``make coverage JOBS=2 COV_PAR=2 COV_SIM_PAR=1`` was run on two cores of the shared machine (``taskset -c 2,3``, load 6 to 10 from other work on the other cores) from an empty build folder, so the lane libraries, every model and the compiler cache were built in the run. At most two compile jobs or two simulations ran at a time. All 86 runs passed and wrote their data files, the three random seeds of ``make test`` at 35% of their frames as in CI. The top and scheduler models took 878 s to build, with the lane libraries, and the test targets 1,574 s, so the whole target took 2,455 s (41 minutes). Its largest process was the Verilator run of the top model at 1.1 GB, and all of its processes together held at most 2.0 GB in samples taken every 30 s.
 
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 unit     lines hit    line %  unreachable  reachable %  branches     branch %   unreachable  reachable %
@@ -440,17 +440,17 @@ unit     lines hit    line %  unreachable  reachable %  branches     branch %   
 cmd      332 of 334   99.4    0            99.4         111 of 112   99.1       0            99.1
 cnu      210 of 210   100.0   0            100.0        84 of 84     100.0      0            100.0
 common   89 of 128    69.5    39           100.0        48 of 56     85.7       8            100.0
-dma      322 of 322   100.0   0            100.0        143 of 144   99.3       0            99.3
-enc      472 of 480   98.3    2            98.7         216 of 218   99.1       0            99.1
+dma      320 of 320   100.0   0            100.0        147 of 148   99.3       0            99.3
+enc      486 of 488   99.6    2            100.0        223 of 224   99.6       1            100.0
 hdd      347 of 349   99.4    2            100.0        128 of 128   100.0      0            100.0
 llr      91 of 139    65.5    48           100.0        14 of 24     58.3       10           100.0
-pwr      43 of 43     100.0   0            100.0        16 of 16     100.0      0            100.0
-reg      362 of 362   100.0   0            100.0        117 of 118   99.2       1            100.0
+pwr      48 of 48     100.0   0            100.0        18 of 18     100.0      0            100.0
+reg      359 of 359   100.0   0            100.0        117 of 118   99.2       1            100.0
 sch      725 of 742   97.7    15           99.7         255 of 260   98.1       4            99.6
 syn      90 of 90     100.0   0            100.0        28 of 28     100.0      0            100.0
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 
-Every unit meets 90% of its reachable lines and branch points. Common and llr are low before the exclusions because Verilator gives line and branch points to constant functions, which run only at elaboration. ``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 132 testbench bins 120 were hit, and all five cover properties of the check-node lane checker were hit (c_held_back 35,248 times, c_seed_from_store 3,888 times).
+Every unit meets 90% of its reachable lines and branch points. Common and llr are low before the exclusions because Verilator gives line and branch points to constant functions, which run only at elaboration. ``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 132 testbench bins 130 were hit, and the two left cannot be reached (see Cover holes). All five cover properties of the check-node lane checker were hit (c_held_back 35,248 times, c_seed_from_store 2,144 times).
 
 Unreachable lines
 ~~~~~~~~~~~~~~~~~
@@ -468,7 +468,8 @@ rtl/enc/bgn_enc_solve.v        375                                         defau
 rtl/hdd/bgn_hdd.v              397                                         default arm of a case that names every state
 rtl/hdd/bgn_hdd_out.v          188                                         default arm of a case that names every state
 rtl/sch/bgn_sch_ctl.v          231                                         default arm of a case that names every state
-rtl/reg/bgn_reg_stats.v        105                                         saturation of a 32-bit statistics counter (branch point only); it needs 2^32 counts, and a write clears a counter but cannot preset it
+rtl/enc/bgn_enc_disp.v         387                                         branch point: a dropped encode job that waits to write its record. The dispatcher is the only writer of the frame-order FIFO and takes a job only while the FIFO has room, and a dropped job has written no record before, so the record is taken in its first cycle
+rtl/reg/bgn_reg_stats.v        102                                         saturation of a 32-bit statistics counter (branch point only); it needs 2^32 counts, and a write clears a counter but cannot preset it
 =============================  ==========================================  =====================================================================================
 
 Open lines
@@ -479,59 +480,45 @@ These lines and branch points are reachable from the ports and no CI test reache
 =============================  ==========================================  =====================================================================================
 file                           lines                                       reason and stimulus
 =============================  ==========================================  =====================================================================================
-rtl/cmd/bgn_cmd_pool.v         184-185                                     a soft frame that fails (TLAST a few beats into plane A, or an abort of its tag) after its hard plane is complete and before the syndrome unit has answered for that plane, so the page release is deferred
-rtl/enc/bgn_enc_disp.v         359-361,424-426                             a full-parity code whose loop shift d = (s_B - s_E + s_C - s_A) mod Z is 0 (L = 1) with g != 1, loaded and then used by an encode job
-rtl/enc/bgn_enc_disp.v         205                                         branch point: a full-parity code with s_A = 0 used by an encode job
-rtl/enc/bgn_enc_solve.v        349                                         branch point: L = 1, from the d = 0 code above
-rtl/sch/bgn_sch_ctl.v          198-199                                     a soft job killed while it waits for an output slot, with both soft slots held by earlier soft jobs whose writes are stalled
-rtl/sch/bgn_sch_ctl.v          222                                         branch point: a kill in the soft output pass that reaches the drain state while the output slot still holds data
+rtl/cmd/bgn_cmd_pool.v         184-185                                     a soft frame that fails after its hard plane and before the syndrome unit has answered for that plane, so the page release is deferred. A TLAST in the first beats of plane A, sent with no gap after the hard plane, fails it that early. A kill fails a soft frame only at the end of the plane it is in, which on the default code comes 288 beats after the answer, so a kill can do it only on a code whose planes are a few beats long. A hard frame never sets the pending flag (prs_hard_done needs a following plane), so stop_at_last_beat, which sends hard frames, does not reach these lines
+rtl/sch/bgn_sch_ctl.v          198-199                                     a soft job killed while it waits for an output slot, with both soft slots held by earlier soft jobs whose writes are stalled, for example with AWREADY held low across two soft decodes
+rtl/sch/bgn_sch_ctl.v          222                                         branch point: the drain state entered while the decision writer (bgn_sch_slot) still holds a write. A kill empties its queue at once, and after a normal end the 16 flush cycles outlasted its backlog in every run, so whether this can happen is not settled
 rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle, for example abort headers for idle tags back to back on the command port while APB aborts of idle tags run without wait states
-rtl/dma/bgn_dma.v              366                                         branch point: a result at the end of its CRC pass that waits because the write queue is full, with AWREADY or WREADY held low across several fast completions
+rtl/dma/bgn_dma.v              366                                         branch point: a result at the end of its CRC pass that cannot move on, because the two-entry write queue is full (two fast results waiting for AWREADY or WREADY while a soft result ends its CRC pass) or because a fallback hand-over meets a fast write completion in the same cycle. completion_races holds AWREADY low behind one fast job and does not reach it
 =============================  ==========================================  =====================================================================================
 
 Cover holes
 ~~~~~~~~~~~
 
-The bins that ``make coverage`` left at zero, and why:
+Two bins stay at zero, and neither can be reached:
 
 ==================================================  ===========================================================================================
 bin                                                 reason
 ==================================================  ===========================================================================================
-backpressure.b                                      unreachable: the output path holds BREADY high whenever it is out of reset, and the DRAM model drops its responses in reset
-event.write_data_before_address                     unreachable: the output path opens a W burst only after its AW was accepted (bgn_dma_wr counts a W credit per accepted AW); the port would allow it, so the bin is kept
-stop.timeout.encode.before_read                     open: an encode job whose cycle limit runs out before its first read burst is accepted, for example with ARREADY held low or queued behind an encode job whose reads are stalled, and a limit of a few tens of cycles
-outcome.encode.ABORTED.parser, .TIMEOUT.parser      open: an encode frame is its header beat alone, and the interface specification names path parser only for a job still loading, so these cells may be unreachable; whether the command unit can report them is not settled
-stop.abort.parser.queued, .timeout.parser.queued    open: a stop reported by the parser after the frame's last beat was accepted, which can only come from an abort or a limit that lands in the cycles around the last beat; an abort swept over those cycles should show whether it can happen
-outcome.soft.ABORTED.parser, .TIMEOUT.parser        open: a soft frame stopped while it loads, for example an APB abort or a cycle limit while the source pauses halfway through plane A
-outcome.soft.DMA_ERROR.soft                         open: a soft job whose write bursts get a SLVERR or DECERR response
-outcome.hard.DMA_ERROR.soft                         open: a fallback job (CTRL.fallback set, fast path failing) whose write bursts get an error response
-event.duplicate_at_completion                       open: a duplicate header for a tag accepted in the cycle its completion is accepted, for example with TREADY held low on the completion port and raised in the cycle the duplicate header is accepted
+backpressure.b                                      the output path holds BREADY high whenever it is out of reset, and the DRAM model drops its responses in reset
+event.write_data_before_address                     the output path opens a W burst only after its AW was accepted (bgn_dma_wr counts a W credit per accepted AW), even with AWREADY held low for 300 cycles and WREADY high (completion_races). The port would allow it, so the bin is kept
 ==================================================  ===========================================================================================
 
-The cover closure tests joined ``make test`` after that coverage run, so it did not count them. They aim at the open lines and bins above, and the table below gives the test that reaches each bin in the logs of the plain build. Over the logs of ``make test-top``, ``make test-top-encode``, the closure tests and small_codes, soft_timeout, soft_abort, fast_enable_drop and soft_enable_drop, 130 of the 132 bins are hit, and the two left are the unreachable ones. The open lines of bgn_cmd_pool (184-185, by stop_at_last_beat) and bgn_enc_disp (the d = 0 code, by full_parity_loop_zero) are aimed at in the same way. None of this has been counted by ``make coverage``.
+The bins that the cover closure tests were written for are all hit. In ``make coverage`` these tests reach them:
 
-=============================================  ===========================================================================================
-bin                                            reached by, or reason
-=============================================  ===========================================================================================
-backpressure.b                                 unreachable: the output path holds BREADY high outside reset, and the DRAM model drops its responses in reset
-event.write_data_before_address                not reachable by stimulus: the output path sends W data only after its address is accepted, even with AWREADY held low for 300 cycles and WREADY high (completion_races). The port allows it, so the bin is kept
-stop.abort.parser.loading                      abort_stages, stop_at_last_beat, soft_stop_loading
-stop.timeout.parser.loading                    timeout, soft_stop_loading
-stop.timeout.encode.before_read                encode_stop_queued
-outcome.encode.TIMEOUT.parser                  encode_stop_late (an encode frame with stray data beats timed out while loading)
-abort.apb.lost_to_completion                   completion_races
-code.encode.nb36, dram_error.read.decerr       encode_stop_late
-event.abort_path_encode                        encode_stop_queued, encode_stop_late
-outcome.encode.ABORTED.encode, .parser         encode_stop_queued and encode_stop_late (.parser by the stray frame)
-stop.abort.encode.before_read, .reading        encode_stop_queued, encode_stop_late
-event.duplicate_at_completion                  completion_races, which asserts it
-event.write_bursts_outstanding_16              completion_races, which asserts 16 open write bursts
-outcome.soft.* (five cells)                    soft_decode and random_soft; soft_short_outcomes (CODE_ERROR, LENGTH_ERROR, ERASED, UNCORRECTABLE_CRC) and soft_stop_loading (DMA_ERROR)
-outcome.hard.DMA_ERROR.soft                    random_soft, soft_stop_loading
-outcome.hard.UNCORRECTABLE_CRC.soft            fallback, soft_short_outcomes
-zero_iterations.*.UNCORRECTABLE_CRC.soft       soft_decode and fallback, soft_short_outcomes
-outcome.soft.ABORTED.parser, .TIMEOUT.parser   soft_stop_loading
-=============================================  ===========================================================================================
+==================================================================  ===========================================================================
+bin                                                                 tests
+==================================================================  ===========================================================================
+stop.abort.encode.before_read                                       encode_stop_queued, encode_abort_taken_in
+stop.timeout.encode.before_read                                     encode_stop_queued, encode_timeout_taken_in
+stop.abort.encode.reading                                           encode_stop_late
+outcome.encode.ABORTED.parser, outcome.encode.TIMEOUT.parser        encode_stop_late (an encode frame with stray data beats stopped while it loads)
+stop.abort.parser.queued, stop.timeout.parser.queued                encode_stop_late (the same frames)
+outcome.soft.ABORTED.parser, outcome.soft.TIMEOUT.parser            soft_stop_loading
+outcome.soft.DMA_ERROR.soft, outcome.hard.DMA_ERROR.soft            soft_stop_loading
+outcome.soft.CODE_ERROR.parser, .LENGTH_ERROR.parser, .ERASED.soft  soft_decode, soft_short_outcomes
+outcome.soft.UNCORRECTABLE_CRC.soft                                 soft_decode, soft_odd_codes, demap_ties, fallback, soft_short_outcomes
+event.duplicate_at_completion, abort.apb.lost_to_completion         completion_races
+event.write_bursts_outstanding_16                                   completion_races, random_traffic, random_reset
+code.encode.nb36, dram_error.read.decerr                            encode_stop_late, random_traffic
+==================================================================  ===========================================================================
+
+The full-parity code with loop shift d = 0 (full_parity_loop_zero) is the only test that reaches lines 359-361 and 424-426 of ``bgn_enc_disp.v`` and the L = 1 arm of line 349 of ``bgn_enc_solve.v``.
 
 After the testbench took the stage of a stop at the edge where it landed, stop.abort.parser.queued and stop.timeout.parser.queued are reached only by encode frames with stray data beats (encode_stop_late). The testbench names the stage of an encode job by its reads, so a parser-path stop of such a frame counts as queued. For decode frames stop_at_last_beat shows that a stop landing at or after the last beat is reported by the fast path, so the parser holds no loaded decode job.
 
