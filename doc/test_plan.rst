@@ -590,7 +590,7 @@ The check was shown to fail on two faults made by hand: bgn_pwr with the reset p
 CI and regression
 -----------------
 
-CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses and builds the top model first, with ``make lint``, ``make elab`` and ``make prove`` beside it. Once the top model is built, ``make test`` and ``make mutants`` run side by side, because the top-level mutant rows start from the top model's ccache entries and every phase is bound by processor time. The run ends with a line ``N passed, N failed`` over the six phases (the top model counts as one), and a phase that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test uses half the cores and the mutant copies three quarters, but never fewer than two make jobs each, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
+CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses and builds the top model first, with ``make lint``, ``make elab`` and ``make prove`` beside it. Once the top model is built, ``make test`` and ``make mutants`` run side by side, because every phase is bound by processor time and the mutant copies take the lane and reference model libraries from the main build. The run ends with a line ``N passed, N failed`` over the six phases (the top model counts as one), and a phase that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test uses half the cores and the mutant copies three quarters, but never fewer than two make jobs each, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
 
 The run must finish in under 100 minutes on two cores and under 30 minutes on eight.
 
@@ -640,7 +640,7 @@ Rows M35 to M58 were placed by feature rather than drawn. ``dv/mutants/draw.sh -
 
 Each row runs against the cheapest test that should catch it. A scheduler row names one test of the scheduler testbench through ``SCH_TB_TESTS`` (``test-sch SCH_TB_TESTS=back_to_back``), and the datapath rows run the unit tests of the v2c former, the variable-node update and the syndrome tracker.
 
-A row of the drawn part also moves to a unit testbench where one holds its line, because every top-level row Verilates the whole top model again. M22 (the read engine's outstanding-burst count) runs against ``test-enc``, whose testbench holds bgn_dma_rd, instead of the top-level single_job_idle. With the fault the encoder testbench fails its throughput check and finds the read engine busy after the last completion.
+A row of the drawn part also moves to a unit testbench where one holds its line, because a unit testbench builds and runs in a fraction of the top model's time. M22 (the read engine's outstanding-burst count) runs against ``test-enc``, whose testbench holds bgn_dma_rd, instead of the top-level single_job_idle. With the fault the encoder testbench fails its throughput check and finds the read engine busy after the last completion.
 
 The drawn scheduler rows M33 and M34 (the slot writer's wrap lane and its live-lane test) run only ``odd_codes``, whose codes have circulant sizes that are not multiples of 16. Both fail its model compare. M32, a waived survivor, still runs the whole scheduler testbench.
 
@@ -670,7 +670,7 @@ M58         c2v increment clamp                                     test-sch-vnu
 M59         VALID clear refused for a code in use                   test-top-named clear_race
 ==========  ======================================================  ========================================
 
-M19 left the table when its line was removed: the register unit now tests a code's busy state only in the wait state of a VALID clear, so the write check that M19 changed is gone. M59 was placed on the VALID clear in its place, and clear_race kills it (621 s on the shared machine).
+M19 left the table when its line was removed: the register unit now tests a code's busy state only in the wait state of a VALID clear, so the write check that M19 changed is gone. M59 was placed on the VALID clear in its place, and clear_race kills it.
 
 M35, M36 and M45 survived their first tests (layer_stop, back_to_back and abort). The first two are killed by the scoreboard assertion a_no_read_past_write in back_to_back and abort, and M45 by kill_sweep, a scheduler test that kills a Z = 40 job every 6 cycles from cycle 30 to 324 after its first page read, so that some kills land while the next layer's decisions wait in the slot queue for the syndrome test. Note that kill_sweep is not yet in the default test list of test-sch.
 
