@@ -565,6 +565,102 @@ static void test_stop_at_last_beat(Env& env) {
   env.check_statistics();
 }
 
+// SOFT FRAMES CUT AFTER THE HARD PLANE
+// TLAST lands in the first beats of plane A, sent at full rate, so the frame fails while the
+// syndrome unit may still owe its answer for the hard plane and the page release has to wait
+// for it. Pairs of cut frames and a hard job behind each pair would run the pool dry if a
+// deferred release were lost.
+static void test_soft_cut_in_plane_a(Env& env) {
+  need_soft_engine(env);
+  setup_default(env, false);
+  const auto& code = bgn::default_code();
+  const int beats = (code.n() * 6 + 127) / 128;
+  env.cmd.gap = 0.0;
+
+  std::vector<int> cut, hard;
+  for (int offset = 1; offset <= 4; ++offset) {
+    cut.push_back(env.raw_header(kOpDecodeSoft, env.take_tag(), 0, beats + offset));
+    cut.push_back(env.raw_header(kOpDecodeSoft, env.take_tag(), 0, beats + offset));
+    hard.push_back(env.decodable_job(0, env.take_tag(), 3));
+  }
+  const int soft =
+      wanted_job(env, 0, true, 0, 0.0003, 0.0008, 0.1, decoded_soft, "a soft decode after the cut frames");
+  env.finish();
+
+  for (int id : cut) {
+    const Job& job = env.sb.job(id);
+    expect_status(env, id, bgn::kStLengthError, "soft frame cut in plane A");
+    if (job.path_seen != bgn::kPathParser || job.completion >> 14)
+      env.fail("soft frame cut in plane A: LENGTH_ERROR not on the parser path with zero counts");
+  }
+  for (int id : hard) expect_status(env, id, bgn::kStOkFast, "hard job behind the cut frames");
+  expect_status(env, soft, bgn::kStOkSoft, "soft job after the cut frames");
+
+  const uint32_t status = env.read_reg(kRegStatus);
+  if ((status & 63) || ((status >> 8) & 15) != kPages) {
+    char text[96];
+    std::snprintf(text, sizeof text, "STATUS 0x%08x after the cut frames, expected no active tag and %d free pages",
+                  status, kPages);
+    env.fail(text);
+  }
+  env.check_statistics();
+}
+
+// SOFT JOB KILLED WHILE IT WAITS FOR AN OUTPUT SLOT
+// With AWREADY held low, a fallback and a soft job decode into the two soft output slots and
+// stay there. The soft job behind them finds no slot, so it never requests the token, and is
+// aborted in that wait. Two soft jobs and a fallback are the most that the eight read pages hold
+// at once. The fallback goes first and is in the soft engine before the soft frames are sent, so
+// the order of the two decodes is fixed.
+static void test_soft_kill_slot_wait(Env& env) {
+  need_soft_engine(env);
+  setup_default(env, false);
+  env.dram.config.aw_ready = 0.0;
+  const uint64_t write_bursts = env.dram.write_bursts;
+  const uint64_t requests = env.sb.token_requests;
+
+  const int fallback = wanted_job(env, 0, false, 0, 0.001, 0.003, 0.0,
+                                  [](const bgn::Result& r) {
+                                    return r.status == bgn::kStOkSoft && r.path == bgn::kPathSoft && r.iterations > 0;
+                                  },
+                                  "a fallback that decodes");
+  env.run_until([&] { return env.top->tok_req != 0; }, 20000, "the fallback's token request");
+  const int first = wanted_job(env, 0, true, 0, 0.0003, 0.0008, 0.1, decoded_soft, "a soft decode");
+  const int waiting = wanted_job(env, 0, true, 0, 0.0003, 0.0008, 0.1, decoded_soft, "a soft decode");
+
+  // Both decodes done and the third job loaded, with no further request
+  env.run_until(
+      [&] {
+        return env.sb.token_requests == requests + 2 && !env.top->tok_req && !env.top->tok_gnt &&
+               env.sb.job(waiting).loaded;
+      },
+      40000, "the end of the second soft decode");
+  env.run(300);
+  if (env.sb.token_requests != requests + 2 || env.top->tok_req)
+    env.fail("the third soft job requested the token with both soft output slots held");
+  if (env.sb.job(waiting).state != Job::kActive) env.fail("the third soft job ended before the abort");
+  env.apb_abort(env.sb.job(waiting).tag);
+  env.sb.job(waiting).must_abort = true;
+  env.sb.job(waiting).abort_path = bgn::kPathSoft;
+  env.run(300);
+  if (env.dram.write_bursts != write_bursts) env.fail("a write burst was accepted while AWREADY was held low");
+  env.dram.config.aw_ready = 1.0;
+  env.finish();
+
+  expect_status(env, fallback, bgn::kStOkSoft, "fallback in the first soft slot");
+  expect_status(env, first, bgn::kStOkSoft, "soft job in the second soft slot");
+  expect_status(env, waiting, bgn::kStAborted, "soft job aborted while waiting for a slot");
+  if (env.sb.job(waiting).path_seen != bgn::kPathSoft) env.fail("soft job aborted in the soft engine not on the soft path");
+  if (env.sb.job(waiting).bursts_issued) env.fail("soft job aborted before it had a slot wrote to DRAM");
+  if (env.sb.token_requests != requests + 2) env.fail("the aborted soft job raised tok_req");
+
+  // The soft engine decodes again after the abort
+  const int again = wanted_job(env, 0, true, 0, 0.0003, 0.0008, 0.1, decoded_soft, "a soft decode");
+  env.finish();
+  expect_status(env, again, bgn::kStOkSoft, "soft job after the abort");
+  env.check_statistics();
+}
+
 // REGISTRY
 void register_closure(std::vector<TestInfo>& tests) {
   tests.push_back({"encode_stop_queued", "encode", {"seed_reads_held_off"}, test_encode_stop_queued});
@@ -577,6 +673,8 @@ void register_closure(std::vector<TestInfo>& tests) {
   tests.push_back({"full_parity_loop_zero", "soft", {"seed_loop_shift_zero"}, test_full_parity_loop_zero});
   tests.push_back({"soft_stop_loading", "soft", {"seed_soft_frame_cut"}, test_soft_stop_loading});
   tests.push_back({"soft_short_outcomes", "soft", {"seed_one_iteration"}, test_soft_short_outcomes});
+  tests.push_back({"soft_cut_in_plane_a", "soft", {"seed_tlast_after_hard_plane"}, test_soft_cut_in_plane_a});
+  tests.push_back({"soft_kill_slot_wait", "soft", {"seed_output_slots_full"}, test_soft_kill_slot_wait});
 }
 
 }  // namespace tb
