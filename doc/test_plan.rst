@@ -165,9 +165,11 @@ soft_table_floor         soft      seed_table_at_minus_32       11,567 cycles, 9
 full_parity_loop_zero    soft      seed_loop_shift_zero         2,495 cycles, 1.1 s   full-parity codes with loop shift d = 0 loaded over APB (Nb 8 with Z = 64, Nb 5 with Z = 45), and one with g = 1 refused with reason 9 (an encode job on it ends CODE_ERROR); on each code two encode jobs, a fast decode, a soft decode and a fallback against the model; every encoded word has H c = 0 in the model and carries its sector and CRC, and decodes in zero iterations when sent back
 soft_stop_loading        soft      seed_soft_frame_cut          10,842 cycles, 5.5 s  a soft frame aborted over APB in plane A and one timed out at a limit of 200 of its 864 beats, both ABORTED or TIMEOUT on the parser path; a clean soft word; a clean soft word written with SLVERR and a fallback written with DECERR, both DMA_ERROR on the soft path
 soft_short_outcomes      soft      seed_one_iteration           7,191 cycles, 2.1 s   at EMS_ITER 1: soft frames with CODE_ERROR and LENGTH_ERROR, an erased soft page, a wrong codeword read clean as a soft and as a hard job (UNCORRECTABLE with the CRC flag in zero iterations on the soft path), a soft word left UNCORRECTABLE and a fallback left REREAD, each with its path, CRC flag and iteration count
+soft_cut_in_plane_a      soft      seed_tlast_after_hard_plane  6,886 cycles, 1.3 s   four pairs of soft frames sent at full rate with TLAST on beat 1, 2, 3 or 4 of plane A, each completing LENGTH_ERROR on the parser path with zero counts, and a decodable hard job behind each pair; the eight frames take 24 pages, so a lost page release would stall the hard jobs and the soft job that follows, and STATUS must end with no active tag and 8 free pages
+soft_kill_slot_wait      soft      seed_output_slots_full       10,042 cycles, 6.0 s  AWREADY held low while a fallback and then a soft job decode into the two soft output slots (the eight pages hold no more than two soft jobs and a fallback); the soft job behind them must not request the token, is aborted over APB while it waits for a slot and completes ABORTED on the soft path with no write, and once AWREADY is released the other two write their data and complete OK_SOFT, followed by one more soft decode
 =======================  ========  ===========================  ====================  ================================================================================
 
-Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s.
+Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8.
 
 Power tests
 ~~~~~~~~~~~
@@ -432,12 +434,12 @@ The report fails when a test or seed of ``make test`` has no data file, when a l
 Results
 ~~~~~~~
 
-``make coverage JOBS=2 COV_PAR=2 COV_SIM_PAR=1`` was run on two cores of the shared machine (``taskset -c 2,3``, load 6 to 10 from other work on the other cores) from an empty build folder, so the lane libraries, every model and the compiler cache were built in the run. At most two compile jobs or two simulations ran at a time. All 86 runs passed and wrote their data files, the three random seeds of ``make test`` at 35% of their frames as in CI. The top and scheduler models took 878 s to build, with the lane libraries, and the test targets 1,574 s, so the whole target took 2,455 s (41 minutes). Its largest process was the Verilator run of the top model at 1.1 GB, and all of its processes together held at most 2.0 GB in samples taken every 30 s.
+``make coverage JOBS=2 COV_PAR=2 COV_SIM_PAR=1`` was run on two cores of the shared machine (``taskset -c 2,3``, load 4 to 10 from other work on the other cores). Its folder ``build/cov`` was empty, so the lane libraries and every model were built in the run, while the compiler cache already held the objects of the plain top model. At most two compile jobs or two simulations ran at a time. All 88 runs passed and wrote their data files, the three random seeds of ``make test`` at 35% of their frames as in CI. The top and scheduler models took 858 s to build, with the lane libraries, and the test targets 1,521 s, so the whole target took 2,381 s (40 minutes). Its largest process was the Verilator run of the top model at 1.1 GB. The resident sizes of all its processes, summed in samples taken every 30 s, reached 4.9 GB while the models were built, a sum that counts shared pages once per process.
 
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 unit     lines hit    line %  unreachable  reachable %  branches     branch %   unreachable  reachable %
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
-cmd      332 of 334   99.4    0            99.4         111 of 112   99.1       0            99.1
+cmd      334 of 334   100.0   0            100.0        111 of 112   99.1       0            99.1
 cnu      210 of 210   100.0   0            100.0        84 of 84     100.0      0            100.0
 common   89 of 128    69.5    39           100.0        48 of 56     85.7       8            100.0
 dma      320 of 320   100.0   0            100.0        147 of 148   99.3       0            99.3
@@ -446,7 +448,7 @@ hdd      347 of 349   99.4    2            100.0        128 of 128   100.0      
 llr      91 of 139    65.5    48           100.0        14 of 24     58.3       10           100.0
 pwr      48 of 48     100.0   0            100.0        18 of 18     100.0      0            100.0
 reg      359 of 359   100.0   0            100.0        117 of 118   99.2       1            100.0
-sch      725 of 742   97.7    15           99.7         255 of 260   98.1       4            99.6
+sch      727 of 742   98.0    15           100.0        255 of 260   98.1       4            99.6
 syn      90 of 90     100.0   0            100.0        28 of 28     100.0      0            100.0
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 
@@ -475,13 +477,11 @@ rtl/reg/bgn_reg_stats.v        102                                         satur
 Open lines
 ~~~~~~~~~~
 
-These lines and branch points are reachable from the ports and no CI test reaches them yet. Each row names the stimulus that should.
+These branch points are reachable from the ports and no CI test reaches them yet. Each row names the stimulus that should. Every reachable line is hit.
 
 =============================  ==========================================  =====================================================================================
 file                           lines                                       reason and stimulus
 =============================  ==========================================  =====================================================================================
-rtl/cmd/bgn_cmd_pool.v         184-185                                     a soft frame that fails after its hard plane and before the syndrome unit has answered for that plane, so the page release is deferred. A TLAST in the first beats of plane A, sent with no gap after the hard plane, fails it that early. A kill fails a soft frame only at the end of the plane it is in, which on the default code comes 288 beats after the answer, so a kill can do it only on a code whose planes are a few beats long. A hard frame never sets the pending flag (prs_hard_done needs a following plane), so stop_at_last_beat, which sends hard frames, does not reach these lines
-rtl/sch/bgn_sch_ctl.v          198-199                                     a soft job killed while it waits for an output slot, with both soft slots held by earlier soft jobs whose writes are stalled, for example with AWREADY held low across two soft decodes
 rtl/sch/bgn_sch_ctl.v          222                                         branch point: the drain state entered while the decision writer (bgn_sch_slot) still holds a write. A kill empties its queue at once, and after a normal end the 16 flush cycles outlasted its backlog in every run, so whether this can happen is not settled
 rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle, for example abort headers for idle tags back to back on the command port while APB aborts of idle tags run without wait states
 rtl/dma/bgn_dma.v              366                                         branch point: a result at the end of its CRC pass that cannot move on, because the two-entry write queue is full (two fast results waiting for AWREADY or WREADY while a soft result ends its CRC pass) or because a fallback hand-over meets a fast write completion in the same cycle. completion_races holds AWREADY low behind one fast job and does not reach it
@@ -518,7 +518,14 @@ event.write_bursts_outstanding_16                                   completion_r
 code.encode.nb36, dram_error.read.decerr                            encode_stop_late, random_traffic
 ==================================================================  ===========================================================================
 
-The full-parity code with loop shift d = 0 (full_parity_loop_zero) is the only test that reaches lines 359-361 and 424-426 of ``bgn_enc_disp.v`` and the L = 1 arm of line 349 of ``bgn_enc_solve.v``.
+The full-parity code with loop shift d = 0 (full_parity_loop_zero) is the only test that reaches lines 359-361 and 424-426 of ``bgn_enc_disp.v`` and the L = 1 arm of line 349 of ``bgn_enc_solve.v``. Two soft closure tests are likewise the only ones that reach their lines:
+
+=======================  ==============================  =============================================================================
+test                     lines                           case
+=======================  ==============================  =============================================================================
+soft_cut_in_plane_a      ``bgn_cmd_pool.v`` 184-185      deferred page release of a soft frame cut before the syndrome answer for its hard plane (count 8, as many as cut frames)
+soft_kill_slot_wait      ``bgn_sch_ctl.v`` 198-199       soft job killed while it waits for an output slot
+=======================  ==============================  =============================================================================
 
 After the testbench took the stage of a stop at the edge where it landed, stop.abort.parser.queued and stop.timeout.parser.queued are reached only by encode frames with stray data beats (encode_stop_late). The testbench names the stage of an encode job by its reads, so a parser-path stop of such a frame counts as queued. For decode frames stop_at_last_beat shows that a stop landing at or after the last beat is reported by the fast path, so the parser holds no loaded decode job.
 

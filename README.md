@@ -67,7 +67,7 @@ Outside CI:
 | target | what it runs |
 |---|---|
 | `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk), the three random seeds that CI runs at 35% of their frames again at full length, and the scheduler's random traffic (test-sch-long); run time not measured |
-| `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line and branch coverage per unit and the cover bins (see the test plan); 41 minutes on two cores (`taskset -c 2,3`) from an empty build folder |
+| `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line and branch coverage per unit and the cover bins (see the test plan); 40 minutes on two cores (`taskset -c 2,3`) with an empty `build/cov` |
 | `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note); the increment curves took 76 minutes with `make widths WIDTH_SECTIONS=inc WIDTH_THREADS=2`, and the whole study is estimated at about 17 hours on two cores |
 | `make fer` | error-rate curves of the bit-exact and float EMS on AWGN and the NAND read model (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
@@ -106,7 +106,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, the three lanes), bgn_sch not run to the end | gate-<unit> |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
-| line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 99.4% to 100% and reachable branch points 99.1% to 100% per unit; all lines 97.7% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
+| line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 100% and reachable branch points 99.1% to 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
 | cover bins of the test plan, CI tests | every cover point hit | 130 of 132 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit | coverage |
 
 Fast-path frame error rate on the default code with the model, 10,000 frames per point, 16 iterations (make model-hdd-rates):
@@ -154,7 +154,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed and DRC clean but misses setup at the slow corner by 5.5 ps, from `lane_post` into `diff_s1`, with an even split of that port. The driver's share of `lane_post` is now 1,050 ps (the rest run of make synth-top shows 896.2 ps of slack on the driving side), and the lane has not been laid out again with it. bgn_sch_vnu_lane was started and had not finished. bgn_reg, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run on this release, so placement of the large units is not shown. An earlier detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run, because its Icarus build was stopped twice for memory and a third time after 23 minutes at 3.4 GB. bgn_dma and bgn_cmd pass only with models of the responses they take from other units (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run, and no top-level test has passed on a netlist. make gate-top-mixed builds the test with chosen units as netlists but has not completed a run.
 - bgn_dma takes every AXI B beat as the response to its oldest burst without checking that a burst is outstanding, so a response with no request (which a compliant slave never sends) corrupts its completion state with the unwritten entry of the burst FIFO.
-- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 41 minutes from an empty build folder (models 878 s, tests 1,574 s), more than the half hour that CI aims at. Every unit meets 90% of its reachable lines and branch points, and 130 of 132 cover bins are hit. The two left can never be hit (B backpressure, W data before its address). Two reachable pieces of logic still have no test: the deferred page release of a soft frame that fails while its syndrome answer is pending (bgn_cmd_pool), which stop_at_last_beat was meant to reach and does not, because it sends hard frames, and a soft job killed while it waits for an output slot (bgn_sch_ctl). Three branch points are also open, and whether the drain branch of bgn_sch_ctl can be reached is not settled (see the test plan, Code coverage).
+- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three reachable branch points still have no test, and whether the drain branch of bgn_sch_ctl can be reached is not settled (see the test plan, Code coverage).
 - The tracker keeps a 6-bit backlog of ignored aborts, because abort headers and APB aborts of idle tags can arrive in the same cycle and the statistics count one a cycle. More than 63 such aborts beyond one a cycle would saturate it, and ABORT_IGN would then count fewer aborts than were ignored. This was found by reading the tracker and has not been run.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
