@@ -681,36 +681,7 @@ M19 left the table when its line was removed: the register unit now tests a code
 
 M35, M36 and M45 survived their first tests (layer_stop, back_to_back and abort). The first two are killed by the scoreboard assertion a_no_read_past_write in back_to_back and abort, and M45 by kill_sweep, a scheduler test that kills a Z = 40 job every 6 cycles from cycle 30 to 324 after its first page read, so that some kills land while the next layer's decisions wait in the slot queue for the syndrome test. Note that kill_sweep is not yet in the default test list of test-sch.
 
-The run of each row with ``dv/mutants/run.sh``, build and test, took the times below on the shared 8-core machine while it ran about 30 processes, with two or three rows at a time and two compile jobs each. A row on a cold ccache (M48, M49) took much longer than the same kind of row later.
-
-=====  =============================  ==========
-row    verdict                        time (s)
-=====  =============================  ==========
-M35    killed                         56
-M36    killed                         63
-M37    killed                         85
-M38    killed                         289
-M39    killed                         67
-M40    killed                         101
-M41    killed                         140
-M42    killed                         115
-M43    killed                         93
-M44    killed                         61
-M45    killed                         60
-M46    killed                         78
-M47    killed                         24
-M48    killed                         1,089
-M49    killed                         2,314
-M50    killed                         763
-M51    killed                         171
-M52    killed                         148
-M53    killed                         98
-M54    killed                         273
-M55    killed                         135
-M56    killed                         446
-M57    killed                         293
-M58    killed                         228
-=====  =============================  ==========
+In the two-core CI run of this release (``taskset -c 0,1``, beside ``make test``) the top-level group copy was built in 1,863 s and the scheduler group copy in 632 s. The tests of their rows then took 0 s to 120 s each (the whole scheduler testbench for M32). The 27 rows with a copy of their own took 20 s to 286 s each, build and test. In the eight-core run the two group copies were built in 947 s and 405 s.
 
 Collision buffer
 ~~~~~~~~~~~~~~~~

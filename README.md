@@ -105,6 +105,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, the three lanes), bgn_sch not run to the end | gate-<unit> |
+| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 4,046 s (67 minutes) on two cores (`taskset -c 0,1`, other work on the other cores): top model 876 s, then make test 2,916 s and make mutants 3,166 s side by side; 1,417 s (24 minutes) on eight idle cores: top model 347 s, make test 806 s, make mutants 1,064 s; both `6 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 100% and reachable branch points 99.1% to 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
 | cover bins of the test plan, CI tests | every cover point hit | 130 of 132 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit | coverage |
@@ -154,7 +155,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed and DRC clean but misses setup at the slow corner by 5.5 ps, from `lane_post` into `diff_s1`, with an even split of that port. The driver's share of `lane_post` is now 1,050 ps (the rest run of make synth-top shows 896.2 ps of slack on the driving side), and the lane has not been laid out again with it. bgn_sch_vnu_lane was started and had not finished. bgn_reg, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run on this release, so placement of the large units is not shown. An earlier detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run, because its Icarus build was stopped twice for memory and a third time after 23 minutes at 3.4 GB. bgn_dma and bgn_cmd pass only with models of the responses they take from other units (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run, and no top-level test has passed on a netlist. make gate-top-mixed builds the test with chosen units as netlists but has not completed a run.
 - bgn_dma takes every AXI B beat as the response to its oldest burst without checking that a burst is outstanding, so a response with no request (which a compliant slave never sends) corrupts its completion state with the unwritten entry of the burst FIFO.
-- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three reachable branch points still have no test, and whether the drain branch of bgn_sch_ctl can be reached is not settled (see the test plan, Code coverage).
+- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three reachable branch points still have no test, and whether the drain branch of bgn_sch_ctl can be reached is not settled (see the test plan, Code coverage).
 - The tracker keeps a 6-bit backlog of ignored aborts, because abort headers and APB aborts of idle tags can arrive in the same cycle and the statistics count one a cycle. More than 63 such aborts beyond one a cycle would saturate it, and ABORT_IGN would then count fewer aborts than were ignored. This was found by reading the tracker and has not been run.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
@@ -163,4 +164,4 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) and kill_sweep (a scheduler test that kills a job every few cycles) run only for their mutant rows, not in CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - make regress (the long random seeds and the scheduler's random traffic) was not run on this release, and its run time is not known.
-- CI time is above its limit on two cores and not shown to meet it on eight. On six cores (`taskset -c 2-7`, a clean clone of the released tree, an empty HOME and CI=true, with another CI run on cores 0 and 1) .ci/run ended `6 passed, 0 failed` in 2,109 s (35 minutes): the top model 408 s, with lint (278 s), elab (282 s) and prove (18 s) beside it, then make test (1,033 s) and make mutants (1,698 s, 56 killed and the two waived) side by side. Its processor time was about 12,100 s, so eight cores need at least 25 minutes, and the 30 minutes allowed were not measured there, because the two-core run held two of the eight cores until the end of the session. On two cores (`taskset -c 0,1`, the same conditions, the tree before the clock gates moved into bgn_pwr, which changes little processor time) the top model took 906 s and make test 2,815 s beside the first mutant rows, and 80 minutes into the run make mutants had finished 21 of its 58 rows, so the run will take more than the 100 minutes allowed. It was still running when the session ended and has no end figure. Most of the mutant time goes to the 16 top-level rows, which took 150 s to 510 s each on two cores because each Verilates the whole top model again (about 100 s on one core), and to M50 (1,174 s), whose fault moves Verilator's file boundaries so that most of the top model misses ccache. The long random seeds of make test run at 35% of their frames since this release. A top model for the mutant rows that links the soft engine as a library, like the lanes, is the next step, and a CI run on two cores must be measured before work lands on a two-core machine.
+- CI time has about a third of its limit to spare on two cores and a fifth on eight. The top-level mutant group build is the longest single step of the eight-core run (947 s, with two compile jobs), so a larger top model lengthens CI there first.
