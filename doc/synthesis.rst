@@ -210,28 +210,30 @@ unit              commit   stage   cells   area     util  WC setup  WC hold  BC 
                                            (um2)    (%)   (ps)      (ps)     (ps)      (ps)     to register
 ================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
 bgn_pwr           036906c  routed  425     34.2     8.7   +831.9    +8.2     +1,060.3  +1.3     +2,128.8     0
-bgn_sch_v2c_lane  ae5c878  routed  15,271  1,850.0  53.3  -5.5      +53.9    +156.7    +17.8    +490.8       0
+bgn_sch_v2c_lane  3184959  routed  15,282  1,850.0  53.3  +29.2     +52.8    +156.9    +16.4    +595.2       0
 ================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
 
-Neither unit has a macro. Both runs used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and were measured with /usr/bin/time -v:
+Neither unit has a macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 6 to 10. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs.
 
-================  ==========  ===========
-unit              wall time   peak memory
-================  ==========  ===========
-bgn_pwr           5 min 45 s  1.2 GB
-bgn_sch_v2c_lane  3 h 6 min   4.8 GB
-================  ==========  ===========
+================  =========  ===========  ===========
+unit              NUM_CORES  wall time    peak memory
+================  =========  ===========  ===========
+bgn_pwr           2          5 min 45 s   1.2 GB
+bgn_sch_v2c_lane  4          1 h 7 min    5.3 GB
+================  =========  ===========  ===========
 
 bgn_pwr is routed, DRC clean and has no negative slack at either corner (make pnr UNIT=bgn_pwr). Its enable paths now end at the clock gates inside the unit, and the gates' enable checks are part of the setup figures. An earlier run with the gates in place but without the clock-output entries of syn/port_budgets.tcl showed -94.5 ps, which was the clock edge at the gated clock outputs timed as data against the 1,250 ps output delay. Before the gates moved, the unit failed by 234.9 ps on its port-to-port enable paths.
 
-bgn_sch_v2c_lane is routed and DRC clean (make pnr UNIT=bgn_sch_v2c_lane), but it misses setup at the slow corner by 5.5 ps. Detailed routing took about two and a half hours of the run. The failing paths run from ``lane_post`` through the symbol compare, the first-match select and the cost subtraction into the ``diff_s1`` registers. The hold repair put about 200 ps of buffers on ``lane_post``, because the same input also feeds ``sym_s1`` directly and has a minimum input delay of 0 ps. The run used an even split of ``lane_post``. The rest run of make synth-top on the same commit shows 896.2 ps of slack on the driving side of that port (bgn_sch, in sta_budgets.txt), against 5.5 ps short on the lane side, so the split was wrong on both sides. The driver's share of ``lane_post`` is now 1,050 ps, which gives the lane 200 ps more. The layout has not been run again with that share.
+bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners (make pnr UNIT=bgn_sch_v2c_lane). Detailed routing took 50 minutes of the run and set its peak memory. The worst setup path at the slow corner is a registered ``lane_msg`` output, whose flip-flop and output buffer take 270.8 ps of the lane's 300 ps share, 137.0 ps of it clock latency.
+
+The paths from ``lane_post`` into the ``diff_s1`` registers, which failed before, have +128.1 ps at the slow corner (report_checks from ``lane_post`` on the routed result). The previous run, on commit ae5c878 with an even split of ``lane_post``, missed setup on them by 5.5 ps. They run through the symbol compare, the first-match select and the cost subtraction. The hold repair puts buffers on ``lane_post`` (about 200 ps in that run and 125 ps in this one), because the same input also feeds ``sym_s1`` directly and has a minimum input delay of 0 ps. The rest run of make synth-top shows 896.2 ps of slack on the driving side of that port (bgn_sch, in sta_budgets.txt), so the driver's share was cut from 1,250 ps to 1,050 ps, which gives the lane 200 ps more. The shortest hold margin of the lane is still from ``lane_post`` into ``sym_s1``, +16.4 ps at the fast corner.
 
 Units not taken through the flow
 --------------------------------
 
 Layouts ran one at a time, because a 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB:
 
-* bgn_sch_vnu_lane (about 28,000 cells) was started on commit 0223ecd after bgn_pwr and had not finished when this note was written.
+* bgn_sch_vnu_lane (about 28,000 cells) was started on commit 3184959 after the v2c lane and had not finished when this note was written.
 * bgn_reg (about 23,000 cells and 15 macros) was not started. Its first detailed routing in an earlier attempt was killed by the kernel when the machine ran out of memory.
 * bgn_cnu_lane (about 216,000 cells), bgn_cmd (125,000 to 200,000 cells), bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells) are meant to stop after placement with ``PNR_TARGET=place_repair_timing``. None was run.
 * bgn_cnu (sixteen CNU lanes, about 3.5 million cells) and bgn_sch with its lanes (over a million cells and 659 macros) are beyond a flat layout on this machine. Neither has a parameter that reduces the lane count, and the lanes have no abstract that the flow could place as a hard macro, so neither was run.
