@@ -116,12 +116,12 @@ def mirrors(tree, body, ports):
 # +bgn_mutant=<id> names, or from the base when the plusarg names none of them. The copies that
 # are not selected see every input at zero, so they sit in reset with no clock and their bound
 # checkers stay quiet.
-def selector(name, header, params, ports, plain, extra, publics, ids):
+def selector(name, header, params, ports, plain, extra, mirrored, ids):
     out = []
     for text in header:
         text = re.sub(r"\boutput\s+(reg|logic)\b", "output wire", text)
         out.append(text.replace(f"module {name}__base", f"module {name}", 1))
-    if plain or publics:
+    if plain or mirrored:
         out += extra
     if plain:
         out += [f"  {direction} wire {width}{port};" for direction, width, port in ports]
@@ -164,7 +164,7 @@ def selector(name, header, params, ports, plain, extra, publics, ids):
         if direction == "output":
             chain = "".join(f"mutant_{m} ? {port}__{m} : " for m in ids)
             out.append(f"  assign {port} = {chain}{port}__base;")
-    for signed, width, signal, dims, pragma in publics:
+    for signed, width, signal, dims, pragma in mirrored:
         chain = "".join(f"mutant_{m} ? u_{m}.{signal} : " for m in ids)
         out.append(f"  wire {signed or ''}{width or ''}{signal}{' ' + dims.strip() if dims else ''}{' ' + pragma if pragma else ''};")
         out.append(f"  assign {signal} = {chain}u_base.{signal};")
@@ -218,13 +218,16 @@ def main():
         by_module.setdefault((file, name), []).append((mutant, index, text))
         print(f"{mutant} applied {index + 1}")
 
+    files = [file for file, _name in by_module]
+    if len(files) != len(set(files)):
+        raise ValueError("rows in two modules of one file")
     for (file, name), mutants in by_module.items():
         path = tree / file
         lines = path.read_text().split("\n")
         _name, start, end = module_span(lines, mutants[0][1])
         header_end, params, ports, plain = parse_header(lines, start, end)
         body = lines[start : end + 1]
-        publics = mirrors(tree, body, ports)
+        mirrored = mirrors(tree, body, ports)
         base = [body[0].replace(f"module {name}", f"module {name}__base", 1)] + body[1:]
         copies = []
         for mutant, index, text in mutants:
@@ -234,7 +237,7 @@ def main():
             copies += [""] + copy
         ids = [mutant for mutant, _index, _text in mutants]
         header = base[: header_end - start + 1]
-        lines[start : end + 1] = base + copies + [""] + selector(name, header, params, ports, plain, preamble(body), publics, ids)
+        lines[start : end + 1] = base + copies + [""] + selector(name, header, params, ports, plain, preamble(body), mirrored, ids)
         path.write_text("\n".join(lines))
         repeat_binds(tree, name, ["base"] + ids)
 
