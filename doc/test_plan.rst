@@ -592,7 +592,20 @@ bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
 
 The check was shown to fail on two faults made by hand: bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
 
-``make gate-top`` has not run. The netlist of a ``make synth-top-rest`` run on this release holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share. ``make gate-top-mixed`` with GATE_MIXED_UNITS = "reg pwr syn" (about 152,000 cells) was started and stopped for memory before its Verilated build, so no top-level test has run on a netlist yet.
+``make gate-top`` has not run. The netlist of a ``make synth-top-rest`` run on this release holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share.
+
+``make gate-top-mixed`` has run instead, first with bgn_reg and bgn_pwr as netlists and then with bgn_cmd added. The units were synthesized for it on this release, and every other unit and all the lanes stood as RTL. Both runs passed with 3,470 cycles, and the scoreboard matched all eight completions against the model. So the register file, the clock gates and the command front end have carried a top-level test as gates, but bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not. The Verilated model is two-state and its flip-flops start at random values (``+verilator+rand+reset+2``), so this test shows that the netlists work, and unknown values after reset are left to the Icarus checks above.
+
+The runs below used four cores (JOBS=4) beside a layout on the other four. Wall time counts the synthesis of the listed units and every other step that the make run found out of date, the Verilated build included. Peak memory is given for the largest process and for the run as a whole, sampled every 5 seconds.
+
+=====================================================  ==========  ====================  ===========  ==================  ======================================
+command                                                cells       result                wall time    Verilated build     peak memory
+=====================================================  ==========  ====================  ===========  ==================  ======================================
+make gate-top-mixed GATE_MIXED_UNITS="reg pwr"         22,374      pass                  534 s        364 s               2.1 GB (one compile), 5.8 GB in all
+make gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd"     147,160     pass                  1,785 s      1,613 s             3.1 GB (Verilator), 6.4 GB in all
+=====================================================  ==========  ====================  ===========  ==================  ======================================
+
+In the first run, synth-reg took 51 s (22,232 cells), synth-pwr 9 s (142 cells) and the cell import 16 s. The front end of Verilator peaked at 1.7 GB, and the largest of the four C++ compile jobs at 2.0 GB. The test itself took 0.5 s. In the second run, synth-cmd took 170 s (124,786 cells, 0.9 GB) and was run on its own first, so its time is added to the 1,615 s of the make run. The front end of Verilator took about 20 minutes of the build, about 15 of them in one step at a steady 1.5 GB, and then rose to 3.1 GB. Its memory grew by about 12 KB per added cell, less than the 19 KB per cell estimated from bgn_reg, but its time grows faster than the cell count, so a larger set is bounded by time as well as memory. An earlier attempt with GATE_MIXED_UNITS = "reg pwr syn" (about 152,000 cells) was stopped for memory before its Verilated build.
 
 CI and regression
 -----------------
