@@ -78,6 +78,8 @@ GATE_TOP_MODELS  := dv/gate/gate_icg.v dv/gate/gate_macros.v
 GATE_MIXED_RTL    = $(filter-out $(LANE_SRCS) $(foreach unit,$(GATE_MIXED_UNITS),rtl/$(unit)/%), \
                       $(call flist_files,rtl/bgn_top.f))
 GATE_MIXED_NETLISTS = $(foreach unit,$(GATE_MIXED_UNITS),$(BUILD)/synth-$(unit)/netlist.v)
+# Each set of units builds in a folder of its own, so that a model of another set is never reused
+GATE_MIXED_DIR     = $(BUILD)/gate-top-mixed/$(subst $(eval) ,-,$(strip $(GATE_MIXED_UNITS)))
 
 # Cells as Yosys imports them from the Liberty files of the synthesis runs. Each function is mapped
 # to simple gates, because the imported sum of products takes a quarter more memory in Verilator.
@@ -112,13 +114,13 @@ $(BUILD)/gate-top/Vbgn_top: $(GATE_TOP_NETLIST) $(BUILD)/gate-cells/cells.v $(GA
                             $(wildcard dv/top/*.h) $(LANE_LIBS) $(MODEL_LIB)
 	$(call gate_top_build,$(BUILD)/gate-top,$(GATE_TOP_NETLIST))
 
-$(BUILD)/gate-top-mixed/Vbgn_top: $(GATE_MIXED_NETLISTS) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) \
+$(GATE_MIXED_DIR)/Vbgn_top: $(GATE_MIXED_NETLISTS) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) \
                                   $(GATE_TOP_SRCS) $(wildcard dv/top/*.h) $(LANE_LIBS) $(MODEL_LIB) $(LANE_DEPS)
-	$(call gate_top_build,$(BUILD)/gate-top-mixed,$(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS))
+	$(call gate_top_build,$(GATE_MIXED_DIR),$(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS))
 
 .PHONY: gate-top gate-top-mixed
 gate-top: $(BUILD)/gate-top/Vbgn_top
 	$(call gate_top_run,$(BUILD)/gate-top)
 
-gate-top-mixed: $(BUILD)/gate-top-mixed/Vbgn_top
-	$(call gate_top_run,$(BUILD)/gate-top-mixed)
+gate-top-mixed: $(GATE_MIXED_DIR)/Vbgn_top
+	$(call gate_top_run,$(GATE_MIXED_DIR))
