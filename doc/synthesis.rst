@@ -91,7 +91,9 @@ Every lane port other than ``clk`` and ``rst_n`` has a group in syn/port_budgets
 
 * split ports take 1,250 ps on each side (bgn_input_delay_max and bgn_output_delay_max),
 * a number gives the driver's share of that port in picoseconds, where one side needs far more than half,
-* registered ports go straight into or out of a flip-flop of the lane, so the lane side keeps 300 ps and the other side 2,200 ps.
+* registered ports go straight into or out of a flip-flop of the lane, so the lane side keeps 600 ps and the other side 1,900 ps.
+
+The lane side of a registered port gets more than a flip-flop delay because in layout it also carries the insertion delay of the lane's own clock tree, while the far side is timed on an ideal clock. The synthesis figures in this note were taken with 300 ps on the lane side. The rest run leaves at least +1,249.9 ps on the far side of every registered port, so that side keeps at least +949.9 ps with 1,900 ps.
 
 The timing run fails when a lane port or black-box pin has no group, and when a registered port passes any cell other than a buffer or inverter on its way to or from its flip-flop. Each run writes sta_budgets.txt with the worst slack on its side of every port group, which is what the shares are chosen from. The layout flow reads the same file for its own constraints.
 

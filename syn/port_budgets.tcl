@@ -23,7 +23,10 @@ set bgn_output_delay_min 0
 # lane (or comes straight out of one), so the lane side keeps only
 # bgn_register_ps and the other side gets the rest of the cycle. The lane run
 # checks that every registered port is one.
-set bgn_register_ps 300
+# In layout the lane's share also holds the insertion delay of its own clock
+# tree, while the far side is timed on an ideal clock, so it is 600 ps and not
+# one flip-flop delay.
+set bgn_register_ps 600
 set bgn_lane_ports {
   bgn_cnu_lane     cnu_flush      split
   bgn_cnu_lane     cnu_in_valid   split
