@@ -633,7 +633,7 @@ Lint and elab each check a module once at the parameters it has in bgn_top. Ever
 Mutants
 -------
 
-``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's test there. Rows that name the same test target share one copy, so that the model of a target is Verilated and compiled once for all of its rows. In that copy ``dv/mutants/schemata.py`` puts the fault of each row into its own copy of the module that holds the line (``bgn_reg__M17``), renames the unchanged module (``bgn_reg__base``) and adds a selector module under the original name. The selector holds every copy and takes its outputs from the copy that the plusarg ``+bgn_mutant=<row>`` names, or from the base when the plusarg names none of them. It drives every input of the copies that it does not select to zero, so that they sit in reset with no clock and their checkers stay quiet. Each bind of the module is repeated for every copy, so that the selected copy carries its own bound checker, and the signals that a checker or the testbench reads through the hierarchy are taken from the selected copy.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the row's test there. The rows of the top-level and scheduler testbenches (``MUTANT_SHARED``, by default ``test-top-named`` and ``test-sch``) share one copy per test target, so that the model is Verilated and compiled once for all of its rows. The rows of the small unit testbenches take a copy each, because a unit testbench with every fault of its rows took longer to build than their own copies from the ccache. In that copy ``dv/mutants/schemata.py`` puts the fault of each row into its own copy of the module that holds the line (``bgn_reg__M17``), renames the unchanged module (``bgn_reg__base``) and adds a selector module under the original name. The selector holds every copy and takes its outputs from the copy that the plusarg ``+bgn_mutant=<row>`` names, or from the base when the plusarg names none of them. It drives every input of the copies that it does not select to zero, so that they sit in reset with no clock and their checkers stay quiet. Each bind of the module is repeated for every copy, so that the selected copy carries its own bound checker, and the signals that a checker or the testbench reads through the hierarchy are taken from the selected copy.
 
 A group's model is built once (``make model-<target>``). Each distinct test of the group then runs with no fault selected and must pass, and every row runs its test with its own plusarg. A run takes hard links of the built copy, so that runs side by side keep their logs apart and nothing is rebuilt. A group whose copy does not build falls back to one copy per row, each with its own build, as every row ran before. The groups and then the runs go in parallel (``MUTANT_JOBS``, half the cores by default). The reference model library is copied from the main build rather than rebuilt, and so are the lane libraries with their stubs. A copy rebuilds a lane library only when one of its rows touches the lane sources.
 
