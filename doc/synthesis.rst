@@ -215,32 +215,33 @@ bgn_pwr           036906c  routed  425     34.2     8.7   +831.9    +8.2     +1,
 bgn_sch_v2c_lane  3184959  routed  15,282  1,850.0  53.3  +29.2     +52.8    +156.9    +16.4    +595.2       0
 ================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
 
-Neither unit has a macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 6 to 10. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs.
+Neither unit has a macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 5 to 18. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs. The variable-node lane was terminated before its routing step wrote that figure, so its entry is the largest resident size seen with ps.
 
-================  =========  ===========  ===========
-unit              NUM_CORES  wall time    peak memory
-================  =========  ===========  ===========
-bgn_pwr           2          5 min 45 s   1.2 GB
-bgn_sch_v2c_lane  4          1 h 7 min    5.3 GB
-================  =========  ===========  ===========
+================  =========  =========================  ===================
+unit              NUM_CORES  wall time                  peak memory
+================  =========  =========================  ===================
+bgn_pwr           2          5 min 45 s                 1.2 GB
+bgn_sch_v2c_lane  4          1 h 7 min                  5.2 GB
+bgn_sch_vnu_lane  4          terminated at 2 h 24 min   at least 10.8 GB
+================  =========  =========================  ===================
 
 bgn_pwr is routed, DRC clean and has no negative slack at either corner (make pnr UNIT=bgn_pwr). Its enable paths now end at the clock gates inside the unit, and the gates' enable checks are part of the setup figures. An earlier run with the gates in place but without the clock-output entries of syn/port_budgets.tcl showed -94.5 ps, which was the clock edge at the gated clock outputs timed as data against the 1,250 ps output delay. Before the gates moved, the unit failed by 234.9 ps on its port-to-port enable paths.
 
-bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners (make pnr UNIT=bgn_sch_v2c_lane). Detailed routing took 50 minutes of the run and set its peak memory. The worst setup path at the slow corner is a registered ``lane_msg`` output, whose flip-flop and output buffer take 270.8 ps of the lane's 300 ps share, 137.0 ps of it clock latency.
+bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners (make pnr UNIT=bgn_sch_v2c_lane). Detailed routing took 50 minutes of the run and set its peak memory. The worst setup path at the slow corner is a registered ``lane_msg`` output, whose flip-flop and output buffer take 270.8 ps of the 300 ps that the lane side of a registered port had on that commit, 137.0 ps of it clock latency.
 
 The paths from ``lane_post`` into the ``diff_s1`` registers, which failed before, have +128.1 ps at the slow corner (report_checks from ``lane_post`` on the routed result). The previous run, on commit ae5c878 with an even split of ``lane_post``, missed setup on them by 5.5 ps. They run through the symbol compare, the first-match select and the cost subtraction. The hold repair puts buffers on ``lane_post`` (about 200 ps in that run and 125 ps in this one), because the same input also feeds ``sym_s1`` directly and has a minimum input delay of 0 ps. The rest run of make synth-top shows 896.2 ps of slack on the driving side of that port (bgn_sch, in sta_budgets.txt), so the driver's share was cut from 1,250 ps to 1,050 ps, which gives the lane 200 ps more. The shortest hold margin of the lane is still from ``lane_post`` into ``sym_s1``, +16.4 ps at the fast corner.
 
-bgn_sch_vnu_lane was started with make pnr UNIT=bgn_sch_vnu_lane on commit 3184959, with 300 ps on the lane side of a registered port, and was still in detailed routing when this note was written (see below). The flow's metrics after global routing give 35,309 cells at 55.0% utilization and a worst setup slack of -62.1 ps at the slow corner (hold +23.9 ps). Timed again on that result with the global-routing parasitics, 380 endpoints fail. 377 of them are registered output ports (``lane_post``, ``lane_c2v_word``, ``lane_floor``, ``lane_dec``), each a flip-flop behind up to 229 ps of the lane's clock tree, with about 110 ps from clock to output and an output buffer. The other three are ``dec_cost_s1[15]`` from ``lane_c2v`` at -8.3 ps. With 600 ps on the lane side, the registered outputs have +237.9 ps on the same result, and the three ``lane_c2v`` paths are unchanged.
+bgn_sch_vnu_lane was started with make pnr UNIT=bgn_sch_vnu_lane on commit 3184959, with 300 ps on the lane side of a registered port, and did not finish (see below). The flow's metrics after global routing give 35,309 cells at 55.0% utilization and a worst setup slack of -62.1 ps at the slow corner (hold +23.9 ps). Timed again with OpenROAD on the flow's global-routing result and its parasitics, 380 endpoints fail. 377 of them are registered output ports (``lane_post``, ``lane_c2v_word``, ``lane_floor``, ``lane_dec``), each a flip-flop behind up to 229 ps of the lane's clock tree, with about 110 ps from clock to output and an output buffer. The other three are ``dec_cost_s1[15]`` from ``lane_c2v`` at -8.3 ps. With 600 ps on the lane side, the registered outputs have +237.9 ps on the same result, and the three ``lane_c2v`` paths are unchanged.
 
-The hold repair pads the lane inputs heavily. Every input has a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the detailed routing of the variable-node lane started with 22,053 violations, against 7,885 in the v2c lane. A minimum input delay that stands for the far side's own clock insertion delay would remove most of these buffers. It is a change of the constraints and has not been made.
+The hold repair pads the lane inputs heavily. Every input has a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the first pass of detailed routing left 22,053 violations in the variable-node lane, against 7,885 in the v2c lane. A minimum input delay that stands for the far side's own clock insertion delay should remove most of these buffers. That is a change of the constraints and has not been made.
 
 Units not taken through the flow
 --------------------------------
 
 Layouts ran one at a time, because a 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB:
 
-* bgn_sch_vnu_lane (28,613 cells in synthesis) was started after the v2c lane and had not finished its detailed routing after about three hours, about 25 minutes of which it was stopped by other work. Its peak memory was 11.2 GB by then, more than twice that of the v2c lane.
-* bgn_reg (about 23,000 cells and 15 macros) was not started, because the variable-node lane held the layout cores until the end. Its first detailed routing in an earlier attempt was killed by the kernel when the machine ran out of memory.
+* bgn_sch_vnu_lane (28,613 cells in synthesis) was started after the v2c lane and was terminated from outside the run in its third pass of detailed routing, 2 h 24 min after its start, with 12,030 routing violations left. For about 25 minutes of that time its processes had been held stopped. Detailed routing alone had run for 1 h 55 min, and its resident memory had reached 10.8 GB, about twice the peak of the v2c lane. make pnr-report fails on this unit because it has no corner report.
+* bgn_reg (about 23,000 cells and 15 macros) was not started, because layouts run one at a time and the variable-node lane held the layout cores until too late to start another. Its first detailed routing in an earlier attempt was killed by the kernel when the machine ran out of memory.
 * bgn_cnu_lane (about 216,000 cells), bgn_cmd (125,000 to 200,000 cells), bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells) are meant to stop after placement with ``PNR_TARGET=place_repair_timing``. None was run.
 * bgn_cnu (sixteen CNU lanes, about 3.5 million cells) and bgn_sch with its lanes (over a million cells and 659 macros) are beyond a flat layout on this machine. Neither has a parameter that reduces the lane count, and the lanes have no abstract that the flow could place as a hard macro, so neither was run.
 

@@ -151,7 +151,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
-- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). With an even split of that port it had missed setup by 5.5 ps from `lane_post` into `diff_s1`. bgn_sch_vnu_lane was still in detailed routing after about three hours (make pnr UNIT=bgn_sch_vnu_lane, with 300 ps on the lane side of a registered port). After global routing it missed setup at the slow corner by 62.1 ps on 377 registered output ports, whose clock insertion delay inside the lane does not fit that share, and by 8.3 ps on three paths from `lane_c2v`. The lane side of a registered port has 600 ps since, and no lane has been laid out with it. The minimum input delay of 0 ps is met against the lane's propagated clock, so the hold repair pads every input by about the clock insertion delay at the fast corner (1,475 hold buffers in the v2c lane, 4,493 in the variable-node lane, 834 ps of them on the failing `lane_c2v` path). bgn_reg, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run on this release, because layouts run one at a time and the variable-node lane held the layout cores, so placement of the large units is not shown. An earlier detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
+- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). With an even split of that port it had missed setup by 5.5 ps from `lane_post` into `diff_s1`. bgn_sch_vnu_lane was terminated in detailed routing after 2 h 24 min and has no final figures (make pnr UNIT=bgn_sch_vnu_lane, with 300 ps on the lane side of a registered port). After global routing it missed setup at the slow corner by 62.1 ps on 377 registered output ports, whose clock insertion delay inside the lane does not fit that share, and by 8.3 ps on three paths from `lane_c2v`. The lane side of a registered port has 600 ps since, and no lane has been laid out with it. The minimum input delay of 0 ps is met against the lane's propagated clock, so the hold repair pads every input by about the clock insertion delay at the fast corner (1,475 hold buffers in the v2c lane, 4,493 in the variable-node lane, 834 ps of them on the failing `lane_c2v` path). bgn_reg, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run on this release, because layouts run one at a time and the variable-node lane held the layout cores until too late to start another, so placement of the large units is not shown. An earlier detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run, because its Icarus build was stopped twice for memory and a third time after 23 minutes at 3.4 GB. bgn_dma and bgn_cmd pass only with models of the responses they take from other units (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run, and no top-level test has passed on a netlist. make gate-top-mixed builds the test with chosen units as netlists but has not completed a run.
 - bgn_dma takes every AXI B beat as the response to its oldest burst without checking that a burst is outstanding, so a response with no request (which a compliant slave never sends) corrupts its completion state with the unwritten entry of the burst FIFO.
 - make coverage is outside CI and takes longer than CI allows: 65 minutes on six shared cores with two jobs at a time (models 20 minutes, tests 44 minutes), with the lane libraries and small unit models already built, and about 85 minutes expected from an empty build folder. Every unit meets 90% of its reachable lines and branch points, and 120 of 132 cover bins are hit. Reachable lines and bins without a test remain: a full-parity code with loop shift d = 0, a soft frame failing while its syndrome answer is pending, a soft job killed while it waits for an output slot, an encode job timed out before its reads, soft frames stopped while they load, DMA errors on soft and fallback writes, and a duplicate header in the cycle its tag completes (see the test plan, Code coverage). Two bins can never be hit (B backpressure, W data before its address), and whether an encode job or a loaded frame can be stopped with path parser is not settled. That run was made before the cover closure tests of the test plan joined make test. Those tests aim at the holes above, and on the plain build their logs with those of test-top, test-top-encode and five soft and power tests hit 130 of the 132 bins, but make coverage has not been repeated with them.
