@@ -75,33 +75,22 @@ run_test() {
 }
 
 # ONE COPY PER ROW
-# Rows whose group copy does not build are run this way, each with its own build.
+# Rows outside the shared targets, and those of a group copy that does not build, each take a
+# copy and a build of their own.
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 new=$5 test=$6 old=$7
-  local dir=$work/runs/$id target=${6%% *} at=$4 start=$SECONDS failure
+  local dir=$work/runs/$id target=${6%% *} at start=$SECONDS failure
   copy_tree "$dir"
 
   # LOCATE THE LINE
-  # A line moved by later edits is followed only when its text occurs exactly once.
-  # A line that was only indented anew (moved into a generate block) is followed by
-  # its text without the leading blanks, and the fault takes the new indentation.
-  if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
-    local hits
-    hits=$(grep -nxF -- "$old" "$file" | cut -d: -f1)
-    if [ -z "$hits" ]; then
-      hits=$(awk -v text="$old" 'BEGIN { sub(/^[ \t]+/, "", text) } { sub(/^[ \t]+/, "") } $0 == text { print NR }' "$file")
-      if [ -n "$hits" ] && [ "$(wc -l <<<"$hits")" -eq 1 ]; then
-        local indent
-        indent=$(sed -n "${hits}p" "$file" | sed 's/[^ \t].*//')
-        new="$indent$(sed 's/^[ \t]*//' <<<"$new")"
-      fi
-    fi
-    if [ -z "$hits" ] || [ "$(wc -l <<<"$hits")" -ne 1 ]; then
-      echo "$id $unit: line gone ($file:$line)" > "$dir.verdict"; return
-    fi
-    at=$hits
+  # A line moved by later edits is followed only when its text occurs exactly once. A line that
+  # was only indented anew (moved into a generate block) is followed by its text without the
+  # leading blanks, and the fault takes the new indentation (schemata.py, as for the group copies).
+  printf '%s\t%s\t%s\t%s\t\t\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" > "$dir.row"
+  at=$(python3 dv/mutants/schemata.py --plain "$dir" "$dir.row" | awk -v id="$id" '$1 == id && $2 == "applied" { print $3 }')
+  if [ -z "$at" ]; then
+    echo "$id $unit: line gone ($file:$line)" > "$dir.verdict"; return
   fi
-  awk -v n="$at" -v text="$new" 'BEGIN { gsub(/\\\\/, "\\", text) } NR == n { print text; next } { print }' "$file" > "$dir/$file"
   local where=""
   [ "$at" = "$line" ] || where=" (line moved to $at)"
 

@@ -98,11 +98,12 @@ def preamble(body):
     return out
 
 
-def mirrors(tree, body, ports):
+def sources(tree):
+    return sorted(list(tree.glob("rtl/**/*.sv")) + list(tree.glob("rtl/**/*.v")) + list(tree.glob("dv/**/*.sv")))
+
+
+def mirrors(body, ports, referenced):
     """Module-level signals that a checker or testbench reads through the hierarchy or by a public pragma."""
-    referenced = set()
-    for path in list(tree.glob("rtl/**/*.sv")) + list(tree.glob("rtl/**/*.v")) + list(tree.glob("dv/**/*.sv")):
-        referenced.update(HIERARCHICAL.findall(path.read_text()))
     port_names = {port for _direction, _width, port in ports}
     found = []
     for text in body:
@@ -175,7 +176,7 @@ def selector(name, header, params, ports, plain, extra, mirrored, ids):
 
 def repeat_binds(tree, name, copies):
     pattern = re.compile(rf"^(\s*)bind\s+{name}\b", re.M)
-    for path in sorted(list(tree.glob("rtl/**/*.sv")) + list(tree.glob("rtl/**/*.v")) + list(tree.glob("dv/**/*.sv"))):
+    for path in sources(tree):
         text = path.read_text()
         if not pattern.search(text):
             continue
@@ -198,12 +199,15 @@ def repeat_binds(tree, name, copies):
         path.write_text("".join(pieces))
 
 
-# usage: schemata.py TREE ROW_FILE, with table rows in ROW_FILE. Prints "<id> applied <line>" or
-# "<id> gone" for each row, and fails on a module it cannot parse.
+# usage: schemata.py [--plain] TREE ROW_FILE, with table rows in ROW_FILE. Prints "<id> applied
+# <line>" or "<id> gone" for each row, and fails on a module it cannot parse. With --plain each
+# row's line is replaced where it stands, for a copy of the tree that holds one row only.
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: schemata.py TREE ROW_FILE")
-    tree, rows = Path(sys.argv[1]), Path(sys.argv[2])
+    plain_rows = sys.argv[1:2] == ["--plain"]
+    arguments = sys.argv[2:] if plain_rows else sys.argv[1:]
+    if len(arguments) != 2:
+        sys.exit("usage: schemata.py [--plain] TREE ROW_FILE")
+    tree, rows = Path(arguments[0]), Path(arguments[1])
     by_module = {}
     for row in rows.read_text().splitlines():
         mutant, _unit, file, number, _kind, _op, old, new = row.split("\t")[:8]
@@ -214,20 +218,27 @@ def main():
             print(f"{mutant} gone")
             continue
         index, text = found
+        print(f"{mutant} applied {index + 1}")
+        if plain_rows:
+            lines[index] = text
+            path.write_text("\n".join(lines))
+            continue
         name, _start, _end = module_span(lines, index)
         by_module.setdefault((file, name), []).append((mutant, index, text))
-        print(f"{mutant} applied {index + 1}")
 
     files = [file for file, _name in by_module]
     if len(files) != len(set(files)):
         raise ValueError("rows in two modules of one file")
+    referenced = set()
+    for path in sources(tree):
+        referenced.update(HIERARCHICAL.findall(path.read_text()))
     for (file, name), mutants in by_module.items():
         path = tree / file
         lines = path.read_text().split("\n")
         _name, start, end = module_span(lines, mutants[0][1])
         header_end, params, ports, plain = parse_header(lines, start, end)
         body = lines[start : end + 1]
-        mirrored = mirrors(tree, body, ports)
+        mirrored = mirrors(body, ports, referenced)
         base = [body[0].replace(f"module {name}", f"module {name}__base", 1)] + body[1:]
         copies = []
         for mutant, index, text in mutants:
