@@ -12,9 +12,17 @@ set bgn_input_delay_max  $bgn_drive_ps
 set bgn_output_delay_max $bgn_receive_ps
 
 # MINIMUM DELAYS
-# Hold is checked as if the far side launched or captured right at the clock edge
-set bgn_input_delay_min  0
-set bgn_output_delay_min 0
+# The hold budget splits like the setup shares. A driving side promises that its output
+# changes no earlier than bgn_hold_ps after the ideal clock edge, its own clock insertion
+# delay and clock-to-output included, so its outputs get a minimum output delay of
+# -bgn_hold_ps and the hold repair pads a driver whose clock tree is shallower. A
+# receiving side counts on that promise with a minimum input delay of bgn_hold_ps, and
+# pads an input only as far as its own clock insertion delay exceeds it. With 0 ps on
+# both sides, every input of a laid-out unit was padded to the unit's whole fast-corner
+# insertion delay (see the synthesis note, Layout).
+set bgn_hold_ps 100
+set bgn_input_delay_min  $bgn_hold_ps
+set bgn_output_delay_min [expr {-$bgn_hold_ps}]
 
 # LANE PORT GROUPS
 # Every lane port other than clk and rst_n is listed with its group. A split port

@@ -68,6 +68,7 @@ PNR_UTIL_bgn_sch = 35
 PNR_UTIL_bgn_hdd = 40
 PNR_UTIL_bgn_dma = 40
 PNR_UTIL_bgn_cnu_lane = 45
+PNR_UTIL_bgn_sch_vnu_lane = 40
 export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),50)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
