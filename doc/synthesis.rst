@@ -191,10 +191,12 @@ Constraints
 syn/pnr/constraint.sdc reads the port budgets of syn/port_budgets.tcl and applies:
 
 * a 2,500 ps clock on ``clk``, ideal until CTS and propagated after it,
-* on every input, ``rst_n`` included, a maximum delay of the driving side's share (1,250 ps) and a minimum delay of 0 ps,
-* on every output, a maximum delay of the receiving side's share (1,250 ps) and a minimum delay of 0 ps,
+* on every input, ``rst_n`` included, a maximum delay of the driving side's share (1,250 ps) and a minimum delay of 100 ps,
+* on every output, a maximum delay of the receiving side's share (1,250 ps) and a minimum delay of -100 ps,
 * on a lane's ports, the maximum delays of their port groups in syn/port_budgets.tcl instead, as in the whole-instance synthesis,
 * no delay on the four gated clocks that bgn_pwr hands to bgn_top (``pwr_hdd_clk``, ``pwr_out_clk``, ``pwr_soft_clk``, ``pwr_enc_clk``), which are listed as clock outputs in syn/port_budgets.tcl. They belong to the clock network like ``clk``, and an output delay would time the clock edge as data.
+
+The 100 ps of the minimum delays is the hold budget of a port (bgn_hold_ps). The driving side must not change an output earlier than 100 ps after the ideal clock edge, its own clock insertion delay and clock-to-output included, and the receiving side counts on that. One balanced clock tree feeds both sides in the instance, so a unit with a deeper tree than the budget pads its inputs only by the difference, and a unit with a shallower one pads its outputs. The first layouts took 0 ps on both sides, and the hold repair then padded every input to the lane's whole fast-corner insertion delay (see Layout results).
 
 The units receive the reset already synchronized in bgn_top, so ``rst_n`` is an ordinary budgeted input here. It is buffered by the placement repair, and the recovery and removal checks of every asynchronous set and reset pin are part of the setup and hold figures. The SDC has no timing exception.
 
