@@ -75,3 +75,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
 export NUM_CORES ?= $(shell nproc)
+
+# GLOBAL ROUTING
+# bgn_reg's incremental route after the timing repair overflowed one gcell by one track at
+# the platform's 25% adjustment, so it takes 20%
+PNR_LAYER_ADJUSTMENT_bgn_reg = 0.20
+export BGN_LAYER_ADJUSTMENT = $(or $(PNR_LAYER_ADJUSTMENT_$(UNIT)),0.25)
+export FASTROUTE_TCL        = $(BGN_ROOT)/syn/pnr/fastroute.tcl
