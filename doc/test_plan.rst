@@ -564,7 +564,7 @@ Random inputs break most unit contracts (a header may be followed by any beat, a
 
 A framing flag (``cmd_col_first``, ``cmd_col_last``, and the first and last flags of the check-node ports) is checked only while its valid is high, because every consumer samples it only then. ``cmd_col_first`` and ``cmd_col_last`` come from gearbox flops without reset and are unknown in reset while ``cmd_col_valid`` is low.
 
-The cells are the platform's models everywhere but in bgn_sch. Its Icarus build with those models passed 3 GB and was killed when the machine ran out of memory, so its run reads the cells as Yosys imports them from the Liberty files (as the top-level test does). Their flip-flops take an unknown reset as inactive, which does not matter here because ``rst_n`` is known from the first reset on. The build with the imported cells also reached 2.2 GB in its first 90 seconds and was stopped for the same reason, because most of that memory holds the 400,000 instances themselves. A later attempt with memory to spare held 3.4 GB for 23 minutes (19 minutes of processor time) without finishing the Icarus build and was stopped.
+The cells are the platform's models everywhere but in bgn_sch. Its Icarus build with those models passed 3 GB and was killed when the machine ran out of memory, so its run reads the cells as Yosys imports them from the Liberty files (as the top-level test does). Their flip-flops take an unknown reset as inactive, which does not matter here because ``rst_n`` is known from the first reset on. The build with the imported cells also reached 2.2 GB in its first 90 seconds and was stopped for the same reason, because most of that memory holds the 400,000 instances themselves. A later attempt with memory to spare held 3.4 GB for 23 minutes (19 minutes of processor time) without finishing the Icarus build and was stopped. The run with the imported cells was then left to finish. It took 1,605 s after a 746 s synthesis, with a peak of 4.2 GB, on two cores shared with a layout (make gate-sch).
 
 The top-level test on the netlist is ``make gate-top``. It builds the top-level testbench under Verilator on the rest run of ``make synth-top`` (``$(BUILD)/synth-top-rest/netlist.v``, the units as hierarchy), with the lanes as their Verilated RTL libraries, the cells as Yosys imports them from the Liberty files and the same macro models, and runs ``correctable`` (seed_light_errors), eight hard jobs that decode on the fast path and complete, each checked against the model by the scoreboard. The soft and power groups read wires of the RTL and are not built into this model. ``make gate-top-mixed`` builds the same test on bgn_top from its RTL with the units of GATE_MIXED_UNITS as their own netlists.
 
@@ -584,7 +584,7 @@ bgn_llr           205,040     1             636 s           pass
 bgn_hdd           329,434     7             918 s           pass
 bgn_cmd           124,786     21            144 s           pass, no frame reached the column stream
 bgn_dma           518,964     17            631 s           pass with the AXI slave model (200 cycles, no write burst issued, 5.1 GB)
-bgn_sch           395,678     13            not run         the Icarus build did not finish (see above)
+bgn_sch           395,678     13            1,605 s         pass (165 cycles, no soft job started, 4.2 GB)
 bgn_cnu_lane      215,729     3             135 s           pass (200 cycles)
 bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cycle before the latency
 bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
