@@ -176,6 +176,11 @@ void AxiDram::sample(const Vbgn_top& top) {
     if (resp.resp) env_.cover("write_error_response");
     env_.sb.on_b(resp.address, resp.beats, resp.resp);
   }
+  if (stray_b_shown_ && top.m_axi_bready) {
+    stray_b_ = false;
+    ++stray_b_taken;
+    if (env_.sb.active_count()) ++stray_taken_busy;
+  }
 
   // Read address
   if (top.m_axi_arvalid && ar_ready_) {
@@ -205,6 +210,12 @@ void AxiDram::sample(const Vbgn_top& top) {
     r_valid_ = false;
     if (++burst.sent == burst.beats) r_queue_.pop_front();
   }
+  if (stray_r_valid_ && top.m_axi_rready) {
+    stray_r_valid_ = false;
+    --stray_r_beats_;
+    ++stray_r_taken;
+    if (env_.sb.active_count()) ++stray_taken_busy;
+  }
 
   aw_hold_ = top.m_axi_awvalid && !aw_ready_;
   aw_snap_ = {top.m_axi_awaddr, static_cast<int>(top.m_axi_awlen)};
@@ -216,23 +227,51 @@ void AxiDram::sample(const Vbgn_top& top) {
   w_snap_.last = top.m_axi_wlast;
 }
 
+// A stray response starts only when the slave holds no burst of its direction. The address
+// channel of that direction is then held off until the stray is taken, so the stray can never
+// be mistaken for the response to a burst issued after it.
+void AxiDram::start_stray() {
+  if (!config.stray_permille || env_.in_reset() || env_.edges_since_release() < 2) return;
+  if (!stray_b_ && !b_valid_ && b_queue_.empty() && aw_open_.empty() && w_early_.empty() &&
+      env_.uniform(0, 999) < config.stray_permille) {
+    stray_b_ = true;
+    stray_b_resp_ = env_.chance(0.25) ? env_.uniform(2, 3) : 0;
+  }
+  if (!stray_r_beats_ && !r_valid_ && r_queue_.empty() && env_.uniform(0, 999) < config.stray_permille) {
+    stray_r_beats_ = env_.uniform(1, 4);
+    stray_r_resp_ = env_.chance(0.25) ? env_.uniform(2, 3) : 0;
+  }
+}
+
 void AxiDram::drive(Vbgn_top& top) {
   const uint64_t now = env_.cycle();
-  aw_ready_ = env_.chance(config.aw_ready);
-  w_ready_ = env_.chance(config.w_ready);
-  ar_ready_ = env_.chance(config.ar_ready);
+  start_stray();
+  aw_ready_ = !stray_b_ && env_.chance(config.aw_ready);
+  w_ready_ = !stray_b_ && env_.chance(config.w_ready);
+  ar_ready_ = !stray_r_beats_ && env_.chance(config.ar_ready);
   top.m_axi_awready = aw_ready_;
   top.m_axi_wready = w_ready_;
   top.m_axi_arready = ar_ready_;
 
   if (!b_valid_ && !b_queue_.empty() && b_queue_.front().due <= now) b_valid_ = true;
-  top.m_axi_bvalid = b_valid_;
-  top.m_axi_bid = b_valid_ ? kAxiWriteId : (env_.rng() & 15);
-  top.m_axi_bresp = b_valid_ ? b_queue_.front().resp : (env_.rng() & 3);
+  stray_b_shown_ = stray_b_ && !b_valid_;
+  top.m_axi_bvalid = b_valid_ || stray_b_shown_;
+  top.m_axi_bid = (b_valid_ || stray_b_shown_) ? kAxiWriteId : (env_.rng() & 15);
+  top.m_axi_bresp = b_valid_ ? b_queue_.front().resp : stray_b_shown_ ? stray_b_resp_ : (env_.rng() & 3);
 
   if (!r_valid_ && !r_queue_.empty() && r_queue_.front().due <= now && !env_.chance(config.r_gap)) r_valid_ = true;
-  top.m_axi_rvalid = r_valid_;
-  if (r_valid_) {
+  if (stray_r_beats_ && !r_valid_ && !stray_r_valid_) {
+    stray_r_valid_ = true;
+    for (auto& word : stray_r_data_) word = static_cast<uint32_t>(env_.rng());
+  }
+  stray_r_shown_ = stray_r_valid_;
+  top.m_axi_rvalid = r_valid_ || stray_r_valid_;
+  if (stray_r_valid_) {
+    load_wide(top.m_axi_rdata, stray_r_data_.data(), 8);
+    top.m_axi_rid = kAxiReadId;
+    top.m_axi_rresp = stray_r_resp_;
+    top.m_axi_rlast = stray_r_beats_ == 1;
+  } else if (r_valid_) {
     const ReadBurst& burst = r_queue_.front();
     const uint64_t base = burst.address + 32ull * burst.sent;
     for (int i = 0; i < 8; ++i) {
@@ -260,6 +299,9 @@ void AxiDram::reset() {
   b_valid_ = r_valid_ = false;
   aw_hold_ = ar_hold_ = w_hold_ = false;
   last_b_due_ = last_r_due_ = 0;
+  stray_b_ = stray_r_valid_ = false;
+  stray_b_shown_ = stray_r_shown_ = false;
+  stray_r_beats_ = 0;
 }
 
 // APB4 MASTER

@@ -56,6 +56,7 @@ struct AxiConfig {
   int b_latency_max = 0;   // cycles after the last W beat
   int r_latency_max = 0;   // cycles after AR before the first beat
   double r_gap = 0.0;      // chance of an idle cycle between R beats
+  int stray_permille = 0;  // chance per cycle of a B or R beat with no burst outstanding
 };
 
 class AxiDram {
@@ -79,10 +80,16 @@ class AxiDram {
   int writes_outstanding() const { return static_cast<int>(aw_open_.size() + b_queue_.size()); }
   int reads_outstanding() const { return static_cast<int>(r_queue_.size()); }
   bool quiet() const { return aw_open_.empty() && b_queue_.empty() && r_queue_.empty() && w_early_.empty(); }
+  bool stray_pending() const { return stray_b_ || stray_r_beats_; }
+  bool stray_b_shown() const { return stray_b_shown_; }  // driven on the pins this cycle
+  bool stray_r_shown() const { return stray_r_shown_; }
   uint64_t write_bursts = 0;
   uint64_t read_bursts = 0;
   uint64_t bytes_written = 0;
   int max_writes_outstanding = 0;
+  uint64_t stray_b_taken = 0;
+  uint64_t stray_r_taken = 0;
+  uint64_t stray_taken_busy = 0;  // of those, taken while a job was active
 
  private:
   struct WriteBurst {
@@ -135,6 +142,17 @@ class AxiDram {
   bool aw_ready_ = false, w_ready_ = false, ar_ready_ = false;
   bool b_valid_ = false, r_valid_ = false;
   bool r_gap_ = false;
+
+  // STRAY RESPONSES
+  void start_stray();
+  bool stray_b_ = false;
+  int stray_b_resp_ = 0;
+  int stray_r_beats_ = 0;
+  int stray_r_resp_ = 0;
+  bool stray_r_valid_ = false;
+  Word256 stray_r_data_{};
+  bool stray_b_shown_ = false;
+  bool stray_r_shown_ = false;
 };
 
 // APB4 MASTER

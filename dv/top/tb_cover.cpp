@@ -136,10 +136,10 @@ void Coverage::sample(const Vbgn_top& top) {
   if (top.m_axi_rvalid && !top.m_axi_rready) hit("backpressure.r");
   if (top.s_apb_psel && top.s_apb_penable && !top.s_apb_pready) hit("backpressure.apb");
 
-  // DRAM error responses
-  if (top.m_axi_bvalid && top.m_axi_bready && top.m_axi_bresp >= 2)
+  // DRAM error responses, not counting stray beats
+  if (top.m_axi_bvalid && top.m_axi_bready && top.m_axi_bresp >= 2 && !env_.dram.stray_b_shown())
     hit(top.m_axi_bresp == 2 ? "dram_error.write.slverr" : "dram_error.write.decerr");
-  if (top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rresp >= 2)
+  if (top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rresp >= 2 && !env_.dram.stray_r_shown())
     hit(top.m_axi_rresp == 2 ? "dram_error.read.slverr" : "dram_error.read.decerr");
 
   // Token grant timing. A grant at the earliest edge the arbiter can answer is seen one cycle

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstring>
 
 namespace tb {
 
@@ -31,6 +32,9 @@ Env::Env(const std::string& test, const std::string& seed_name, int argc, char**
       test_(test) {
   rng.seed(seed_of(seed_name));
   context->commandArgs(argc, argv);
+  const std::string stray = context->commandArgsPlusMatch("axi_stray=");
+  if (!stray.empty()) dram.config.stray_permille = std::stoi(stray.substr(std::strlen("+axi_stray=")));
+  if (dram.config.stray_permille < 0 || dram.config.stray_permille > 1000) fail("+axi_stray must be 0 to 1000");
   context->fatalOnError(false);
   context->randSeed(static_cast<int>(seed_of(seed_name) & 0x7FFFFFFF));
   top.reset(new Vbgn_top(context.get(), "top"));
