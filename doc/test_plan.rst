@@ -15,7 +15,7 @@ Bus models
 model                         behaviour and checks
 ============================  ===============================================================================
 flash sequencer               Builds command frames from jobs (header fields per the interface specification, planes LSB first, 128 bits a beat). Full rate or with random gaps. Channel errors at a raw bit error rate or at exact bit positions, erased pages, malformed frames, random values in the ignored header bits.
-DRAM buffer                   AXI4 slave over a sparse byte memory. Random AWREADY, WREADY and ARREADY, B and R latency up to a few hundred cycles, SLVERR or DECERR on a chosen burst. Accepts W data ahead of its address. Checks IDs, INCR, 32-byte size, at most 16 beats, no 512-byte crossing, WLAST position, stable payload while waiting, and at most 16 bursts outstanding per direction.
+DRAM buffer                   AXI4 slave over a sparse byte memory. Random AWREADY, WREADY and ARREADY, B and R latency up to a few hundred cycles, SLVERR or DECERR on a chosen burst. Accepts W data ahead of its address. Checks IDs, INCR, 32-byte size, at most 16 beats, no 512-byte crossing, WLAST position, stable payload while waiting, and at most 16 bursts outstanding per direction. With the plusarg ``+axi_stray=<per mille>`` (0 by default) it also sends stray responses, which no compliant slave sends: a B beat while it holds no write burst and one to four R beats while it holds no read burst, a quarter of them SLVERR or DECERR. AWREADY and WREADY (ARREADY for R) stay low until the stray is taken, so that it cannot pass for the response of a later burst.
 APB master                    APB4 transfers with random idle cycles between them. Checks PSLVERR against the expected outcome and PREADY wait states (at most 512 for a code load).
 completion sink               Random or stalled TREADY. Checks that TVALID and TDATA hold while waiting.
 encoder sink                  Random TREADY. Collects frames, checks the TUSER tag is constant within a frame and compares the bitstream with the model's encoder.
@@ -83,10 +83,16 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - power
      - the power tests below: the idle drop of every clock enable, every enable off while stopped, and SOFT_CYCLES at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, with the same figure at the full command rate
      - built
+   * - ``make test-top-stress``
+     - stress
+     - the stress tests below: an abort storm from both sources against the exact ABORT_IGN count, and stray AXI responses in mixed traffic
+     - built, both tests fail on the current RTL (known issues)
 
 The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
 
 Every group above is in ``make test``. The long random seeds named in ``TOP_REGRESS`` run only in ``make regress`` (see CI and regression below).
+
+The test:seed entries of ``TOP_KNOWN`` in ``dv/top/top.mk`` are known failures. A failure of one is printed as ``KNOWN ISSUE`` and does not fail its target, and a pass does fail it, so that the entry is removed together with its fix. The list holds abort_storm and stray_axi_responses (see Stress tests).
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -146,6 +152,23 @@ random_soft_reset      seed_soft_reset_rain            the same with a reset eve
 The early-stop case was found with the model: default code, sector from ``std::mt19937_64`` with the stored seed (one byte per draw), the stored bit positions of the hard plane flipped, soft planes zero and the reset die table. The test recomputes it with the model and fails when the model no longer stops at layer 0 with a later change. The throughput seed of ``perf-soft`` is ``seed_soft_stream`` (16 codewords, the first 4 not counted).
 
 Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` and ``seed_abort_rain`` (300 frames each) and ``seed_reset_storm`` and ``seed_reset_drizzle`` (200 frames each with a reset every 15). The throughput seed is ``seed_full_stream`` (40 codewords, the first 8 not counted).
+
+Stress tests
+~~~~~~~~~~~~
+
+These tests load one resource past what the other tests reach and check the exact outcome. They are in ``dv/top/tb_stress.cpp`` and run in the stress group (``make test-top-stress``). Both fail on the current RTL and are listed in ``TOP_KNOWN``.
+
+====================  ==================  ===========================================================================================
+test                  seed                checks
+====================  ==================  ===========================================================================================
+abort_storm           seed_abort_storm    abort headers for idle tags on every cycle the command port takes one, and APB aborts of idle tags back to back (no idle cycle, 30% with random bits above the tag field), in runs of 900, 300 and 100 headers. Between the runs, four three-column Z = 32 jobs each followed at once by an abort header, two default-code jobs aborted over APB while they load, and two decodable jobs that no abort targets. Every aborted job must complete ABORTED and the others OK_FAST. The test fails unless the testbench's own backlog of ignored aborts beyond one a cycle passes 200, and then requires ABORT_IGN to equal exactly the number of aborts that reached an idle tag, and IRQ_STATUS.ABORT to be set
+stray_axi_responses   seed_stray_beats    40 jobs on the default code and a six-column Z = 64 code (hard jobs with light errors, hard jobs that fall back, soft jobs on a graded table, encode jobs), every port with random backpressure and latency, and an idle stretch of 200 to 600 cycles after every eighth job. The DRAM model sends stray B and R beats at 20 per mille (``+axi_stray`` sets another rate). Every completion is checked against the model like in every other test, and at the end IRQ_STATUS must read zero, STATUS must show no active tag and 8 free pages, and the statistics must match. The test fails unless at least 20 stray B beats and 20 stray R beats were taken, 10 of them while a job was active
+====================  ==================  ===========================================================================================
+
+On the current RTL both fail (``make test-top-stress``, where ``TOP_KNOWN`` reports them as known issues):
+
+- abort_storm sends 1,944 abort headers and 948 APB aborts in 2,844 cycles. 2,886 of them reach an idle tag, 647 cycles carry two, and the testbench's backlog beyond one a cycle peaks at 487. ABORT_IGN reads 2,423 where 2,886 is expected. Every aborted job completes ABORTED and the two others OK_FAST. The run takes 4,663 cycles.
+- stray_axi_responses stops at cycle 646, while the codes are loaded and before the first job, when the first stray B beat is taken and the bound assertion a_b_issued of bgn_dma fails. Its checks after that point, including the counts of stray beats that it requires, have not run on any RTL.
 
 Cover closure tests
 ~~~~~~~~~~~~~~~~~~~
@@ -483,7 +506,7 @@ These branch points are reachable from the ports and no CI test reaches them yet
 file                           lines                                       reason and stimulus
 =============================  ==========================================  =====================================================================================
 rtl/sch/bgn_sch_ctl.v          222                                         branch point: the drain state entered while the decision writer (bgn_sch_slot) still holds a write. A kill empties its queue at once, and after a normal end the 16 flush cycles outlasted its backlog in every run, so whether this can happen is not settled
-rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle, for example abort headers for idle tags back to back on the command port while APB aborts of idle tags run without wait states
+rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle. abort_storm drives this case (a backlog of up to 487), but it is a known failure and make coverage has not run with it
 rtl/dma/bgn_dma.v              366                                         branch point: a result at the end of its CRC pass that cannot move on, because the two-entry write queue is full (two fast results waiting for AWREADY or WREADY while a soft result ends its CRC pass) or because a fallback hand-over meets a fast write completion in the same cycle. completion_races holds AWREADY low behind one fast job and does not reach it
 =============================  ==========================================  =====================================================================================
 

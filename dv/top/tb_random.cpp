@@ -247,6 +247,7 @@ static std::vector<TestInfo> build() {
   register_soft(tests);
   register_power(tests);
   register_closure(tests);
+  register_stress(tests);
   return tests;
 }
 

@@ -70,6 +70,7 @@ void Scoreboard::on_header(int id, uint64_t cycle) {
 
   if (job.op == 4) {
     job.state = Job::kCommand;
+    job.accept_cycle = cycle;
     on_abort(job.tag);
     return;
   }

@@ -8,7 +8,7 @@ namespace tb {
 
 struct TestInfo {
   const char* name;
-  const char* group;  // directed, random, perf, soft
+  const char* group;  // directed, random, perf, soft, encode, perf_soft, power, stress
   std::vector<const char*> seeds;
   std::function<void(Env&)> run;
 };
@@ -19,6 +19,7 @@ void register_random(std::vector<TestInfo>& tests);
 void register_soft(std::vector<TestInfo>& tests);
 void register_power(std::vector<TestInfo>& tests);
 void register_closure(std::vector<TestInfo>& tests);
+void register_stress(std::vector<TestInfo>& tests);
 
 // SHARED STIMULUS
 void setup_default(Env& env, bool early_stop_disable);

@@ -30,6 +30,12 @@ TOP_REGRESS  ?= random_traffic:seed_mixed_codes random_traffic:seed_tag_churn ra
 TOP_LENGTH   ?= 35
 TOP_SHORT    := random_traffic:seed_busy_ports random_reset:seed_reset_storm random_soft:seed_soft_mix
 
+# KNOWN ISSUES
+# These test:seed entries fail on the current RTL for the reasons given in the README (Known
+# issues). Their failure is printed and does not fail the target. A pass fails it instead, so
+# that an entry leaves the list together with its fix.
+TOP_KNOWN    ?= abort_storm:seed_abort_storm stray_axi_responses:seed_stray_beats
+
 # Runs every test:seed pair that the command $(1) prints, one process each, TOP_PAR at a time,
 # with the plusargs $(3), and fails on any failure or on an empty list.
 TOP_PAR      ?= 4
@@ -44,7 +50,13 @@ define top_run
 	  test=$${entry%%:*}; seed=$${entry#*:}; log=$(BUILD)/$(2)/$$test.$$seed; \
 	  grep -E '^(PASS|FAIL|\[)' $$log.log | grep -v '^\[.*Verilator' ; \
 	  rc=$$(cat $$log.rc 2>/dev/null || echo missing); \
-	  if [ "$$rc" != 0 ]; then fail=1; grep -q '^FAIL' $$log.log || { echo "FAIL $$test $$seed: exit $$rc"; tail -n 15 $$log.log; }; fi; \
+	  known=0; case " $(TOP_KNOWN) " in *" $$entry "*) known=1;; esac; \
+	  if [ "$$rc" != 0 ]; then \
+	    grep -q '^FAIL' $$log.log || { echo "FAIL $$test $$seed: exit $$rc"; tail -n 15 $$log.log; }; \
+	    if [ $$known -eq 1 ]; then echo "KNOWN ISSUE $$test $$seed: fails as listed in TOP_KNOWN"; else fail=1; fi; \
+	  elif [ $$known -eq 1 ]; then \
+	    fail=1; echo "$$test $$seed passes but is listed in TOP_KNOWN: take it off the list with its fix"; \
+	  fi; \
 	done; \
 	[ $$fail -eq 0 ] || { echo "$(2): failures, logs in $(BUILD)/$(2)"; exit 1; }
 endef
@@ -53,9 +65,12 @@ endef
 top_skip = awk -v skip="$(TOP_REGRESS)" 'BEGIN { n = split(skip, entry, " "); for (i = 1; i <= n; i++) out[entry[i]] = 1 } !($$0 in out)'
 top_group = $(call top_run,$(TOP_SIM) +list=$(1) | $(top_skip),$(2),+length=$(TOP_LENGTH))
 
-.PHONY: test-top test-top-random test-top-soft test-top-encode perf-fast perf-soft perf-power
+.PHONY: test-top test-top-random test-top-soft test-top-encode test-top-stress perf-fast perf-soft perf-power
 test-top: $(TOP_SIM)
 	$(call top_group,directed,test-top)
+
+test-top-stress: $(TOP_SIM)
+	$(call top_group,stress,test-top-stress)
 
 test-top-random: $(TOP_SIM)
 	$(call top_group,random,test-top-random)
@@ -78,7 +93,8 @@ perf-soft: $(TOP_SIM)
 # The top model is the longest build of make test, so its targets come first. The groups that
 # hold the two longest runs of make test (random_soft and random_traffic) lead, so that neither
 # starts late and runs on alone at the end.
-TEST_TARGETS := test-top-soft test-top-random perf-soft perf-power test-top perf-fast test-top-encode $(TEST_TARGETS)
+TEST_TARGETS := test-top-soft test-top-random perf-soft perf-power test-top test-top-stress perf-fast test-top-encode \
+                $(TEST_TARGETS)
 
 # REGRESSION
 # Fails on an entry that no group lists

@@ -26,7 +26,7 @@ $(TOP_SIM): $(LANE_LIBS) $(TOP_LANE_LIST)
 # make test-top-named TOP_TESTS=registers,abort_stages runs those tests with every seed they list.
 # A name that no group lists fails the run.
 TOP_TESTS  ?=
-TOP_GROUPS := directed random perf encode soft perf_soft power
+TOP_GROUPS := directed random perf encode soft perf_soft power stress
 comma      := ,
 
 .PHONY: test-top-named
