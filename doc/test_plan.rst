@@ -168,7 +168,7 @@ stray_axi_responses   seed_stray_beats    40 jobs on the default code and a six-
 On the current RTL both fail (``make test-top-stress``, where ``TOP_KNOWN`` reports them as known issues):
 
 - abort_storm sends 1,944 abort headers and 948 APB aborts in 2,844 cycles. 2,886 of them reach an idle tag, 647 cycles carry two, and the testbench's backlog beyond one a cycle peaks at 487. ABORT_IGN reads 2,423 where 2,886 is expected. Every aborted job completes ABORTED and the two others OK_FAST. The run takes 4,663 cycles.
-- stray_axi_responses stops at cycle 646, while the codes are loaded and before the first job, when the first stray B beat is taken and the bound assertion a_b_issued of bgn_dma fails. Its checks after that point, including the counts of stray beats that it requires, have not run on any RTL.
+- stray_axi_responses stops at cycle 646, while the codes are loaded and before the first job, when the first stray B beat is taken and the bound assertion a_b_issued of bgn_dma fails. In one run with the stray B beats left out by a temporary edit of the DRAM model, it stopped at cycle 753 on the assertion a_r_expected of the read engine's checker (``bgn_dma_rd_chk``), at a stray R beat. Its checks after that point, including the counts of stray beats that it requires, have not run on any RTL.
 
 Cover closure tests
 ~~~~~~~~~~~~~~~~~~~
