@@ -13,6 +13,10 @@ $(BUILD)/model/obj/%.o: $(MODEL_DIR)/%.cpp
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS_MODEL) $(MODEL_INC) -MMD -MP -c $< -o $@
 
+# The sum-product convolution has an AVX-512 kernel that must round like the portable one, so
+# its multiplies and adds are never fused into FMA instructions.
+$(BUILD)/model/obj/spa.o: CXXFLAGS_MODEL += -ffp-contract=off
+
 $(MODEL_LIB): $(MODEL_OBJS)
 	@mkdir -p $(@D)
 	rm -f $@
