@@ -29,9 +29,13 @@ variable                default                    meaning
 ``WIDTH_CURVE_FRAMES``  5,000                      frames per point of the increment curves (fixed)
 ``WIDTH_POINTS``        (section defaults)         Eb/N0 points of ``inc``, ``logspa``, ``probspa``, sigmas of ``nand``
 ``WIDTH_THREADS``       every core                 decoding threads
+``WIDTH_STORE``         ``build/ems/``             file of finished points, none when empty
+                        ``widths_points.tsv``
 ======================  =========================  ===========================================================
 
 A point stops at the first frame count that holds ``WIDTH_ERRORS`` frame errors and at least ``WIDTH_FRAMES`` frames, or at ``WIDTH_MAX_FRAMES``. Frame i at a point draws its data and noise from its own generator, seeded with the channel's named seed (``kSeedAwgn``, ``kSeedBsc`` or ``kSeedNand``) XOR (i + 1) times 0x9E3779B97F4A7C15 XOR the point times 100,000, rounded. The threads decode frames in any order, and the count is then fixed from the results in frame order, so a row is the same on any number of threads (checked with one and two threads on the hard section). The AWGN frames are those of ``make fer``, so the 4-bit curve below repeats its bit-exact counts at 4.60 and 4.65 dB exactly. Each section writes ``build/ems/widths_<section>[_<points>].txt``.
+
+Every point is appended to ``WIDTH_STORE`` as soon as it finishes, with its decoder, setting, Eb/N0 (or sigma or magnitude), frame budget and a fingerprint of what the tool is built from: its own source, the model sources whose objects it links, every header they include, the model makefile and the compiler. A rerun with the same fingerprint prints a stored point exactly as it was printed when it was decoded and decodes only the points it does not find, so a stopped run is continued by giving the same command again. A point that was cut short is not stored and runs again whole. Any change to those sources gives a new fingerprint, and the points of the old one are then ignored.
 
 The whole study at these counts needs about 125,000 thread-seconds on the shared machine, about 17 hours on two cores, estimated from the runs below and single-frame timings. About two thirds of it is the log-domain SPA at 4.6 dB, where most settings run the full 5,000 frames at about 6 iterations of 0.4 thread-seconds each. We therefore ran the parts in this order, each with ``WIDTH_THREADS=2`` on two cores that other jobs also used. Times in parentheses are estimates for the parts that were not run.
 

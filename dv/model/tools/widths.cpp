@@ -1,4 +1,4 @@
-// Usage: widths section [min_frames] [threads] [min_errors] [max_frames] [curve_frames] [point...]
+// Usage: widths [--store file] section [min_frames] [threads] [min_errors] [max_frames] [curve_frames] [point...]
 // Points replace the defaults of the inc, sum-product and nand sections.
 #include <algorithm>
 #include <atomic>
@@ -6,8 +6,11 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
+#include <fstream>
 #include <functional>
 #include <mutex>
+#include <sstream>
 #include <string>
 #include <thread>
 #include <vector>
@@ -17,6 +20,11 @@
 #include "ems_float.h"
 #include "job.h"
 #include "spa.h"
+
+// The build sets the fingerprint of the sources the tool is made from (see the EMS makefile)
+#ifndef WIDTHS_FINGERPRINT
+#error "build widths with make, which sets WIDTHS_FINGERPRINT"
+#endif
 
 using namespace bgn;
 
@@ -49,6 +57,101 @@ struct Budget {
 };
 
 int threads_used = 2;
+
+// STORED POINTS
+// Every finished point is appended to the store as one tab-separated line, keyed by the
+// fingerprint, the decoder, the setting, the point and the budget. A rerun with the same
+// fingerprint takes a stored point instead of decoding it again. A line cut short by a killed
+// run does not parse and is skipped, so that point is run again whole.
+struct Store {
+  std::string path;
+  std::string fingerprint = WIDTHS_FINGERPRINT;
+  std::vector<std::pair<Budget, Row>> points;
+  int read_back = 0;
+  int computed = 0;
+  bool cut_last_line = false;  // the next append starts a new line
+
+  static bool whole_int(const std::string& text, long& value) {
+    char* end = nullptr;
+    value = std::strtol(text.c_str(), &end, 10);
+    return !text.empty() && *end == '\0';
+  }
+  static bool whole_double(const std::string& text, double& value) {
+    char* end = nullptr;
+    value = std::strtod(text.c_str(), &end);
+    return !text.empty() && *end == '\0';
+  }
+
+  void load() {
+    if (path.empty()) return;
+    std::ifstream file(path);
+    std::string line;
+    int number = 0;
+    while (std::getline(file, line)) {
+      ++number;
+      cut_last_line = file.eof();
+      if (line.empty() || line[0] == '#') continue;
+      std::vector<std::string> fields;
+      std::stringstream split(line);
+      for (std::string field; std::getline(split, field, '\t');) fields.push_back(field);
+      if (fields.size() != 12 || fields[0].size() != fingerprint.size()) {
+        std::fprintf(stderr, "widths: %s line %d does not parse, skipped\n", path.c_str(), number);
+        continue;
+      }
+      if (fields[0] != fingerprint) continue;
+      Budget budget;
+      Row row;
+      long min_frames, min_errors, max_frames, frames, frame_errors, iterations;
+      const bool parsed = whole_double(fields[3], row.point) && whole_int(fields[4], min_frames) &&
+                          whole_int(fields[5], min_errors) && whole_int(fields[6], max_frames) &&
+                          whole_int(fields[7], frames) && whole_int(fields[8], frame_errors) &&
+                          whole_int(fields[9], row.symbol_errors) && whole_int(fields[10], iterations) &&
+                          whole_double(fields[11], row.seconds) && frames > 0;
+      if (!parsed) {
+        std::fprintf(stderr, "widths: %s line %d does not parse, skipped\n", path.c_str(), number);
+        continue;
+      }
+      row.decoder = fields[1];
+      row.setting = fields[2];
+      budget.min_frames = static_cast<int>(min_frames);
+      budget.min_errors = static_cast<int>(min_errors);
+      budget.max_frames = static_cast<int>(max_frames);
+      row.frames = static_cast<int>(frames);
+      row.frame_errors = static_cast<int>(frame_errors);
+      row.iterations = iterations;
+      points.emplace_back(budget, row);
+    }
+  }
+
+  const Row* find(const std::string& decoder, const std::string& setting, double point, const Budget& budget) const {
+    for (const auto& [stored_budget, row] : points)
+      if (row.decoder == decoder && row.setting == setting && row.point == point &&
+          stored_budget.min_frames == budget.min_frames && stored_budget.min_errors == budget.min_errors &&
+          stored_budget.max_frames == budget.max_frames)
+        return &row;
+    return nullptr;
+  }
+
+  // One short write in append mode, so a kill leaves at most a cut last line
+  void append(const Row& row, const Budget& budget) {
+    if (path.empty()) return;
+    char line[512];
+    const int length = std::snprintf(line, sizeof(line), "%s%s\t%s\t%s\t%.17g\t%d\t%d\t%d\t%d\t%d\t%ld\t%ld\t%.17g\n",
+                                     cut_last_line ? "\n" : "", fingerprint.c_str(), row.decoder.c_str(), row.setting.c_str(), row.point,
+                                     budget.min_frames, budget.min_errors, budget.max_frames, row.frames,
+                                     row.frame_errors, row.symbol_errors, row.iterations, row.seconds);
+    FILE* file = std::fopen(path.c_str(), "a");
+    if (!file || length <= 0 || length >= static_cast<int>(sizeof(line)) ||
+        std::fwrite(line, 1, length, file) != static_cast<size_t>(length) || std::fclose(file) != 0) {
+      std::fprintf(stderr, "widths: cannot append to %s\n", path.c_str());
+      std::exit(1);
+    }
+    cut_last_line = false;
+    points.emplace_back(budget, row);
+  }
+};
+
+Store store;
 
 // FRAMES
 // Frame i of a point has its own generator, seeded from the channel's named seed, the point and
@@ -85,6 +188,10 @@ Outcome score(const std::vector<uint8_t>& word, const EmsResult& result) {
 // and frames decoded past it are dropped, so a row does not depend on the thread count.
 Row run(const std::string& decoder, const std::string& setting, double point, const Budget& budget,
         const std::function<Outcome(int)>& decode_frame) {
+  if (const Row* stored = store.find(decoder, setting, point, budget)) {
+    ++store.read_back;
+    return *stored;
+  }
   const auto start = std::chrono::steady_clock::now();
   const int limit = std::max(budget.min_frames, budget.max_frames);
   std::vector<Outcome> outcomes(limit);
@@ -128,6 +235,8 @@ Row run(const std::string& decoder, const std::string& setting, double point, co
     row.iterations += outcomes[index].iterations;
   }
   row.seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  ++store.computed;
+  store.append(row, budget);
   return row;
 }
 
@@ -223,6 +332,11 @@ bool crossing(const std::vector<Row>& rows, double target, double& where) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  if (argc > 2 && std::strcmp(argv[1], "--store") == 0) {
+    store.path = argv[2];
+    argv += 2;
+    argc -= 2;
+  }
   const std::string section = argc > 1 ? argv[1] : "";
   Budget budget;
   if (argc > 2) budget.min_frames = std::atoi(argv[2]);
@@ -236,10 +350,11 @@ int main(int argc, char** argv) {
                      section == "ems" || section == "hard" || section == "nand";
   if (!known || budget.min_frames <= 0 || threads_used <= 0 || budget.min_errors < 0 || curve_frames <= 0) {
     std::fprintf(stderr,
-                 "usage: widths inc|logspa|probspa|spa|ems|hard|nand [min_frames] [threads] [min_errors] "
-                 "[max_frames] [curve_frames] [point...]\n");
+                 "usage: widths [--store file] inc|logspa|probspa|spa|ems|hard|nand [min_frames] [threads] "
+                 "[min_errors] [max_frames] [curve_frames] [point...]\n");
     return 2;
   }
+  store.load();
   const Code& code = default_code();
   const int symbols = code.n();
   std::vector<Row> rows;
@@ -249,6 +364,8 @@ int main(int argc, char** argv) {
   };
   std::printf("section %s, %d threads, at least %d frames, then up to %d frame errors or %d frames\n", section.c_str(),
               threads_used, budget.min_frames, budget.min_errors, budget.max_frames);
+  std::printf("model fingerprint %s, points stored in %s\n", store.fingerprint.c_str(),
+              store.path.empty() ? "no file" : store.path.c_str());
   const auto start = std::chrono::steady_clock::now();
 
   // C2V INCREMENT CURVES
@@ -462,7 +579,8 @@ int main(int argc, char** argv) {
   }
 
   for (const char* decoder : {"inc", "log-SPA", "prob-SPA", "EMS", "hard", "nand"}) print_table(rows, decoder, symbols);
-  std::printf("\nsection %s took %.0f s wall on %d threads\n", section.c_str(),
-              std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count(), threads_used);
+  std::printf("\nsection %s took %.0f s wall on %d threads, %d points decoded and %d read back\n", section.c_str(),
+              std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count(), threads_used,
+              store.computed, store.read_back);
   return 0;
 }

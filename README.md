@@ -68,7 +68,7 @@ Outside CI:
 |---|---|
 | `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk), the three random seeds that CI runs at 35% of their frames again at full length, and the scheduler's random traffic (test-sch-long); run time not measured |
 | `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line and branch coverage per unit and the cover bins (see the test plan); 40 minutes on two cores (`taskset -c 2,3`) with an empty `build/cov` |
-| `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note); the increment curves took 76 minutes with `make widths WIDTH_SECTIONS=inc WIDTH_THREADS=2`, and the whole study is estimated at about 17 hours on two cores |
+| `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note). Each finished point is stored in `build/ems/widths_points.tsv` with a fingerprint of the tool's sources, so a stopped run continues where it stopped when it is given again, and a changed model starts afresh; the increment curves took 76 minutes with `make widths WIDTH_SECTIONS=inc WIDTH_THREADS=2`, and the whole study is estimated at about 17 hours on two cores |
 | `make fer` | error-rate curves of the bit-exact and float EMS on AWGN and the NAND read model (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
