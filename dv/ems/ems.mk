@@ -25,7 +25,8 @@ $(EMS_TOOL_DIR)/%: dv/model/tools/%.cpp $(MODEL_LIB)
 $(EMS_TOOL_DIR)/widths: dv/model/tools/widths.cpp $(MODEL_LIB) $(MODEL_DIR)/model.mk
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS_MODEL) $(MODEL_INC) -pthread -DWIDTHS_FINGERPRINT=\"probe\" $< $(MODEL_LIB) \
-	  -Wl,-t,-t -o $@ > $@.link
+	  -Wl,-t,-t -o $@.probe > $@.link
+	rm -f $@.probe
 	set -eo pipefail; \
 	members=$$(sed -n 's|^($(MODEL_LIB))\(.*\)\.o$$|$(MODEL_DIR)/\1.cpp|p' $@.link); \
 	test -n "$$members"; \
