@@ -599,7 +599,7 @@ The units were synthesized for these runs with ``make synth-<unit>`` on the curr
 ================  ==========  ============  ==============  ====================================================
 unit              cells       checked       run time        result
 ================  ==========  ============  ==============  ====================================================
-bgn_pwr           135         9             2 s             pass
+bgn_pwr           142         9             1 s             pass
 bgn_reg           22,158      7             67 s            pass
 bgn_syn           129,961     2             245 s           pass
 bgn_enc           262,692     6             270 s           pass
@@ -613,7 +613,7 @@ bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cy
 bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
 ================  ==========  ============  ==============  ====================================================
 
-The check was shown to fail on two faults made by hand: bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
+The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` is high, where each shows the enable that its gate latched. While ``clk`` is low a gated clock is low whatever its enable. The check was shown to fail on three faults made by hand: with the enable pin of the fast path's clock gate tied to X, bgn_pwr reports ``pwr_hdd_clk`` unknown from cycle 7 (322 unknown samples), bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
 
 ``make gate-top`` has not run. The netlist of a ``make synth-top-rest`` run on this release holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share.
 

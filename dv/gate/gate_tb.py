@@ -52,6 +52,21 @@ def random_value(width):
     return "{" + ", ".join(["$random(seed)"] * words) + "}"
 
 
+def write_check(w, task, entries, qualifiers):
+    w(f"  task {task};\n    begin\n")
+    for index, name, kind in entries:
+        condition = f"^{name} === 1'bx"
+        if kind in qualifiers:
+            condition = f"{qualifiers[kind]} === 1'b1 && {condition}"
+        w(f"      if ({condition}) begin\n")
+        w(f"        if (first_x[{index}] < 0) begin\n")
+        w(f"          first_x[{index}] = cycle;\n")
+        w(f'          $display("X {name} ({kind}) = %b at cycle %0d", {name}, cycle);\n')
+        w("        end\n        errors = errors + 1;\n      end\n")
+        w(f"      if (|{name} === 1'b1) active[{index}] = active[{index}] + 1;\n")
+    w("    end\n  endtask\n\n")
+
+
 def write_testbench(out, top, ports, checked, holds, flush, reset_cycles, protocol, qualifiers):
     inputs = [(name, width) for direction, name, width in ports if direction == "input"]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
@@ -107,21 +122,16 @@ def write_testbench(out, top, ports, checked, holds, flush, reset_cycles, protoc
     w(after_draw + "    end\n  endtask\n\n")
 
     # CHECK
-    w("  task check_outputs;\n    begin\n")
-    for index, (name, kind) in enumerate(checked):
-        condition = f"^{name} === 1'bx"
-        if kind in qualifiers:
-            condition = f"{qualifiers[kind]} === 1'b1 && {condition}"
-        w(f"      if ({condition}) begin\n")
-        w(f"        if (first_x[{index}] < 0) begin\n")
-        w(f"          first_x[{index}] = cycle;\n")
-        w(f'          $display("X {name} ({kind}) = %b at cycle %0d", {name}, cycle);\n')
-        w("        end\n        errors = errors + 1;\n      end\n")
-        w(f"      if (|{name} === 1'b1) active[{index}] = active[{index}] + 1;\n")
-    w("    end\n  endtask\n\n")
+    # A gated clock is low whatever its enable while the clock is low, so it is sampled in
+    # the high phase, where it shows the enable its gate latched
+    for task, phase in (("check_outputs", False), ("check_clocks", True)):
+        write_check(w, task, [(index, name, kind) for index, (name, kind) in enumerate(checked)
+                              if (kind == "clock") == phase], qualifiers)
 
     w("  always @(negedge clk) begin\n")
     w("    if (checking && cycle >= known_from) check_outputs;\n  end\n\n")
+    w("  always @(posedge clk) begin\n")
+    w("    #0.6;\n    if (checking && cycle >= known_from) check_clocks;\n  end\n\n")
     w("  always @(posedge clk) cycle <= cycle + 1;\n\n")
 
     # SEQUENCE
