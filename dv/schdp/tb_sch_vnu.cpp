@@ -1,7 +1,4 @@
 #include <cstdio>
-#include <cstdlib>
-#include <deque>
-#include <memory>
 #include <string>
 #include <vector>
 
@@ -14,7 +11,6 @@ using namespace schdp;
 namespace {
 
 constexpr int kLatency = 3;
-constexpr long kWatchdogCycles = 2000000;
 
 struct Expected {
   C2vWord word;
@@ -143,28 +139,20 @@ Slot make_slot(Stimulus& stim, Mix mix, long index) {
 }
 
 // HARNESS
-struct Harness {
-  static constexpr int latency = kLatency;
+struct Harness : SlotHarness<Harness, Vbgn_sch_vnu, Slot, kLatency> {
+  using SlotHarness::SlotHarness;
 
-  std::unique_ptr<VerilatedContext> context;
-  std::unique_ptr<Vbgn_sch_vnu> dut;
-  long cycle = 0;
-  long checked = 0;
-  int failures = 0;
-  std::string scenario;
-  uint32_t seed = 0;
-  std::deque<Slot> in_flight;
-
-  Harness(int argc, char** argv) : context(new VerilatedContext) {
-    context->commandArgs(argc, argv);
-    dut.reset(new Vbgn_sch_vnu(context.get()));
+  void drive(const Slot* slot) {
+    dut->vnu_in_valid = slot != nullptr;
+    if (!slot) return;
+    for (int lane = 0; lane < kLanes; ++lane) {
+      put_msg(dut->vnu_in_c2v.data(), lane * kMsgBits, slot->c2v[lane]);
+      put_msg(dut->vnu_in_v2c.data(), lane * kMsgBits, slot->v2c[lane]);
+    }
+    dut->vnu_in_coef = slot->coef;
   }
 
-  void fail(const std::string& detail) {
-    ++failures;
-    if (failures <= 20)
-      std::printf("FAIL %s seed 0x%08X cycle %ld: %s\n", scenario.c_str(), seed, cycle, detail.c_str());
-  }
+  bool output_valid() const { return dut->vnu_out_valid; }
 
   void compare_lane(const Slot& slot, int lane) {
     const Expected& want = slot.want[lane];
@@ -183,71 +171,7 @@ struct Harness {
          "\n  post seen     " + msg_text(post) + " floor " + std::to_string(floor) + " dec " + std::to_string(dec));
   }
 
-  void check_output() {
-    if (!dut->vnu_out_valid) {
-      if (!in_flight.empty() && cycle - in_flight.front().cycle >= kLatency) {
-        fail("slot " + std::to_string(in_flight.front().index) + " did not leave after " + std::to_string(kLatency) +
-             " cycles");
-        in_flight.pop_front();
-      }
-      return;
-    }
-    if (in_flight.empty()) {
-      fail("output valid with no slot in flight");
-      return;
-    }
-    const Slot slot = in_flight.front();
-    in_flight.pop_front();
-    if (cycle - slot.cycle != kLatency)
-      fail("slot " + std::to_string(slot.index) + " left after " + std::to_string(cycle - slot.cycle) + " cycles");
-    for (int lane = 0; lane < kLanes; ++lane) compare_lane(slot, lane);
-    ++checked;
-  }
-
-  void step(const Slot* slot) {
-    dut->clk = 0;
-    dut->vnu_in_valid = slot != nullptr;
-    if (slot) {
-      for (int lane = 0; lane < kLanes; ++lane) {
-        put_msg(dut->vnu_in_c2v.data(), lane * kMsgBits, slot->c2v[lane]);
-        put_msg(dut->vnu_in_v2c.data(), lane * kMsgBits, slot->v2c[lane]);
-      }
-      dut->vnu_in_coef = slot->coef;
-      in_flight.push_back(*slot);
-      in_flight.back().cycle = cycle;
-    }
-    dut->eval();
-    check_output();
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    if (++cycle > kWatchdogCycles) {
-      std::printf("FAIL watchdog at %ld cycles\n", cycle);
-      std::exit(1);
-    }
-  }
-
   Slot next_slot(Stimulus& stim, Mix mix, long index) const { return make_slot(stim, mix, index); }
-
-  void reset() {
-    dut->rst_n = 0;
-    dut->vnu_in_valid = 0;
-    for (int c = 0; c < 4; ++c) {
-      dut->clk = 0;
-      dut->eval();
-      dut->clk = 1;
-      dut->eval();
-      ++cycle;
-    }
-    dut->rst_n = 1;
-    in_flight.clear();
-  }
-
-  void drain() {
-    for (int c = 0; c < kLatency + 4; ++c) step(nullptr);
-    if (!in_flight.empty()) fail(std::to_string(in_flight.size()) + " slots never left");
-    in_flight.clear();
-  }
 };
 
 }  // namespace
@@ -261,12 +185,5 @@ int main(int argc, char** argv) {
   run_slots(harness, "equal", 0x5C2D0005, Mix::kEqual, 300, 5);
   run_slots(harness, "saturating", 0x5C2D0006, Mix::kSaturating, 500, 5);
   run_resets(harness, 0x5C2D0007, Mix::kRandom);
-  harness.dut->final();
-  if (harness.checked == 0) {
-    std::printf("FAIL no slot was checked\n");
-    return 1;
-  }
-  std::printf("test-sch-vnu: %s, %ld slots, %d failures\n", harness.failures ? "FAILED" : "passed", harness.checked,
-              harness.failures);
-  return harness.failures ? 1 : 0;
+  return harness.finish("test-sch-vnu");
 }

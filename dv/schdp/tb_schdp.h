@@ -3,6 +3,9 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
 #include <random>
 #include <string>
 #include <vector>
@@ -233,6 +236,109 @@ class Stimulus {
 
  private:
   std::mt19937 rng_;
+};
+
+// SLOT HARNESS
+// Clock, reset, watchdog and the in-order latency check of a unit that takes one slot a
+// cycle and returns it Latency cycles later. The test derives from it and gives
+// drive(slot or nullptr), output_valid() and compare_lane(slot, lane).
+template <typename Test, typename Model, typename Slot, int Latency>
+struct SlotHarness {
+  static constexpr int latency = Latency;
+  static constexpr long kWatchdogCycles = 2000000;
+
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Model> dut;
+  long cycle = 0;
+  long checked = 0;
+  int failures = 0;
+  std::string scenario;
+  uint32_t seed = 0;
+  std::deque<Slot> in_flight;
+
+  SlotHarness(int argc, char** argv) : context(new VerilatedContext) {
+    context->commandArgs(argc, argv);
+    dut.reset(new Model(context.get()));
+  }
+
+  void fail(const std::string& detail) {
+    ++failures;
+    if (failures <= 20)
+      std::printf("FAIL %s seed 0x%08X cycle %ld: %s\n", scenario.c_str(), seed, cycle, detail.c_str());
+  }
+
+  void check_output() {
+    if (!test().output_valid()) {
+      if (!in_flight.empty() && cycle - in_flight.front().cycle >= Latency) {
+        fail("slot " + std::to_string(in_flight.front().index) + " did not leave after " + std::to_string(Latency) +
+             " cycles");
+        in_flight.pop_front();
+      }
+      return;
+    }
+    if (in_flight.empty()) {
+      fail("output valid with no slot in flight");
+      return;
+    }
+    const Slot slot = in_flight.front();
+    in_flight.pop_front();
+    if (cycle - slot.cycle != Latency)
+      fail("slot " + std::to_string(slot.index) + " left after " + std::to_string(cycle - slot.cycle) + " cycles");
+    for (int lane = 0; lane < kLanes; ++lane) test().compare_lane(slot, lane);
+    ++checked;
+  }
+
+  void step(const Slot* slot) {
+    dut->clk = 0;
+    test().drive(slot);
+    if (slot) {
+      in_flight.push_back(*slot);
+      in_flight.back().cycle = cycle;
+    }
+    dut->eval();
+    check_output();
+    dut->clk = 1;
+    dut->eval();
+    context->timeInc(1);
+    if (++cycle > kWatchdogCycles) {
+      std::printf("FAIL watchdog at %ld cycles\n", cycle);
+      std::exit(1);
+    }
+  }
+
+  void reset() {
+    dut->rst_n = 0;
+    test().drive(nullptr);
+    for (int c = 0; c < 4; ++c) {
+      dut->clk = 0;
+      dut->eval();
+      dut->clk = 1;
+      dut->eval();
+      ++cycle;
+    }
+    dut->rst_n = 1;
+    in_flight.clear();
+  }
+
+  void drain() {
+    for (int c = 0; c < Latency + 4; ++c) step(nullptr);
+    if (!in_flight.empty()) fail(std::to_string(in_flight.size()) + " slots never left");
+    in_flight.clear();
+  }
+
+  // Summary line and exit code
+  int finish(const char* name) {
+    dut->final();
+    if (checked == 0) {
+      std::printf("FAIL no slot was checked\n");
+      return 1;
+    }
+    std::printf("%s: %s, %ld slots, %d failures\n", name, failures ? "FAILED" : "passed", checked, failures);
+    return failures ? 1 : 0;
+  }
+
+ private:
+  Test& test() { return static_cast<Test&>(*this); }
 };
 
 // SLOT RUNS
