@@ -60,7 +60,7 @@ make test-common runs one testbench (dv/common) over all primitives with the che
 Macro tiling test
 -----------------
 
-make test-ramtile builds bgn_ram_1p and bgn_ram_1r1w with BGN_RAM_MACROS defined, so that every array over 4,096 bits is tiled onto macros as in synthesis, and compares each wrapper with a plain array in C++. The macros are behavioural models in dv/ramtile, written from the pins and functions in the platform's library and LEF files:
+make test-ramtile builds bgn_ram_1p and bgn_ram_1r1w with BGN_RAM_MACROS defined, so that every array over 4,096 bits is tiled onto macros as in synthesis, and compares each wrapper with a plain array in C++. The macros are behavioural models in dv/ramtile, written from the pins and functions in the platform's library and LEF files, behind pin shells (dv/common/ram_macro_shells.v) that the gate-level checks share with their own models:
 
 * fakeram7 (one port): with ce_in high, an access reads or writes the word at addr_in. A read puts the word on rd_out at the clock edge. A write puts random data there, because the macro changes its read data on every access. rd_out holds while ce_in is low.
 * fakeregfile (two ports): wen_in writes the bits of wdata_in whose wmask_in bit is one, and ren_in puts the word at raddr_in on rdata_out. A read of the word written at the same edge returns the old word.

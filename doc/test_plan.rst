@@ -552,7 +552,7 @@ Gate-level checks
 
 The synthesized netlist must start from X in Icarus and leave reset with every control output known. ``make gate`` runs this check per unit and lane (``make gate-<unit>``) on the netlist of ``make synth-<unit>``, synthesizing it first when it is missing. A netlist that exists is taken as it is, so after an RTL change the unit is synthesized again before its check means anything.
 
-Each run simulates the netlist with the platform's own cell models (the ASAP7 Verilog with its primitive tables) and the RAM macro models of ``dv/gate/gate_macros.v``. Those follow the macro behaviour of the shared primitives note (section Macro tiling test), except that every word starts unknown, a write leaves the one-port read data unknown, and an unknown enable or address makes every word it could reach unknown. ``dv/gate/gate_tb.py`` writes the testbench from the ports of the netlist's top module:
+Each run simulates the netlist with the platform's own cell models (the ASAP7 Verilog with its primitive tables) and the RAM macro models of ``dv/gate/gate_macros.v`` behind the pin shells that the macro tiling test also uses (``dv/common/ram_macro_shells.v``). Those models follow the macro behaviour of the shared primitives note (section Macro tiling test), except that every word starts unknown, a write leaves the one-port read data unknown, and an unknown enable or address makes every word it could reach unknown. ``dv/gate/gate_tb.py`` writes the testbench from the ports of the netlist's top module:
 
 * every flop and RAM word starts at X, and so do all inputs and ``rst_n`` for three cycles,
 * ``rst_n`` is then low for five cycles with the inputs at zero, and rises just after a clock edge, as the synchronized reset of bgn_top does,

@@ -2,12 +2,14 @@
 # gate-<unit> simulates the netlist of make synth-<unit> in Icarus from X, through reset, its
 # release and random traffic, and fails when a control output of dv/gate/control_ports.txt is
 # unknown. A missing netlist is synthesized first. The cells are the platform's own Verilog models
-# and the RAM macros those of dv/gate/gate_macros.v.
+# and the RAM macros the shared pin shells over the models of dv/gate/gate_macros.v.
 IVERILOG   ?= iverilog
 VVP        ?= vvp
 GATE_SEED  ?= 1
 GATE_CELLS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GATE_PORTS := dv/gate/control_ports.txt
+GATE_MACROS := dv/common/ram_macro_shells.v dv/gate/gate_macros.v
+GATE_MACRO_DEFINES := -DBGN_FAKERAM_MODEL=gate_fakeram -DBGN_FAKEREGFILE_MODEL=gate_fakeregfile
 
 # Small units first
 GATE_UNITS := pwr sch_v2c_lane reg sch_vnu_lane cmd syn llr cnu enc hdd sch dma
@@ -45,8 +47,8 @@ gate-$(1): $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) $(GATE_PROTOCOL_$(1)
 	$(PYTHON) dv/gate/gate_tb.py --netlist $(BUILD)/synth-$(1)/netlist.v --top $$(SYN_TOP_$(1)) \
 	  --ports $(GATE_PORTS) $$(if $$(GATE_PROTOCOL_$(1)),--protocol $$(abspath $$(GATE_PROTOCOL_$(1)))) \
 	  > $$$$out/tb_gate.v || exit 1; \
-	$(IVERILOG) -g2005 -Irtl/include -o $$$$out/tb_gate.vvp $$$$out/tb_gate.v $(BUILD)/synth-$(1)/netlist.v $(GATE_EXTRA_$(1)) \
-	  dv/gate/gate_macros.v $$(or $$(GATE_CELLS_$(1)),$$(GATE_CELLS)) > $$$$out/build.log 2>&1 \
+	$(IVERILOG) -g2005 -Irtl/include $(GATE_MACRO_DEFINES) -o $$$$out/tb_gate.vvp $$$$out/tb_gate.v $(BUILD)/synth-$(1)/netlist.v \
+	  $(GATE_EXTRA_$(1)) $(GATE_MACROS) $$(or $$(GATE_CELLS_$(1)),$$(GATE_CELLS)) > $$$$out/build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $$$$out/build.log | tail -n 20; echo "gate-$(1): Icarus build failed"; exit 1; }; \
 	$(VVP) -n $$$$out/tb_gate.vvp +seed=$(GATE_SEED) +cycles=$$(or $$(GATE_CYCLES_$(1)),$$(GATE_CYCLES)) \
 	  > $$$$out/sim.log 2>&1; \
@@ -74,7 +76,7 @@ GATE_MIXED_UNITS ?= hdd
 GATE_TOP_SRCS    := $(filter-out dv/top/tb_power.cpp dv/top/tb_soft.cpp,$(sort $(wildcard dv/top/*.cpp))) \
                     dv/gate/tb_gate_groups.cpp
 GATE_TOP_LANES   := $(foreach lane,$(LANE_MODULES),$(BUILD)/lane-$(lane)/$(lane).sv)
-GATE_TOP_MODELS  := dv/gate/gate_icg.v dv/gate/gate_macros.v
+GATE_TOP_MODELS  := dv/gate/gate_icg.v $(GATE_MACROS)
 GATE_MIXED_RTL    = $(filter-out $(LANE_SRCS) $(foreach unit,$(GATE_MIXED_UNITS),rtl/$(unit)/%), \
                       $(call flist_files,rtl/bgn_top.f))
 GATE_MIXED_NETLISTS = $(foreach unit,$(GATE_MIXED_UNITS),$(BUILD)/synth-$(unit)/netlist.v)
@@ -94,7 +96,7 @@ $(BUILD)/gate-cells/cells.v: | $(BUILD)/synth-pwr/netlist.v
 define gate_top_build
 	@mkdir -p $(1)
 	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN --top-module bgn_top -Irtl/include \
-	  $(GATE_TOP_LANES) $(2) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) \
+	  $(GATE_TOP_LANES) $(2) $(BUILD)/gate-cells/cells.v $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
 	  $(abspath $(LANE_LIBS)) --Mdir $(1)/obj -o $(abspath $(1))/Vbgn_top \
 	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath dv/top)" -LDFLAGS "$(abspath $(MODEL_LIB))" \
 	  $(abspath $(GATE_TOP_SRCS)) > $(1)/build.log 2>&1 \

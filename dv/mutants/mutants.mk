@@ -11,14 +11,15 @@ SCH_MACRO_BIN   := $(SCH_MACRO_DIR)/Vtb_sch_top
 SCH_MACRO_LISTS := rtl/common/common.f rtl/sch/sch.f rtl/cnu/cnu.f rtl/llr/llr.f \
                    rtl/common/common_chk.f rtl/sch/sch_chk.f rtl/cnu/cnu_chk.f rtl/llr/llr_chk.f
 SCH_MACRO_TB    := dv/ramtile/ramtile_dpi_pkg.sv dv/ramtile/ramtile_fakeram.sv dv/ramtile/ramtile_fakeregfile.sv \
-                   dv/ramtile/ramtile_macros.v
+                   dv/common/ram_macro_shells.v
 SCH_MACRO_SRCS  := dv/sch/tb_sch_bench.cpp dv/sch/tb_sch_tests.cpp dv/sch/tb_sch_macro_hooks.cpp
 
 $(SCH_MACRO_BIN): $(SCH_MACRO_SRCS) dv/sch/tb_sch_bench.h dv/sch/tb_sch_top.v $(SCH_MACRO_TB) rtl/common/ram_macros.f \
                   $(call lane_libs,$(SCH_MACRO_LISTS)) $(LANE_DEPS) $(MODEL_LIB) \
                   $(wildcard rtl/sch/*.f rtl/sch/*.v rtl/sch/*.sv rtl/llr/*.f rtl/llr/*.v rtl/llr/*.sv rtl/common/*_macro.v)
 	@mkdir -p $(SCH_MACRO_DIR)
-	$(VERILATOR) $(VFLAGS) -DBGN_RAM_MACROS -Wno-UNUSEDSIGNAL --top-module tb_sch_top --Mdir $(SCH_MACRO_DIR)/obj \
+	$(VERILATOR) $(VFLAGS) -DBGN_RAM_MACROS $(RAMTILE_DEFINES) -Wno-UNUSEDSIGNAL --top-module tb_sch_top \
+	  --Mdir $(SCH_MACRO_DIR)/obj \
 	  -o $(abspath $(SCH_MACRO_BIN)) -f rtl/common/ram_macros.f $(SCH_MACRO_TB) \
 	  $(call lane_sources,$(SCH_MACRO_LISTS)) dv/sch/tb_sch_top.v \
 	  -CFLAGS "-I$(abspath $(MODEL_DIR))" -LDFLAGS "$(abspath $(MODEL_LIB))" \

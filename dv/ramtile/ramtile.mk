@@ -7,13 +7,16 @@ RAMTILE_SEED ?= 1
 RAMTILE_RTL  := rtl/common/bgn_ram_1p.v rtl/common/bgn_ram_1r1w.v rtl/common/bgn_ram_1p_chk.sv \
                 rtl/common/bgn_ram_1r1w_chk.sv
 RAMTILE_TB   := dv/ramtile/ramtile_dpi_pkg.sv dv/ramtile/ramtile_fakeram.sv dv/ramtile/ramtile_fakeregfile.sv \
-                dv/ramtile/ramtile_macros.v dv/ramtile/tb_ramtile.v
+                dv/common/ram_macro_shells.v dv/ramtile/tb_ramtile.v
+
+# The shared macro pin shells take these models
+RAMTILE_DEFINES := -DBGN_FAKERAM_MODEL=ramtile_fakeram -DBGN_FAKEREGFILE_MODEL=ramtile_fakeregfile
 
 # Each shape takes only the low address and data bits of the shared ports, so unused bits are not reported
 $(RAMTILE_BIN): $(RAMTILE_RTL) $(RAMTILE_TB) dv/ramtile/tb_ramtile.cpp rtl/common/ram_macros.f \
                 rtl/common/bgn_ram_1p_macro.v rtl/common/bgn_ram_1r1w_macro.v $(wildcard rtl/include/*.vh)
 	@mkdir -p $(RAMTILE_DIR)
-	$(VERILATOR) $(VFLAGS) -DBGN_RAM_MACROS -Wno-UNUSEDSIGNAL --top-module tb_ramtile -Mdir $(RAMTILE_DIR)/obj \
+	$(VERILATOR) $(VFLAGS) -DBGN_RAM_MACROS $(RAMTILE_DEFINES) -Wno-UNUSEDSIGNAL --top-module tb_ramtile -Mdir $(RAMTILE_DIR)/obj \
 	  -f rtl/common/ram_macros.f $(RAMTILE_RTL) $(RAMTILE_TB) dv/ramtile/tb_ramtile.cpp -o tb_ramtile \
 	  > $(RAMTILE_DIR)/build.log 2>&1 || { tail -40 $(RAMTILE_DIR)/build.log; exit 1; }
 
