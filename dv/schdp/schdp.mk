@@ -4,7 +4,7 @@ SCHDP_DIR    := $(BUILD)/schdp
 SCHDP_RTL    := rtl/sch/sch_dp.f rtl/sch/sch_dp_chk.f $(wildcard rtl/sch/bgn_sch_v2c*.v rtl/sch/bgn_sch_vnu*.v \
                 rtl/sch/bgn_sch_syn*.v rtl/sch/bgn_sch_v2c*.sv rtl/sch/bgn_sch_vnu*.sv rtl/sch/bgn_sch_syn*.sv \
                 rtl/common/*.v rtl/include/*.vh)
-SCHDP_TB_HDR := dv/schdp/tb_schdp.h dv/model/ems.h dv/model/gf64.h
+SCHDP_TB_HDR := dv/schdp/tb_schdp.h dv/common/tb_unit.h dv/model/ems.h dv/model/gf64.h
 
 # The v2c former and the variable-node update link the shared lane libraries
 SCHDP_LISTS     := rtl/common/common.f rtl/sch/sch_dp.f rtl/sch/sch_dp_chk.f
@@ -15,7 +15,7 @@ define SCHDP_BUILD
 	@mkdir -p $(SCHDP_DIR)/$(1)
 	$(VERILATOR) $(VFLAGS) --top-module $(1) --Mdir $(SCHDP_DIR)/$(1) -o V$(1) -GLANES=$(3) \
 	  $(4) $(abspath $(2)) \
-	  -CFLAGS "-I$(abspath dv/model) -DSCHDP_LANES=$(3)" -LDFLAGS $(abspath $(MODEL_LIB)) \
+	  -CFLAGS "-I$(abspath dv/model) -I$(abspath dv/common) -DSCHDP_LANES=$(3)" -LDFLAGS $(abspath $(MODEL_LIB)) \
 	  > $(SCHDP_DIR)/$(1)/build.log 2>&1 || { tail -40 $(SCHDP_DIR)/$(1)/build.log; exit 1; }
 endef
 

@@ -149,27 +149,13 @@ struct Harness {
     }
     dut->eval();
     check_output();
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    if (++cycle > kWatchdogCycles) {
-      std::printf("FAIL watchdog at %ld cycles\n", cycle);
-      std::exit(1);
-    }
+    clock_rise(*dut, *context, cycle, kWatchdogCycles);
   }
 
   void reset() {
-    dut->rst_n = 0;
     dut->ssyn_clear = 0;
     dut->ssyn_upd_valid = 0;
-    for (int c = 0; c < 4; ++c) {
-      dut->clk = 0;
-      dut->eval();
-      dut->clk = 1;
-      dut->eval();
-      ++cycle;
-    }
-    dut->rst_n = 1;
+    hold_reset(*dut, cycle);
     pending.clear();
   }
 

@@ -12,6 +12,7 @@
 
 #include "ems.h"
 #include "gf64.h"
+#include "tb_unit.h"
 #include "verilated.h"
 
 namespace schdp {
@@ -238,6 +239,21 @@ class Stimulus {
   std::mt19937 rng_;
 };
 
+// RESET
+// Four cycles with rst_n low. They count as cycles but do not advance the simulation time.
+template <typename Model>
+void hold_reset(Model& dut, long& cycle) {
+  dut.rst_n = 0;
+  for (int c = 0; c < 4; ++c) {
+    dut.clk = 0;
+    dut.eval();
+    dut.clk = 1;
+    dut.eval();
+    ++cycle;
+  }
+  dut.rst_n = 1;
+}
+
 // SLOT HARNESS
 // Clock, reset, watchdog and the in-order latency check of a unit that takes one slot a
 // cycle and returns it Latency cycles later. The test derives from it and gives
@@ -297,26 +313,12 @@ struct SlotHarness {
     }
     dut->eval();
     check_output();
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    if (++cycle > kWatchdogCycles) {
-      std::printf("FAIL watchdog at %ld cycles\n", cycle);
-      std::exit(1);
-    }
+    clock_rise(*dut, *context, cycle, kWatchdogCycles);
   }
 
   void reset() {
-    dut->rst_n = 0;
     test().drive(nullptr);
-    for (int c = 0; c < 4; ++c) {
-      dut->clk = 0;
-      dut->eval();
-      dut->clk = 1;
-      dut->eval();
-      ++cycle;
-    }
-    dut->rst_n = 1;
+    hold_reset(*dut, cycle);
     in_flight.clear();
   }
 
