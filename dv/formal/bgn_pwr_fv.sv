@@ -84,24 +84,13 @@ module bgn_pwr_fv (
   wire pwr_enc_en = u_pwr.pwr_enc_en;
 
   // RESET
-  reg fv_first_q = 1'b1;
-  reg fv_past_q;  // the previous cycle was out of reset
+  wire fv_past_q;  // the previous cycle was out of reset
 
-  always @(posedge clk) begin
-    fv_first_q <= 1'b0;
-  end
-
-  always @(*) begin
-    if (fv_first_q) assume (!rst_n);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fv_past_q <= 1'b0;
-    end else begin
-      fv_past_q <= 1'b1;
-    end
-  end
+  bgn_fv_reset u_fv_reset (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fv_past_q(fv_past_q)
+  );
 
   // PREVIOUS CYCLE
   // Kept through reset on purpose, as $past is in the bound checker

@@ -12,10 +12,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang bgn_clk_gate.v bgn_pwr.v bgn_pwr_fv.sv --top bgn_pwr_fv
+read_slang bgn_clk_gate.v bgn_pwr.v bgn_fv_reset.sv bgn_pwr_fv.sv --top bgn_pwr_fv
 prep -top bgn_pwr_fv
 
 [files]
 ../../rtl/common/bgn_clk_gate.v
 ../../rtl/pwr/bgn_pwr.v
+bgn_fv_reset.sv
 bgn_pwr_fv.sv
