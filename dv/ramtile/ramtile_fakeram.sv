@@ -21,24 +21,12 @@ module ramtile_fakeram #(
 
   // A write changes the read data too. It is scrambled here, so a wrapper
   // that keeps using the data of an earlier read fails.
-  function automatic [BITS-1:0] noise_word();
-    reg     [BITS+31:0] noise;
-    integer             chunk;
-    begin
-      noise = '0;
-      for (chunk = 0; chunk < BITS; chunk = chunk + 32) begin
-        noise = {noise[BITS-1:0], ramtile_noise()};
-      end
-      noise_word = noise[BITS-1:0];
-    end
-  endfunction
-
   always @(posedge clk) begin
     if (ce_in) begin
       ramtile_macro_access(macro_id, we_in ? 0 : 1, we_in ? 1 : 0);
       if (we_in) begin
         mem[addr_in] <= wd_in;
-        rd_out       <= noise_word();
+        rd_out       <= ramtile_noise_word#(BITS)::draw();
       end else begin
         rd_out <= mem[addr_in];
       end

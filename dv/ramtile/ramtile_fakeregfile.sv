@@ -28,18 +28,6 @@ module ramtile_fakeregfile #(
   reg strict_collision;
   initial strict_collision = $test$plusargs("ramtile_strict_collision") != 0;
 
-  function automatic [BITS-1:0] noise_word();
-    reg     [BITS+31:0] noise;
-    integer             chunk;
-    begin
-      noise = '0;
-      for (chunk = 0; chunk < BITS; chunk = chunk + 32) begin
-        noise = {noise[BITS-1:0], ramtile_noise()};
-      end
-      noise_word = noise[BITS-1:0];
-    end
-  endfunction
-
   // WRITE PORT
   // A mask bit of one writes its data bit
   always @(posedge wclk) begin
@@ -54,7 +42,7 @@ module ramtile_fakeregfile #(
     if (ren_in) begin
       ramtile_macro_access(macro_id, 1, 0);
       if (strict_collision && wen_in && waddr_in == raddr_in) begin
-        rdata_out <= noise_word();
+        rdata_out <= ramtile_noise_word#(BITS)::draw();
       end else begin
         rdata_out <= mem[raddr_in];
       end
