@@ -9,6 +9,7 @@
 
 #include "Vbgn_cnu.h"
 #include "ems.h"
+#include "tb_unit.h"
 #include "verilated.h"
 
 using bgn::Message;
@@ -272,17 +273,7 @@ struct Harness {
       std::printf("FAIL %s seed 0x%08X cycle %ld: %s%s\n", s.name.c_str(), s.seed, cycle, format, detail.c_str());
   }
 
-  void tick() {
-    dut->clk = 0;
-    dut->eval();
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    if (++cycle > kWatchdogCycles) {
-      std::printf("FAIL watchdog: %ld cycles\n", cycle);
-      std::exit(1);
-    }
-  }
+  void tick() { clock_cycle(*dut, *context, cycle, kWatchdogCycles); }
 
   void idle_inputs() {
     dut->cnu_flush = 0;

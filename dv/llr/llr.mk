@@ -4,10 +4,10 @@ LLR_TB_BIN := $(LLR_TB_DIR)/Vbgn_llr
 LLR_TB_SRC := dv/llr/tb_llr.cpp dv/model/demap.cpp
 
 # The user field carries a 16-bit beat number, so USER_W is raised from its default.
-$(LLR_TB_BIN): $(LLR_TB_SRC) dv/model/demap.h dv/model/job.h rtl/llr/llr.f rtl/llr/llr_chk.f $(wildcard rtl/llr/*.v rtl/llr/*.sv rtl/include/*.vh)
+$(LLR_TB_BIN): $(LLR_TB_SRC) dv/model/demap.h dv/model/job.h dv/common/tb_unit.h rtl/llr/llr.f rtl/llr/llr_chk.f $(wildcard rtl/llr/*.v rtl/llr/*.sv rtl/include/*.vh)
 	@mkdir -p $(LLR_TB_DIR)
 	$(VERILATOR) $(VFLAGS) -f rtl/llr/llr.f -f rtl/llr/llr_chk.f --top-module bgn_llr -GUSER_W=16 --Mdir $(LLR_TB_DIR) -o Vbgn_llr \
-	  -CFLAGS -I$(abspath dv/model) $(abspath $(LLR_TB_SRC))
+	  -CFLAGS "-I$(abspath dv/model) -I$(abspath dv/common)" $(abspath $(LLR_TB_SRC))
 
 .PHONY: test-llr
 test-llr: $(LLR_TB_BIN)

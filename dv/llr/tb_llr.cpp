@@ -11,6 +11,7 @@
 #include "Vbgn_llr.h"
 #include "demap.h"
 #include "job.h"
+#include "tb_unit.h"
 #include "verilated.h"
 
 namespace {
@@ -219,17 +220,7 @@ struct Harness {
     if (failures <= 25) std::printf("FAIL %s seed 0x%08X cycle %ld: %s\n", s.name.c_str(), s.seed, cycle, detail.c_str());
   }
 
-  void tick() {
-    dut->clk = 0;
-    dut->eval();
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    if (++cycle > kWatchdogCycles) {
-      std::printf("FAIL watchdog: %ld cycles\n", cycle);
-      std::exit(1);
-    }
-  }
+  void tick() { clock_cycle(*dut, *context, cycle, kWatchdogCycles); }
 
   void reset() {
     dut->llr_cfg_load = 0;
@@ -330,7 +321,7 @@ struct Harness {
         table_loaded = true;
       }
       if (cycle > kWatchdogCycles) {
-        std::printf("FAIL watchdog: %ld cycles\n", cycle);
+        std::printf("FAIL watchdog at %ld cycles\n", cycle);
         std::exit(1);
       }
     }
