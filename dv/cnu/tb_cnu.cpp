@@ -29,23 +29,6 @@ constexpr long kWatchdogCycles = 2000000;
 using LaneMessages = std::array<Message, kLanes>;
 
 // BUS PACKING
-void put_bits(uint32_t* words, int lsb, int width, uint32_t value) {
-  for (int b = 0; b < width; ++b) {
-    const int bit = lsb + b;
-    const uint32_t mask = 1u << (bit & 31);
-    if ((value >> b) & 1)
-      words[bit >> 5] |= mask;
-    else
-      words[bit >> 5] &= ~mask;
-  }
-}
-
-uint32_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint32_t value = 0;
-  for (int b = 0; b < width; ++b) value |= ((words[(lsb + b) >> 5] >> ((lsb + b) & 31)) & 1u) << b;
-  return value;
-}
-
 void pack(uint32_t* words, const LaneMessages& lanes) {
   for (int lane = 0; lane < kLanes; ++lane)
     for (int e = 0; e < bgn::kMsgLen; ++e) {

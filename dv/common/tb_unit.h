@@ -1,8 +1,27 @@
 #pragma once
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 
 #include "verilated.h"
+
+// BUS PACKING
+inline void put_bits(uint32_t* words, int lsb, int width, uint32_t value) {
+  for (int b = 0; b < width; ++b) {
+    const int bit = lsb + b;
+    const uint32_t mask = 1u << (bit & 31);
+    if ((value >> b) & 1)
+      words[bit >> 5] |= mask;
+    else
+      words[bit >> 5] &= ~mask;
+  }
+}
+
+inline uint32_t get_bits(const uint32_t* words, int lsb, int width) {
+  uint32_t value = 0;
+  for (int b = 0; b < width; ++b) value |= ((words[(lsb + b) >> 5] >> ((lsb + b) & 31)) & 1u) << b;
+  return value;
+}
 
 // CLOCK
 // Rising edge, then the cycle count against the watchdog
