@@ -23,6 +23,22 @@ inline uint32_t get_bits(const uint32_t* words, int lsb, int width) {
   return value;
 }
 
+// CHECKS
+// Counts a check and prints the first 30 failures with their cycle. The testbench declares the
+// counters checks and failures and the cycle count cycle.
+#define EXPECT(cond, ...)                       \
+  do {                                          \
+    ++checks;                                   \
+    if (!(cond)) {                              \
+      ++failures;                               \
+      if (failures <= 30) {                     \
+        std::printf("FAIL cycle %ld: ", cycle); \
+        std::printf(__VA_ARGS__);               \
+        std::printf("\n");                      \
+      }                                         \
+    }                                           \
+  } while (0)
+
 // CLOCK
 // Rising edge, then the cycle count against the watchdog
 template <typename Model>

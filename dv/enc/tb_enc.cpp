@@ -16,6 +16,7 @@
 #include "code.h"
 #include "gf64.h"
 #include "job.h"
+#include "tb_unit.h"
 #include "verilated.h"
 
 using namespace bgn;
@@ -36,19 +37,6 @@ constexpr int kRespOkay = 0, kRespSlvErr = 2, kRespDecErr = 3;
 int failures = 0;
 long checks = 0;
 long cycle = 0;
-
-#define EXPECT(cond, ...)                       \
-  do {                                          \
-    ++checks;                                   \
-    if (!(cond)) {                              \
-      ++failures;                               \
-      if (failures <= 30) {                     \
-        std::printf("FAIL cycle %ld: ", cycle); \
-        std::printf(__VA_ARGS__);               \
-        std::printf("\n");                      \
-      }                                         \
-    }                                           \
-  } while (0)
 
 uint32_t entry_bits(const Entry& e) {
   return e.nz ? (1u << kFieldNz) | (static_cast<uint32_t>(e.shift) << kFieldShift) | e.coef : 0;

@@ -14,6 +14,7 @@
 #include "gf64.h"
 #include "hdd.h"
 #include "job.h"
+#include "tb_unit.h"
 #include "verilated.h"
 
 using namespace bgn;
@@ -31,19 +32,6 @@ using Column = std::array<uint32_t, kColWords>;
 
 int failures = 0;
 int checks = 0;
-
-#define EXPECT(cond, ...)                                  \
-  do {                                                     \
-    ++checks;                                              \
-    if (!(cond)) {                                         \
-      ++failures;                                          \
-      if (failures <= 30) {                                \
-        std::printf("FAIL cycle %ld: ", cycle);            \
-        std::printf(__VA_ARGS__);                          \
-        std::printf("\n");                                 \
-      }                                                    \
-    }                                                      \
-  } while (0)
 
 long cycle = 0;
 
