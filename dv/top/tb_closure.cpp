@@ -64,6 +64,19 @@ static void need_soft_engine(Env& env) {
   if (!env.soft_engine) env.fail("the soft engine is not in this build");
 }
 
+// Holds the command stream in the middle of a frame and aborts its job over APB. The frame is
+// still loading, so the job must end ABORTED on the parser path.
+static void abort_held_frame(Env& env, int id, int cycles_before, int cycles_after) {
+  env.cmd.hold = true;
+  env.run(cycles_before);
+  env.apb_abort(env.sb.job(id).tag);
+  env.sb.job(id).must_abort = true;
+  env.sb.job(id).abort_path = bgn::kPathParser;
+  env.run(cycles_after);
+  env.cmd.hold = false;
+  env.wait_job(id);
+}
+
 // ENCODE JOBS STOPPED BEFORE THEIR READS
 // The first encode job's read address is held off, so no job behind it can issue a read. One job
 // of the line is stopped there, by an abort or by its cycle limit, and must complete once, with no
@@ -202,14 +215,7 @@ static void test_encode_stop_late(Env& env) {
   int stray = env.raw_header(kOpEncode, env.take_tag(), 0, 300);
   env.run_until([&] { return env.sb.job(stray).state == Job::kActive && env.cmd.beat_in_frame() >= 100; }, 4000,
                 "beat 100 of the stray frame");
-  env.cmd.hold = true;
-  env.run(10);
-  env.apb_abort(env.sb.job(stray).tag);
-  env.sb.job(stray).must_abort = true;
-  env.sb.job(stray).abort_path = bgn::kPathParser;
-  env.run(20);
-  env.cmd.hold = false;
-  env.wait_job(stray);
+  abort_held_frame(env, stray, 10, 20);
   env.set_cycle_limit(60);
   stray = env.raw_header(kOpEncode, env.take_tag(), 0, 300);
   env.sb.job(stray).must_timeout = true;
@@ -357,14 +363,7 @@ static void test_soft_stop_loading(Env& env) {
   // APB abort with the stream held in plane A
   int id = env.decode_job(0, env.take_tag(), true, light_channel(code, 4));
   env.run_until([&] { return env.cmd.beat_in_frame() >= 400; }, 4000, "beat 400 of the soft frame");
-  env.cmd.hold = true;
-  env.run(20);
-  env.apb_abort(env.sb.job(id).tag);
-  env.sb.job(id).must_abort = true;
-  env.sb.job(id).abort_path = bgn::kPathParser;
-  env.run(40);
-  env.cmd.hold = false;
-  env.wait_job(id);
+  abort_held_frame(env, id, 20, 40);
 
   // Cycle limit of 200 against a frame of 864 beats
   env.set_cycle_limit(200);
