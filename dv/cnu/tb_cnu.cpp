@@ -9,6 +9,7 @@
 
 #include "Vbgn_cnu.h"
 #include "ems.h"
+#include "tb_unit.h"
 #include "verilated.h"
 
 using bgn::Message;
@@ -28,23 +29,6 @@ constexpr long kWatchdogCycles = 2000000;
 using LaneMessages = std::array<Message, kLanes>;
 
 // BUS PACKING
-void put_bits(uint32_t* words, int lsb, int width, uint32_t value) {
-  for (int b = 0; b < width; ++b) {
-    const int bit = lsb + b;
-    const uint32_t mask = 1u << (bit & 31);
-    if ((value >> b) & 1)
-      words[bit >> 5] |= mask;
-    else
-      words[bit >> 5] &= ~mask;
-  }
-}
-
-uint32_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint32_t value = 0;
-  for (int b = 0; b < width; ++b) value |= ((words[(lsb + b) >> 5] >> ((lsb + b) & 31)) & 1u) << b;
-  return value;
-}
-
 void pack(uint32_t* words, const LaneMessages& lanes) {
   for (int lane = 0; lane < kLanes; ++lane)
     for (int e = 0; e < bgn::kMsgLen; ++e) {
@@ -272,17 +256,7 @@ struct Harness {
       std::printf("FAIL %s seed 0x%08X cycle %ld: %s%s\n", s.name.c_str(), s.seed, cycle, format, detail.c_str());
   }
 
-  void tick() {
-    dut->clk = 0;
-    dut->eval();
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    if (++cycle > kWatchdogCycles) {
-      std::printf("FAIL watchdog: %ld cycles\n", cycle);
-      std::exit(1);
-    }
-  }
+  void tick() { clock_cycle(*dut, *context, cycle, kWatchdogCycles); }
 
   void idle_inputs() {
     dut->cnu_flush = 0;

@@ -11,6 +11,7 @@
 #include "Vbgn_llr.h"
 #include "demap.h"
 #include "job.h"
+#include "tb_unit.h"
 #include "verilated.h"
 
 namespace {
@@ -25,23 +26,6 @@ constexpr long kWatchdogCycles = 3000000;
 using Table = std::array<int, kTableEntries>;  // as driven, -32..31
 
 // BUS PACKING
-void put_bits(uint32_t* words, int lsb, int width, uint32_t value) {
-  for (int b = 0; b < width; ++b) {
-    const int bit = lsb + b;
-    const uint32_t mask = 1u << (bit & 31);
-    if ((value >> b) & 1)
-      words[bit >> 5] |= mask;
-    else
-      words[bit >> 5] &= ~mask;
-  }
-}
-
-uint32_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint32_t value = 0;
-  for (int b = 0; b < width; ++b) value |= ((words[(lsb + b) >> 5] >> ((lsb + b) & 31)) & 1u) << b;
-  return value;
-}
-
 template <typename T>
 uint32_t* words_of(T& signal) {
   return signal.data();
@@ -219,17 +203,7 @@ struct Harness {
     if (failures <= 25) std::printf("FAIL %s seed 0x%08X cycle %ld: %s\n", s.name.c_str(), s.seed, cycle, detail.c_str());
   }
 
-  void tick() {
-    dut->clk = 0;
-    dut->eval();
-    dut->clk = 1;
-    dut->eval();
-    context->timeInc(1);
-    if (++cycle > kWatchdogCycles) {
-      std::printf("FAIL watchdog: %ld cycles\n", cycle);
-      std::exit(1);
-    }
-  }
+  void tick() { clock_cycle(*dut, *context, cycle, kWatchdogCycles); }
 
   void reset() {
     dut->llr_cfg_load = 0;
@@ -330,7 +304,7 @@ struct Harness {
         table_loaded = true;
       }
       if (cycle > kWatchdogCycles) {
-        std::printf("FAIL watchdog: %ld cycles\n", cycle);
+        std::printf("FAIL watchdog at %ld cycles\n", cycle);
         std::exit(1);
       }
     }
