@@ -53,7 +53,9 @@ module bgn_dma_chk (
     input logic [  3:0] m_axi_bid,
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
-    input logic         m_axi_arvalid
+    input logic         m_axi_arvalid,
+    input logic         burst_pop,
+    input logic         burst_valid
 );
 
   localparam int OUTSTANDING = 16;
@@ -77,6 +79,10 @@ module bgn_dma_chk (
   wire w_fire = m_axi_wvalid && m_axi_wready;
   wire b_fire = m_axi_bvalid && m_axi_bready;
   wire w_last_fire = w_fire && m_axi_wlast;
+
+  // A response counts only for a burst whose last W beat was sent, and only with the write ID
+  wire b_due = b_due_q != '0 && m_axi_bid == WR_ID;
+  wire b_take = b_fire && b_due;
   wire [7:0] w_len = len_fifo_q[len_rd_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,8 +105,8 @@ module bgn_dma_chk (
       if (w_fire) begin
         w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 9'd1;
       end
-      aw_open_q <= aw_open_q + 6'(aw_fire) - 6'(b_fire);
-      b_due_q   <= b_due_q + 6'(w_last_fire) - 6'(b_fire);
+      aw_open_q <= aw_open_q + 6'(aw_fire) - 6'(b_take);
+      b_due_q   <= b_due_q + 6'(w_last_fire) - 6'(b_take);
     end
   end
 
@@ -164,13 +170,14 @@ module bgn_dma_chk (
   else $error("partial strobe before the last beat of a burst");
 
   // B CHANNEL
-  a_b_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> b_due_q != '0)
-  else $error("B response for a burst that was not written");
+  // Any B beat may come, and only one that answers a written burst may retire it
+  a_b_retires :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_pop == b_take)
+  else $error("B beat retired no burst, or a stray one retired a burst");
 
-  a_b_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |-> m_axi_bid == WR_ID)
-  else $error("B response with a foreign ID");
+  a_burst_pop_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_pop |-> burst_valid)
+  else $error("pop of an empty burst FIFO");
 
   a_ar_idle :
   assert property (@(posedge clk) disable iff (!rst_n) dma_idle |-> !m_axi_arvalid)
@@ -351,5 +358,7 @@ bind bgn_dma bgn_dma_chk u_bgn_dma_chk (
     .m_axi_bid            (m_axi_bid),
     .m_axi_bvalid         (m_axi_bvalid),
     .m_axi_bready         (m_axi_bready),
-    .m_axi_arvalid        (m_axi_arvalid)
+    .m_axi_arvalid        (m_axi_arvalid),
+    .burst_pop            (u_wr.b_take),
+    .burst_valid          (u_wr.burst_out_valid)
 );

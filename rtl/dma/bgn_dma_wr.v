@@ -223,7 +223,7 @@ module bgn_dma_wr (
 
   // OUTSTANDING BURSTS
   // A burst is counted from the cycle its AW is raised, so the limit holds before the handshake
-  wire       b_fire = m_axi_bvalid && m_axi_bready;
+  wire       b_take;
   wire       burst_out_valid;
   wire       burst_out_last;
   wire [4:0] burst_count;
@@ -239,7 +239,7 @@ module bgn_dma_wr (
       .fifo_in_ready (burst_in_ready),
       .fifo_in_data  (aw_job_last),
       .fifo_out_valid(burst_out_valid),
-      .fifo_out_ready(b_fire),
+      .fifo_out_ready(b_take),
       .fifo_out_data (burst_out_last),
       .fifo_count    (burst_count)
   );
@@ -274,19 +274,30 @@ module bgn_dma_wr (
   assign m_axi_wlast  = gb_out_burst_last;
 
   // WRITE RESPONSES
-  reg  b_error_q;  // an error response so far in the job at the head of the responses
-  wire b_error = m_axi_bresp[1];  // SLVERR or DECERR
-  wire b_job_done = b_fire && burst_out_last;
+  // A B beat answers the oldest burst only when it carries the write ID and that burst's last W
+  // beat has been accepted. Any other beat is accepted and dropped, because it has no burst to
+  // answer and must not move a job towards its completion.
+  reg  [CNT_W-1:0] b_owed_q;  // bursts with WLAST accepted and no response yet
+  reg              b_error_q;  // an error response so far in the job at the head of the responses
+  wire             b_fire = m_axi_bvalid && m_axi_bready;
+  wire             b_ours = (m_axi_bid == BGN_AXI_WR_ID[BGN_AXI_ID_W-1:0]);
+  wire             b_owed = (b_owed_q != {CNT_W{1'b0}});
+  wire             b_error = m_axi_bresp[1];  // SLVERR or DECERR
+  wire             b_job_done = b_take && burst_out_last;
+
+  assign b_take = b_fire && b_ours && b_owed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_alive_q <= 1'b0;
+      b_owed_q   <= {CNT_W{1'b0}};
       b_error_q  <= 1'b0;
     end else begin
       wr_alive_q <= 1'b1;
+      b_owed_q <= b_owed_q + {{(CNT_W - 1) {1'b0}}, w_burst_done} - {{(CNT_W - 1) {1'b0}}, b_take};
       if (b_job_done) begin
         b_error_q <= 1'b0;
-      end else if (b_fire && b_error) begin
+      end else if (b_take && b_error) begin
         b_error_q <= 1'b1;
       end
     end
@@ -394,6 +405,6 @@ module bgn_dma_wr (
   assign wr_idle = !aw_active_q && !awvalid_q && !w_open && (burst_count == 5'd0) && !gb_busy &&
       (trk_count == 5'd0);
 
-  wire wr_unused = ^{m_axi_bid, m_axi_bresp[0], burst_out_valid, gb_out_first, gb_out_last, done_in_ready, done_count};
+  wire wr_unused = ^{m_axi_bresp[0], burst_out_valid, gb_out_first, gb_out_last, done_in_ready, done_count};
 
 endmodule
