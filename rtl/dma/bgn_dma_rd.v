@@ -63,8 +63,7 @@ module bgn_dma_rd (
 
   wire trk_in_ready;
   wire ar_fire = ar_valid_q && m_axi_arready;
-  wire r_fire = m_axi_rvalid && m_axi_rready;
-  wire r_burst_done = r_fire && m_axi_rlast;
+  wire r_burst_done;
 
   // Bursts issued but not retired, counting the one in the AR register
   wire [OUT_W-1:0] in_flight = outstanding_q + {{(OUT_W - 1) {1'b0}}, ar_valid_q};
@@ -125,12 +124,14 @@ module bgn_dma_rd (
   assign m_axi_arvalid = ar_valid_q;
 
   // BURST TRACKER
-  // One entry per issued burst, popped with its RLAST, says whether it ends a request
-  wire trk_out_valid;
-  wire trk_out_final;
+  // One entry per issued burst, popped with its last beat, holds its length and whether it ends
+  // a request
+  wire               trk_out_valid;
+  wire               trk_out_final;
+  wire [BURST_W-1:0] trk_out_beats;
 
   bgn_fifo #(
-      .WIDTH (1),
+      .WIDTH (BURST_W + 1),
       .DEPTH (BGN_AXI_OUTSTANDING),
       .ADDR_W(TRK_ADDR_W)
   ) u_trk (
@@ -138,18 +139,58 @@ module bgn_dma_rd (
       .rst_n         (rst_n),
       .fifo_in_valid (ar_load),
       .fifo_in_ready (trk_in_ready),
-      .fifo_in_data  (burst_final),
+      .fifo_in_data  ({burst_beats, burst_final}),
       .fifo_out_valid(trk_out_valid),
       .fifo_out_ready(r_burst_done),
-      .fifo_out_data (trk_out_final),
+      .fifo_out_data ({trk_out_beats, trk_out_final}),
       .fifo_count    ()
   );
 
-  // READ DATA
-  wire                   data_in_ready;
-  wire [DATA_FIFO_W-1:0] data_out;
+  // BEAT COUNT
+  // Bursts end on their own beat count, not on RLAST. An R beat counts only when it carries the
+  // read ID and a burst has been accepted on AR, and any other beat is accepted and dropped.
+  // RLAST on another beat marks that beat as an error. A burst cut short by an early RLAST is
+  // filled up with error beats while RREADY stays low, so every request still gets its beats
+  // and the encoder ends the job with a read error instead of waiting for data that never comes.
+  wire               data_in_ready;
+  reg  [BURST_W-1:0] r_beat_q;  // beats of the oldest burst handed on so far
+  reg                r_fill_q;  // filling the rest of a burst that ended early
 
-  assign m_axi_rready = data_in_ready;
+  wire               r_fire = m_axi_rvalid && m_axi_rready;
+  wire               r_ours = (m_axi_rid == BGN_AXI_RD_ID[BGN_AXI_ID_W-1:0]);
+  wire               r_owed = (outstanding_q != {OUT_W{1'b0}});
+  wire               r_take = r_fire && r_ours && r_owed;
+  wire               r_fill = r_fill_q && data_in_ready;
+  wire               r_push = r_take || r_fill;
+  wire               r_count_last = (r_beat_q == trk_out_beats - 1'b1);
+  wire               r_early = r_take && m_axi_rlast && !r_count_last;
+  wire               r_bad = r_fill_q || m_axi_rresp[1] || (m_axi_rlast != r_count_last);
+
+  assign r_burst_done = r_push && r_count_last;
+  assign m_axi_rready = data_in_ready && !r_fill_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_beat_q <= {BURST_W{1'b0}};
+      r_fill_q <= 1'b0;
+    end else begin
+      if (r_burst_done) begin
+        r_beat_q <= {BURST_W{1'b0}};
+      end else if (r_push) begin
+        r_beat_q <= r_beat_q + 1'b1;
+      end
+
+      if (r_burst_done) begin
+        r_fill_q <= 1'b0;
+      end else if (r_early) begin
+        r_fill_q <= 1'b1;
+      end
+    end
+  end
+
+  // READ DATA
+  wire [DATA_FIFO_W-1:0] data_out;
+  wire [BGN_AXI_DATA_W-1:0] r_data = r_fill_q ? {BGN_AXI_DATA_W{1'b0}} : m_axi_rdata;
 
   bgn_fifo #(
       .WIDTH (DATA_FIFO_W),
@@ -158,9 +199,9 @@ module bgn_dma_rd (
   ) u_data (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (m_axi_rvalid),
+      .fifo_in_valid (r_take || r_fill_q),
       .fifo_in_ready (data_in_ready),
-      .fifo_in_data  ({m_axi_rlast && trk_out_final, m_axi_rresp[1], m_axi_rdata}),
+      .fifo_in_data  ({r_count_last && trk_out_final, r_bad, r_data}),
       .fifo_out_valid(rd_data_valid),
       .fifo_out_ready(rd_data_ready),
       .fifo_out_data (data_out),

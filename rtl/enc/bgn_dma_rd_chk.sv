@@ -19,7 +19,10 @@ module bgn_dma_rd_chk (
     input logic [ 3:0] m_axi_rid,
     input logic        m_axi_rlast,
     input logic        m_axi_rvalid,
-    input logic        m_axi_rready
+    input logic        m_axi_rready,
+    input logic        data_push,
+    input logic        trk_pop,
+    input logic        trk_valid
 );
 
   localparam int OUTSTANDING = 16;
@@ -49,12 +52,14 @@ module bgn_dma_rd_chk (
       m_axi_arvalid |-> {1'b0, m_axi_araddr[8:5]} + {1'b0, m_axi_arlen[3:0]} <= 5'(BOUNDARY / BEAT_BYTES - 1));
 
   // BURSTS IN FLIGHT
-  // Lengths of accepted bursts in order, so RLAST can be checked beat by beat
-  logic [3:0] len_q  [OUTSTANDING];
+  // Lengths of accepted bursts in order. Any R beat may come, but a burst hands on exactly its
+  // length in beats, whatever RLAST says, and a beat with nothing due is dropped.
+  logic [3:0] len_q[OUTSTANDING];
   logic [3:0] wr_q;
   logic [3:0] rd_q;
   logic [4:0] open_q;
   logic [3:0] beat_q;
+  logic [8:0] due_q;  // beats accepted on AR and not yet handed on
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,11 +67,13 @@ module bgn_dma_rd_chk (
       rd_q   <= '0;
       open_q <= '0;
       beat_q <= '0;
+      due_q  <= '0;
     end else begin
       if (ar_fire) wr_q <= wr_q + 4'd1;
-      if (r_fire && m_axi_rlast) rd_q <= rd_q + 4'd1;
-      open_q <= open_q + 5'(ar_fire) - 5'(r_fire && m_axi_rlast);
-      if (r_fire) beat_q <= m_axi_rlast ? 4'd0 : beat_q + 4'd1;
+      if (trk_pop) rd_q <= rd_q + 4'd1;
+      open_q <= open_q + 5'(ar_fire) - 5'(trk_pop);
+      if (data_push) beat_q <= trk_pop ? 4'd0 : beat_q + 4'd1;
+      due_q <= due_q + (ar_fire ? 9'(m_axi_arlen[3:0]) + 9'd1 : 9'd0) - 9'(data_push);
     end
   end
 
@@ -77,15 +84,23 @@ module bgn_dma_rd_chk (
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) open_q <= 5'(OUTSTANDING));
 
-  a_rid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid == 4'd0);
+  a_trk_pop_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_pop |-> trk_valid);
 
-  a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && m_axi_rready |-> open_q != 0);
-
-  a_rlast_place :
+  a_burst_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_fire && open_q != 0 |-> m_axi_rlast == (beat_q == len_q[rd_q]));
+      trk_pop |-> data_push && open_q != 0 && beat_q == len_q[rd_q]);
+
+  a_beat_due :
+  assert property (@(posedge clk) disable iff (!rst_n) data_push |-> due_q != 0);
+
+  a_r_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> data_push == (m_axi_rid == 4'd0 && due_q != 0));
+
+  a_rlast_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire && data_push && m_axi_rlast && beat_q == len_q[rd_q] |-> trk_pop);
 
   // ENGINE SIDE
   // The encoder withdraws the request of a job killed before it is taken, so only a request
@@ -167,5 +182,8 @@ bind bgn_dma_rd bgn_dma_rd_chk u_bgn_dma_rd_chk (
     .m_axi_rid    (m_axi_rid),
     .m_axi_rlast  (m_axi_rlast),
     .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready)
+    .m_axi_rready (m_axi_rready),
+    .data_push    (r_push),
+    .trk_pop      (r_burst_done),
+    .trk_valid    (trk_out_valid)
 );

@@ -9,9 +9,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/enc/bgn_enc_pack.v" -match "*source_shif
 // These FIFOs need no fill level.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/enc/bgn_enc.v" -match "*fifo_count*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dma/bgn_dma_rd.v" -match "*fifo_count*"
-// Reads use one ID, so responses come back in order and RID carries nothing.
 // SLVERR and DECERR differ from OKAY and EXOKAY in RRESP bit 1 alone.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/bgn_dma_rd.v" -match "*m_axi_rid*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/bgn_dma_rd.v" -match "*m_axi_rresp*"
-// The burst tracker is never empty when a burst's last beat arrives.
+// The burst tracker holds an entry whenever a burst is outstanding, so its valid is read only by
+// the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dma/bgn_dma_rd.v" -match "*trk_out_valid*"
