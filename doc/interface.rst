@@ -117,7 +117,7 @@ code  status          meaning
 5     UNCORRECTABLE   soft decode failed, or a decode converged with a CRC mismatch (crc bit set)
 6     ABORTED         stopped by an abort
 7     TIMEOUT         stopped by the cycle limit
-8     DMA_ERROR       an AXI response was SLVERR or DECERR
+8     DMA_ERROR       an AXI response was SLVERR or DECERR, or a read burst had RLAST out of place
 9     CODE_ERROR      the code was not VALID
 10    LENGTH_ERROR    wrong number of beats
 11    OPCODE_ERROR    unknown opcode
@@ -155,10 +155,30 @@ A decode that ends OK writes its D data bytes (4,320 on the default code) to the
 
 Nothing is written for any other status, except a job aborted or timed out after its first write was issued. That job completes after its last write response, and each byte of its buffer holds either its old value or the decoded value.
 
+AXI4 responses
+--------------
+
+Responses are matched to bursts by order, since each direction uses one ID. BREADY is high from E2 on, and RREADY whenever the read data buffer has room, except while a short burst is filled up as described below. A response beat that no burst is waiting for is still accepted, so a faulty slave cannot stall the port, and is then dropped:
+
+=============================================================  ======================================================================
+beat                                                           outcome
+=============================================================  ======================================================================
+B with BID 1 while a burst has sent WLAST and has no response  response of the oldest such burst
+B with any other BID, or while no burst waits for a response   accepted and dropped, no job state changes
+R with RID 0 while a read burst is outstanding                 next beat of the oldest read burst
+R with any other RID, or while no read burst is outstanding    accepted and dropped, no job state changes
+R with RLAST on another beat than the burst's last             taken as data and marked as a read error
+RLAST before the burst's ARLEN + 1 beats                       the rest of the burst is filled with error beats, RREADY low meanwhile
+=============================================================  ======================================================================
+
+A read burst is outstanding from the cycle after its AR handshake, and a write burst waits for its response from the cycle after its WLAST beat is accepted, so an R or B beat in the cycle of that handshake is dropped. A read burst always ends after ARLEN + 1 beats taken or filled, whatever RLAST says, so every encode job receives exactly the beats it asked for. A read beat marked as an error ends the encode job like an RRESP of SLVERR, with a full frame marked bad and DMA_ERROR. Beats that arrive while a burst is outstanding cannot be told from its data, so a stray R beat then becomes part of the encode job and a stray B beat with BID 1 is taken as the response it stands in for.
+
+A dropped beat is not reported. The registers have no status, interrupt or counter for bus protocol errors, and a compliant slave never sends such a beat, so we drop it silently instead of adding a register for a case that only a faulty interconnect produces. An RLAST out of place does reach software, as the DMA_ERROR of the encode job that owns the burst.
+
 Encoder stream
 --------------
 
-An encode job reads D - 4 bytes from its buffer address, appends the CRC-32C, computes the parity and sends the whole codeword (ceil(6N / 256) beats, 144 on the default code) in the bit order of the algorithm specification. TUSER[4:0] carries the tag on every beat. When a read response of the job is an error, the frame still has full length, TUSER[5] is set on its last beat, and the job completes DMA_ERROR. An encode job that is aborted or times out before it has issued any read completes at once, without a frame. One that has issued reads still accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job's frame start.
+An encode job reads D - 4 bytes from its buffer address, appends the CRC-32C, computes the parity and sends the whole codeword (ceil(6N / 256) beats, 144 on the default code) in the bit order of the algorithm specification. TUSER[4:0] carries the tag on every beat. When a read response of the job is an error (see AXI4 responses), the frame still has full length, TUSER[5] is set on its last beat, and the job completes DMA_ERROR. An encode job that is aborted or times out before it has issued any read completes at once, without a frame. One that has issued reads still accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job's frame start.
 
 A job has issued a read from the first cycle in which ARVALID is high for its first burst, whether ARREADY is high or not, because an asserted ARVALID is never withdrawn. An abort header accepted three or more cycles before that cycle stops the job without reads. A header accepted in one of the two cycles just before it, or later, finds the read issued. An APB abort takes effect one cycle later than a header accepted in the cycle in which the APB write completes, and a timeout acts as a header accepted in one of the 32 cycles after the limit is reached. A job completes at once in the sense that it waits for nothing of its own, but its completion still follows the frames of the encode jobs accepted before it.
 

@@ -560,7 +560,7 @@ Each run simulates the netlist with the platform's own cell models (the ASAP7 Ve
 
 From the last cycle of the first reset to the end, every output listed for the unit in ``dv/gate/control_ports.txt`` is sampled at every falling clock edge, and one unknown bit fails the run. The list holds the valid, ready, enable, interrupt, Q-channel and token outputs of the interface specification's port table and the unit port tables, and the per-tag and per-page flags that other units take as control. It was written from those tables and the unit port lists, not from the netlists, and a listed port that the netlist lacks fails the run. Payload that a valid qualifies is not listed. The v2c and variable-node lanes have no reset and no control output, so their whole output must be known three cycles (SCH_V2C_LATENCY, SCH_VNU_LATENCY) after the inputs become known, and not a cycle later. bgn_sch holds its 32 lanes as black boxes and takes them as RTL in its run, because each lane is checked on its own netlist. The run prints, for each checked port, the number of cycles in which it was high, to show what the random traffic reached.
 
-Random inputs break most unit contracts (a header may be followed by any beat, a check by any framing, a page freed that was never taken), and no such input may leave a control output unknown. The one exception is a response that the unit takes without a request of its own outstanding. bgn_dma pops its burst FIFO on every AXI B beat, and a B or R beat with no burst outstanding spread the FIFO's unwritten entry into ``dma_cpl_valid`` and ``dma_fast_end_valid`` within 240 cycles. An AXI slave never does that, so the check of bgn_dma answers its requests through a small slave model (``dv/gate/protocol_dma.vh``) instead of random B and R beats. bgn_cmd is in the same position towards bgn_syn, bgn_hdd and bgn_dma. A syndrome answer or a page free for a page that holds no job reads that page's unwritten job record into the page pool, and made ``cmd_hdd_valid`` unknown 8 cycles after reset. Its check therefore answers only the pages it streamed, once and in order (``dv/gate/protocol_cmd.vh``), and holds ``hdd_pg_free_valid`` and ``dma_pg_free_mask`` low.
+Random inputs break most unit contracts (a header may be followed by any beat, a check by any framing, a page freed that was never taken), and no such input may leave a control output unknown. bgn_dma takes random AXI B and R beats like any other input, because it drops every beat that no burst waits for (see the interface specification, section AXI4 responses). An earlier bgn_dma popped its burst FIFO on every B beat, and a B or R beat with no burst outstanding spread the FIFO's unwritten entry into ``dma_cpl_valid`` and ``dma_fast_end_valid`` within 240 cycles, so its check then answered its requests through a small AXI slave model. The one exception left is a response that bgn_cmd takes without a request of its own outstanding. bgn_cmd is in that position towards bgn_syn, bgn_hdd and bgn_dma. A syndrome answer or a page free for a page that holds no job reads that page's unwritten job record into the page pool, and made ``cmd_hdd_valid`` unknown 8 cycles after reset. Its check therefore answers only the pages it streamed, once and in order (``dv/gate/protocol_cmd.vh``), and holds ``hdd_pg_free_valid`` and ``dma_pg_free_mask`` low.
 
 A framing flag (``cmd_col_first``, ``cmd_col_last``, and the first and last flags of the check-node ports) is checked only while its valid is high, because every consumer samples it only then. ``cmd_col_first`` and ``cmd_col_last`` come from gearbox flops without reset and are unknown in reset while ``cmd_col_valid`` is low.
 
@@ -571,7 +571,7 @@ The top-level test on the netlist is ``make gate-top``. It builds the top-level 
 Results
 ~~~~~~~
 
-The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis.
+The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. bgn_dma is the exception. Its row is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL.
 
 ================  ==========  ============  ==============  ====================================================
 unit              cells       checked       run time        result
@@ -583,7 +583,7 @@ bgn_enc           262,692     6             270 s           pass
 bgn_llr           205,040     1             636 s           pass
 bgn_hdd           329,434     7             918 s           pass
 bgn_cmd           124,786     21            144 s           pass, no frame reached the column stream
-bgn_dma           518,964     17            631 s           pass with the AXI slave model (200 cycles, no write burst issued, 5.1 GB)
+bgn_dma           518,964     17            not run         earlier RTL passed with an AXI slave model (631 s, 200 cycles, no write burst issued, 5.1 GB)
 bgn_sch           395,678     13            not run         the Icarus build did not finish (see above)
 bgn_cnu_lane      215,729     3             135 s           pass (200 cycles)
 bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cycle before the latency

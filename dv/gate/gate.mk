@@ -25,7 +25,6 @@ GATE_CYCLES_sch       ?= 100
 GATE_CELLS_sch = $(BUILD)/gate-cells/cells.v
 
 # Units whose traffic must keep to a protocol that the random draw cannot
-GATE_PROTOCOL_dma := dv/gate/protocol_dma.vh
 GATE_PROTOCOL_cmd := dv/gate/protocol_cmd.vh
 
 # bgn_sch holds its 32 lanes as black boxes. Their netlists would more than double the cells of the

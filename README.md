@@ -40,7 +40,7 @@ Bongor-NBLDPC is a non-binary LDPC codec instance for an enterprise SSD controll
 - Soft path: layered EMS with 16 message entries, 16 check-node lanes fed one edge a cycle, scoreboard per (column, group) that hides the layer turnaround, first-touch demapping from the read pages, c2v storage compressed to 4-bit cost increments, syndrome tracking with a stop test at every layer boundary.
 - Fallback: a hard job that fails on the fast path (no convergence, or a CRC mismatch) is decoded again by hard-input EMS; a soft job decodes from its three read planes.
 - Stream syndrome and erased-page detection while the page loads, CRC-32C check before any data reaches DRAM.
-- AXI4 256-bit master with 16 write bursts outstanding, 512-byte boundary rule, error responses reported per job.
+- AXI4 256-bit master with 16 write bursts outstanding, 512-byte boundary rule, error responses reported per job, responses that no burst waits for dropped, read bursts ended on their beat count.
 - Completions with tag, status, path, iteration count and 0-to-1 / 1-to-0 flip counts, level interrupt, statistics.
 - Q-channel quiescence, per-engine clock enables and a four-phase soft-decode token per codeword.
 
@@ -105,7 +105,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (147,160 cells), every other unit and the lanes as RTL; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
-| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, the three lanes), bgn_sch not run to the end | gate-<unit> |
+| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 10 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, the three lanes), bgn_sch not run to the end, bgn_dma not run with random B and R beats (it passed with an AXI slave model before it learned to drop stray responses) | gate-<unit> |
 | CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 4,046 s (67 minutes) on two cores (`taskset -c 0,1`, other work on the other cores): top model 876 s, then make test 2,916 s and make mutants 3,166 s side by side; 1,417 s (24 minutes) on eight idle cores: top model 347 s, make test 806 s, make mutants 1,064 s; both `6 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 100% and reachable branch points 99.1% to 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
@@ -154,8 +154,8 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). With an even split of that port it had missed setup by 5.5 ps from `lane_post` into `diff_s1`. bgn_sch_vnu_lane was terminated in detailed routing after 2 h 24 min and has no final figures (make pnr UNIT=bgn_sch_vnu_lane, with 300 ps on the lane side of a registered port). After global routing it missed setup at the slow corner by 62.1 ps on 377 registered output ports, whose clock insertion delay inside the lane does not fit that share, and by 8.3 ps on three paths from `lane_c2v`. The lane side of a registered port has 600 ps since, and no lane has been laid out with it. The minimum input delay of 0 ps is met against the lane's propagated clock, so the hold repair pads every input by about the clock insertion delay at the fast corner (1,475 hold buffers in the v2c lane, 4,493 in the variable-node lane, 834 ps of them on the failing `lane_c2v` path). bgn_reg, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run on this release, because layouts run one at a time and the variable-node lane held the layout cores until too late to start another, so placement of the large units is not shown. An earlier detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
-- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run, because its Icarus build was stopped twice for memory and a third time after 23 minutes at 3.4 GB. bgn_dma and bgn_cmd pass only with models of the responses they take from other units (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
-- bgn_dma takes every AXI B beat as the response to its oldest burst without checking that a burst is outstanding, so a response with no request (which a compliant slave never sends) corrupts its completion state with the unwritten entry of the burst FIFO.
+- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run, because its Icarus build was stopped twice for memory and a third time after 23 minutes at 3.4 GB. bgn_cmd passes only with a model of the responses it takes from other units (see the test plan). The check of bgn_dma now drives random B and R beats like any other input, and it has not run since bgn_dma was changed to drop responses that no burst waits for. Its netlist of about 519,000 cells took 631 s and 5.1 GB in Icarus, and it needs a new synthesis first. Its last pass used an AXI slave model, on the RTL before that change. The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
+- bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. No test of the suite yet drives such beats or an RLAST out of place, because the DRAM models of the unit and top-level testbenches are compliant. The read and write engines were run against such beats only in throwaway benches that are not part of the repository. Until such a test exists, the branches that drop a beat or fill a short burst stay unhit in make coverage, which has not run since this change.
 - make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three reachable branch points still have no test, and whether the drain branch of bgn_sch_ctl can be reached is not settled (see the test plan, Code coverage).
 - The tracker keeps a 6-bit backlog of ignored aborts, because abort headers and APB aborts of idle tags can arrive in the same cycle and the statistics count one a cycle. More than 63 such aborts beyond one a cycle would saturate it, and ABORT_IGN would then count fewer aborts than were ignored. This was found by reading the tracker and has not been run.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
