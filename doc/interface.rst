@@ -165,7 +165,18 @@ A job has issued a read from the first cycle in which ARVALID is high for its fi
 Registers
 ---------
 
-Registers are 32 bits wide at 32-bit aligned byte offsets. An address with bits [1:0] not zero is unmapped. Bits outside a register's fields are ignored on write and read as zero. Every access has PREADY and may take wait states. The following are refused with PSLVERR and change nothing: an unmapped address, a write to a read-only register, a write with PSTRB other than 4'b1111, an illegal value listed below, a code table write while the code is VALID, and clearing VALID of a code in use. Read data of a refused read is zero.
+Registers are 32 bits wide at 32-bit aligned byte offsets. An address with bits [1:0] not zero is unmapped. Bits outside a register's fields are ignored on write and read as zero. The following are refused with PSLVERR and change nothing: an unmapped address, a write to a read-only register, a write with PSTRB other than 4'b1111, an illegal value listed below, a code table write while the code is VALID, and clearing VALID of a code in use. Read data of a refused read is zero.
+
+PREADY, PSLVERR and PRDATA are driven from registers, and no APB input reaches them in the same cycle. The slave decides an access at the end of its setup phase: it decodes the address, makes the write checks and takes the read data there. It therefore relies on PADDR, PWRITE, PWDATA and PSTRB holding from the setup phase to the end of the access phase, as APB4 requires. A write takes effect at the edge that completes it. Read data is the register's value in the setup phase. Most accesses complete in their first access cycle. These take wait states:
+
+=================================================  =========================================
+access                                             wait states
+=================================================  =========================================
+read of a code table entry                         1
+writing 0 to VALID of a VALID code (clear)         1, see Code table
+writing 1 to VALID of a code that is not VALID     until the loader ends, at most 512
+an access whose setup phase is at E1               1, see Reset
+=================================================  =========================================
 
 =======  ==============  ======  ===========  ===================================================
 offset   name            access  reset        fields
@@ -233,7 +244,13 @@ reason  rule broken
 9       full parity block not invertible
 ======  ============================================
 
-Writing 0 to VALID while it is set clears it, unless a job that uses the code is active (accepted and not yet completed), in which case the write is refused with PSLVERR. The write always takes one wait state, and the test is made in that wait state. During it the code reads as not VALID to the command port. A header for the code accepted in the first cycle of the access phase is an active job at the test, so the clear is refused and the job runs normally. A header for the code accepted in the wait state completes CODE_ERROR and also counts as active, so the clear is refused as well. A job keeps the code it was accepted with, because the code cannot change while the job is active.
+Writing 0 to VALID while it is set clears it, unless a job that uses the code is active (accepted and not yet completed), in which case the write is refused with PSLVERR. The write takes one wait state, the first cycle of its access phase, and the busy test is made in that cycle. VALID falls at the end of the wait state if the clear is made, and PSLVERR follows in the next cycle, which completes the write. During the wait state the code reads as not VALID to the command port, and a header accepted in it counts as active at the test. A job accepted for the code before the test is active at the test. So a header for the code is taken as follows:
+
+- accepted in the setup phase or earlier: the job runs normally and the clear is refused;
+- accepted in the wait state: the header completes CODE_ERROR and the clear is refused;
+- accepted in the cycle that completes the write or later: the header completes CODE_ERROR if the clear was made, and runs normally if another job had the clear refused.
+
+A job keeps the code it was accepted with, because the code cannot change while the job is active.
 
 LLR tables
 ----------
@@ -292,7 +309,7 @@ completion and abort of the same tag in one cycle          the completion wins; 
 abort of an encode job whose last beat is already offered  the frame stays good and completes OK_ENCODE; the abort is ignored and counted
 abort of an encode job around its first ARVALID            no read and no frame only if the header came three or more cycles earlier
 header for a tag whose completion is accepted that cycle   the header is a duplicate and is dropped
-VALID clear and a header for that code in one cycle        refused with PSLVERR; a header in the clear's wait state completes CODE_ERROR
+VALID clear and a header for that code                     refused if the header comes by the clear's wait state; see Code table
 budget write and dispatch of a job in one cycle            the job uses either value (order free), CTRL.fallback included
 QREQn falling while a header is offered                    the header is accepted only if the port is not yet closed; see Power
 two completions ready in one cycle                         both are queued; the order across paths is free

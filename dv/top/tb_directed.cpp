@@ -577,9 +577,10 @@ static void test_code_reload(Env& env) {
 }
 
 // VALID CLEAR AGAINST A HEADER FOR THE CODE
-// A header for code 1 is offered at a walking distance from a clear of code 1. The clear is
-// refused exactly when the header is accepted no later than the clear's wait state, and the
-// header completes CODE_ERROR exactly when it is accepted in that wait state or later.
+// A header for code 1 is offered at a walking distance from a clear of code 1. The clear takes
+// one wait state and tests the code there. It is refused exactly when the header is accepted
+// no later than that wait state, and the header completes CODE_ERROR exactly when it is
+// accepted in the wait state or later.
 static void test_clear_race(Env& env) {
   setup_default(env, true);
   const bgn::Code code = random_code(env, 12, 96, false);
@@ -606,9 +607,10 @@ static void test_clear_race(Env& env) {
 
     // Expected outcome from the acceptance edge against the wait state
     const ApbMaster::Result result = env.apb_master.result();
+    const uint64_t wait_cycle = result.done_cycle - 1;
     const uint64_t accepted = env.sb.job(id).accept_cycle;
-    const bool refused = accepted <= result.done_cycle;
-    const bool code_error = accepted >= result.done_cycle;
+    const bool refused = accepted <= wait_cycle;
+    const bool code_error = accepted >= wait_cycle;
     char text[160];
     if (result.wait_states != 1) {
       std::snprintf(text, sizeof text, "clear of a VALID code took %d wait states", result.wait_states);
@@ -616,15 +618,15 @@ static void test_clear_race(Env& env) {
     }
     if (result.error != refused) {
       std::snprintf(text, sizeof text, "header accepted %lld cycles from the wait state, clear %s",
-                    static_cast<long long>(accepted) - static_cast<long long>(result.done_cycle),
+                    static_cast<long long>(accepted) - static_cast<long long>(wait_cycle),
                     result.error ? "refused" : "accepted");
       env.fail(text);
     }
     env.sb.job(id).parser_status = code_error ? bgn::kStCodeError : bgn::kStLengthError;
     if (!refused) env.sb.code_valid[1] = false;
-    before += accepted < result.done_cycle;
-    in_wait += accepted == result.done_cycle;
-    after += accepted > result.done_cycle;
+    before += accepted < wait_cycle;
+    in_wait += accepted == wait_cycle;
+    after += accepted > wait_cycle;
 
     env.cpl.stall = false;
     env.wait_job(id);

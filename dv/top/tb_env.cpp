@@ -227,6 +227,13 @@ ApbMaster::Result Env::apb(bool write, uint16_t address, uint32_t data, uint32_t
   apb_master.start(write, address, data, strobe);
   run_until([&] { return !apb_master.busy(); }, 100000, "an APB transfer");
   if (write && address == stat_reg(kStatSoftCycles) && !apb_master.result().error) sb.clear_soft_cycles();
+  const int wait_states = apb_wait_states(write, address);
+  if (wait_states >= 0 && apb_master.result().wait_states != wait_states) {
+    char text[96];
+    std::snprintf(text, sizeof text, "APB %s of 0x%04x took %d wait states, not %d", write ? "write" : "read", address,
+                  apb_master.result().wait_states, wait_states);
+    fail(text);
+  }
   return apb_master.result();
 }
 

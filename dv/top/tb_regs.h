@@ -46,6 +46,18 @@ inline uint16_t code_reg(int code, uint16_t offset) { return kRegCodeBase + kReg
 inline uint16_t entry_reg(int code, int layer, int column) {
   return code_reg(code, kRegCodeEntry + 0x100 * layer + 4 * column);
 }
+
+// Wait states of an access by the register specification, or -1 for a CODE_CTRL write, whose
+// wait states depend on the code's state
+inline int apb_wait_states(bool write, uint16_t address) {
+  const uint16_t code_end = kRegCodeBase + 8 * kRegCodeStride;
+  if (address < kRegCodeBase || address >= code_end || (address & 3) != 0) return 0;
+  const uint16_t offset = (address - kRegCodeBase) % kRegCodeStride;
+  if (offset == kRegCodeCtrl) return write ? -1 : 0;
+  const int columns = 36;
+  const bool entry = offset >= kRegCodeEntry && offset < kRegCodeEntry + 0x200 && (offset & 0xFF) / 4 < columns;
+  return entry && !write ? 1 : 0;
+}
 inline uint16_t llr_reg(int die, int entry) { return kRegLlrBase + 0x40 * die + 4 * entry; }
 inline uint16_t stat_reg(int index) { return kRegStatBase + 4 * index; }
 

@@ -95,6 +95,7 @@ module bgn_reg (
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_LOAD = 2'd1;
   localparam [1:0] ST_CLEAR = 2'd2;
+  localparam [1:0] ST_ENTRY = 2'd3;
 
   // ADDRESS DECODE
   reg [3:0] dec_class;
@@ -179,7 +180,9 @@ module bgn_reg (
 
   // APB ACCESS STATE
   reg [1:0] apb_state_q;
-  reg apb_alive_q;  // low until the first edge after reset
+  reg rsp_ready_q;
+  reg rsp_error_q;
+  reg [DATA_W-1:0] rsp_rdata_q;
   reg [3:0] acc_class_q;
   reg [2:0] acc_code_q;
   reg acc_layer_q;
@@ -187,65 +190,61 @@ module bgn_reg (
   reg [4:0] acc_stat_q;
   reg [3:0] acc_die_q;
   reg [3:0] acc_entry_q;
-  reg [DATA_W-1:0] acc_rdata_q;
+  reg acc_write_q;
+  reg [DATA_W-1:0] acc_wdata_q;
 
-  wire apb_access = reg_psel && reg_penable && apb_alive_q;
-  wire apb_complete;
-  wire apb_capture = reg_psel && !apb_complete;
+  // An access is decided in its setup phase, or in its first access cycle when its setup
+  // phase met the last edge of reset. PREADY, PSLVERR and PRDATA then come from the
+  // response registers alone, so no input port reaches them in the same cycle.
+  wire apb_access = reg_psel && reg_penable;
+  wire apb_decide = reg_psel && (apb_state_q == ST_IDLE) && !rsp_ready_q;
+  wire apb_done = apb_access && rsp_ready_q;
 
   // WRITE CHECKS
-  wire acc_full_strobe = (reg_pstrb == 4'b1111);
-  wire acc_code_valid = tbl_valid[acc_code_q];
-  wire [BGN_ITER_W-1:0] acc_iter_value = reg_pwdata[BGN_ITER_W-1:0];
-  wire acc_iter_bad = (acc_iter_value == {BGN_ITER_W{1'b0}}) || (acc_iter_value > ITER_MAX);
+  wire dec_full_strobe = (reg_pstrb == 4'b1111);
+  wire dec_code_valid = tbl_valid[dec_code];
+  wire [BGN_ITER_W-1:0] dec_iter_value = reg_pwdata[BGN_ITER_W-1:0];
+  wire dec_iter_bad = (dec_iter_value == {BGN_ITER_W{1'b0}}) || (dec_iter_value > ITER_MAX);
 
-  reg acc_write_bad;
+  reg dec_write_bad;
   always @(*) begin
-    case (acc_class_q)
-      CLS_NONE, CLS_ID, CLS_STATUS: acc_write_bad = 1'b1;
-      CLS_HDD_ITER, CLS_EMS_ITER: acc_write_bad = acc_iter_bad;
-      CLS_CODE_GEOM, CLS_CODE_ENTRY: acc_write_bad = acc_code_valid;
-      default: acc_write_bad = 1'b0;
+    case (dec_class)
+      CLS_NONE, CLS_ID, CLS_STATUS: dec_write_bad = 1'b1;
+      CLS_HDD_ITER, CLS_EMS_ITER: dec_write_bad = dec_iter_bad;
+      CLS_CODE_GEOM, CLS_CODE_ENTRY: dec_write_bad = dec_code_valid;
+      default: dec_write_bad = 1'b0;
     endcase
-    if (!acc_full_strobe) begin
-      acc_write_bad = 1'b1;
+    if (!dec_full_strobe) begin
+      dec_write_bad = 1'b1;
     end
   end
 
-  wire acc_read_bad = (acc_class_q == CLS_NONE);
-  wire acc_is_ctrl = (acc_class_q == CLS_CODE_CTRL) && reg_pwrite && acc_full_strobe;
-  wire acc_start_load = acc_is_ctrl && reg_pwdata[0] && !acc_code_valid;
-  wire acc_start_clear = acc_is_ctrl && !reg_pwdata[0] && acc_code_valid;
-
-  wire idle_access = apb_access && (apb_state_q == ST_IDLE);
-  wire idle_done = idle_access && !acc_start_load && !acc_start_clear;
-  wire idle_error = reg_pwrite ? acc_write_bad : acc_read_bad;
+  wire dec_read_bad = (dec_class == CLS_NONE);
+  wire dec_error = reg_pwrite ? dec_write_bad : dec_read_bad;
+  wire dec_is_ctrl = (dec_class == CLS_CODE_CTRL) && reg_pwrite && dec_full_strobe;
+  wire dec_start_load = dec_is_ctrl && reg_pwdata[0] && !dec_code_valid;
+  wire dec_start_clear = dec_is_ctrl && !reg_pwdata[0] && dec_code_valid;
+  wire dec_entry_read = !reg_pwrite && (dec_class == CLS_CODE_ENTRY);
 
   // The busy summary from the command unit is a deep reduction over the tag state, so it
-  // is tested only in the clear's wait state, where it drives just PSLVERR and the clear.
-  // A header taken in the access cycle before is an active tag by then.
+  // is tested only in the clear's wait state, where it drives just the response register
+  // and the clear. A header taken at the edge before is an active tag by then.
   wire clear_refused = cmd_code_busy[acc_code_q];
 
-  assign apb_complete = idle_done ||
-      (apb_access && (apb_state_q == ST_LOAD) && tbl_load_done) ||
-      (apb_access && (apb_state_q == ST_CLEAR));
-
-  wire apb_error = (idle_done && idle_error) ||
-      (apb_access && (apb_state_q == ST_CLEAR) && clear_refused);
-  wire wr_commit = idle_done && reg_pwrite && !acc_write_bad;
+  wire wr_commit = apb_done && acc_write_q && !rsp_error_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_state_q <= ST_IDLE;
-      apb_alive_q <= 1'b0;
     end else begin
-      apb_alive_q <= 1'b1;
       case (apb_state_q)
         ST_IDLE: begin
-          if (idle_access && acc_start_load) begin
+          if (apb_decide && dec_start_load) begin
             apb_state_q <= ST_LOAD;
-          end else if (idle_access && acc_start_clear) begin
+          end else if (apb_decide && dec_start_clear) begin
             apb_state_q <= ST_CLEAR;
+          end else if (apb_decide && dec_entry_read) begin
+            apb_state_q <= ST_ENTRY;
           end
         end
         ST_LOAD: begin
@@ -303,8 +302,9 @@ module bgn_reg (
       acc_stat_q  <= 5'd0;
       acc_die_q   <= 4'd0;
       acc_entry_q <= 4'd0;
-      acc_rdata_q <= {DATA_W{1'b0}};
-    end else if (apb_capture) begin
+      acc_write_q <= 1'b0;
+      acc_wdata_q <= {DATA_W{1'b0}};
+    end else if (apb_decide) begin
       acc_class_q <= dec_class;
       acc_code_q  <= dec_code;
       acc_layer_q <= dec_layer;
@@ -312,7 +312,8 @@ module bgn_reg (
       acc_stat_q  <= dec_stat;
       acc_die_q   <= dec_die;
       acc_entry_q <= dec_entry;
-      acc_rdata_q <= rd_value;
+      acc_write_q <= reg_pwrite;
+      acc_wdata_q <= reg_pwdata;
     end
   end
 
@@ -320,11 +321,46 @@ module bgn_reg (
       tbl_rd_desc[BGN_ENTRY_W-1:0];
   wire [DATA_W-1:0] acc_entry_value = {{(DATA_W - BGN_ENTRY_W) {1'b0}}, acc_entry};
 
-  // Reads finish in the first access cycle, so their only error is the address check
-  assign reg_prdata = (!apb_complete || reg_pwrite || acc_read_bad) ? {DATA_W{1'b0}} :
-      (acc_class_q == CLS_CODE_ENTRY) ? acc_entry_value : acc_rdata_q;
-  assign reg_pready = apb_complete;
-  assign reg_pslverr = apb_error;
+  // RESPONSE
+  // A clear answers in the cycle after its busy test, a load in the cycle after the loader
+  // ends, and a code entry read in the cycle after the host copy returns the row. The
+  // registers fall back to zero at the edge that completes the access.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_ready_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      rsp_rdata_q <= {DATA_W{1'b0}};
+    end else if (apb_done) begin
+      rsp_ready_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      rsp_rdata_q <= {DATA_W{1'b0}};
+    end else begin
+      case (apb_state_q)
+        ST_IDLE: begin
+          if (apb_decide && !dec_start_load && !dec_start_clear && !dec_entry_read) begin
+            rsp_ready_q <= 1'b1;
+            rsp_error_q <= dec_error;
+            rsp_rdata_q <= reg_pwrite ? {DATA_W{1'b0}} : rd_value;
+          end
+        end
+        ST_LOAD: begin
+          rsp_ready_q <= tbl_load_done;
+        end
+        ST_CLEAR: begin
+          rsp_ready_q <= apb_access;
+          rsp_error_q <= apb_access && clear_refused;
+        end
+        default: begin
+          rsp_ready_q <= 1'b1;
+          rsp_rdata_q <= acc_entry_value;
+        end
+      endcase
+    end
+  end
+
+  assign reg_prdata  = rsp_rdata_q;
+  assign reg_pready  = rsp_ready_q;
+  assign reg_pslverr = rsp_error_q;
 
   // CONTROL REGISTERS
   wire irq_clear_write = wr_commit && (acc_class_q == CLS_IRQ_STATUS);
@@ -348,17 +384,17 @@ module bgn_reg (
       if (wr_commit) begin
         case (acc_class_q)
           CLS_CTRL: begin
-            ctrl_esd_q      <= reg_pwdata[BGN_CTRL_ESD_BIT];
-            ctrl_fallback_q <= reg_pwdata[BGN_CTRL_FALLBACK_BIT];
+            ctrl_esd_q      <= acc_wdata_q[BGN_CTRL_ESD_BIT];
+            ctrl_fallback_q <= acc_wdata_q[BGN_CTRL_FALLBACK_BIT];
           end
-          CLS_HDD_ITER:    ctrl_hdd_iter_q <= acc_iter_value;
-          CLS_EMS_ITER:    ctrl_ems_iter_q <= acc_iter_value;
-          CLS_CYCLE_LIMIT: ctrl_cycle_limit_q <= reg_pwdata;
-          CLS_ERASED_THR:  ctrl_erased_thr_q <= reg_pwdata[BGN_ZCOUNT_W-1:0];
-          CLS_IRQ_ENABLE:  irq_enable_q <= reg_pwdata[IRQ_BITS-1:0];
+          CLS_HDD_ITER:    ctrl_hdd_iter_q <= acc_wdata_q[BGN_ITER_W-1:0];
+          CLS_EMS_ITER:    ctrl_ems_iter_q <= acc_wdata_q[BGN_ITER_W-1:0];
+          CLS_CYCLE_LIMIT: ctrl_cycle_limit_q <= acc_wdata_q;
+          CLS_ERASED_THR:  ctrl_erased_thr_q <= acc_wdata_q[BGN_ZCOUNT_W-1:0];
+          CLS_IRQ_ENABLE:  irq_enable_q <= acc_wdata_q[IRQ_BITS-1:0];
           CLS_ABORT: begin
             abort_valid_q <= 1'b1;
-            abort_tag_q   <= reg_pwdata[BGN_TAG_W-1:0];
+            abort_tag_q   <= acc_wdata_q[BGN_TAG_W-1:0];
           end
           default: begin
           end
@@ -366,7 +402,7 @@ module bgn_reg (
       end
 
       // A new event wins over a clear in the same cycle
-      irq_sticky_q <= (irq_sticky_q & ~({(IRQ_BITS - 1) {irq_clear_write}} & reg_pwdata[IRQ_BITS-1:1])) |
+      irq_sticky_q <= (irq_sticky_q & ~({(IRQ_BITS - 1) {irq_clear_write}} & acc_wdata_q[IRQ_BITS-1:1])) |
           irq_set;
       irq_q <= |({irq_sticky_q, cmd_cpl_pending} & irq_enable_q);
     end
@@ -389,17 +425,17 @@ module bgn_reg (
   bgn_reg_code u_code (
       .clk             (clk),
       .rst_n           (rst_n),
-      .tbl_code        (apb_capture ? dec_code : acc_code_q),
-      .tbl_rd_en       (apb_capture && (dec_class == CLS_CODE_ENTRY)),
+      .tbl_code        (apb_decide ? dec_code : acc_code_q),
+      .tbl_rd_en       (apb_decide && (dec_class == CLS_CODE_ENTRY)),
       .tbl_rd_col      (dec_col),
       .tbl_rd_desc     (tbl_rd_desc),
       .tbl_entry_wr    (wr_commit && (acc_class_q == CLS_CODE_ENTRY)),
       .tbl_entry_layer (acc_layer_q),
       .tbl_entry_col   (acc_col_q),
-      .tbl_entry_data  (reg_pwdata[BGN_ENTRY_W-1:0]),
+      .tbl_entry_data  (acc_wdata_q[BGN_ENTRY_W-1:0]),
       .tbl_geom_wr     (wr_commit && (acc_class_q == CLS_CODE_GEOM)),
-      .tbl_geom_data   (reg_pwdata[23:0]),
-      .tbl_load_start  (idle_access && acc_start_load),
+      .tbl_geom_data   (acc_wdata_q[23:0]),
+      .tbl_load_start  (apb_decide && dec_start_load),
       .tbl_load_busy   (tbl_load_busy),
       .tbl_load_done   (tbl_load_done),
       .tbl_load_fail   (tbl_load_fail),
@@ -433,7 +469,7 @@ module bgn_reg (
       .llr_wr_en    (wr_commit && (acc_class_q == CLS_LLR)),
       .llr_wr_die   (acc_die_q),
       .llr_wr_entry (acc_entry_q),
-      .llr_wr_value (reg_pwdata[BGN_LLR_W-1:0]),
+      .llr_wr_value (acc_wdata_q[BGN_LLR_W-1:0]),
       .llr_rd_die   (dec_die),
       .llr_rd_entry (dec_entry),
       .llr_rd_value (llr_rd_value),

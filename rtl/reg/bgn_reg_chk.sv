@@ -38,6 +38,19 @@ module bgn_reg_chk (
   assert property (@(posedge clk) disable iff (!rst_n) setup |=> access)
   else $error("setup phase not followed by an access phase");
 
+  // The slave decides in the setup phase, so the request must hold into the access phase
+  a_setup_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(
+      reg_paddr
+  ) && $stable(
+      reg_pwrite
+  ) && (!reg_pwrite || ($stable(
+      reg_pwdata
+  ) && $stable(
+      reg_pstrb
+  ))))
+  else $error("APB request changed between setup and access");
+
   // Write data and strobes matter only on writes
   a_access_stable :
   assert property (@(posedge clk) disable iff (!rst_n) access && !reg_pready |=> access && $stable(
@@ -73,6 +86,24 @@ module bgn_reg_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     reg_pready && (reg_pslverr || reg_pwrite) |-> reg_prdata == 32'd0)
   else $error("read data on a write or a refused read");
+
+  // The testbench changes inputs only while the clock is high and evaluates them with
+  // the falling edge, so a path from an input port to the response shows up as a change
+  // with the clock low. The check waits for a first edge out of reset, because the
+  // initial settling of the model also changes the response.
+  logic response_armed;
+
+  initial response_armed = 1'b0;
+
+  always @(posedge clk) begin
+    response_armed <= rst_n;
+  end
+
+  always @(reg_pready or reg_pslverr or reg_prdata) begin
+    if (response_armed && rst_n && !clk) begin
+      $error("APB response changed away from a rising clock edge");
+    end
+  end
 
   a_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
