@@ -167,7 +167,7 @@ An iteration runs layer 0 and then layer 1. We number the layers of a codeword n
 
 For group g of layer i and column j with shift s, lane l takes check 16 g + l and symbol (16 g + s + l) mod Z. The window base is (16 g + s) mod Z. Lanes with 16 g + l >= Z are masked. A masked lane feeds the CNU the fixed message with symbol e and cost 0 in entry e, and writes nothing.
 
-Before the loop starts, the controller copies the column descriptors of the job's code into registers (one lookup a cycle) and builds the two column lists. EMS_ITER, the early-stop disable and the die table are sampled when the job is taken. A budget of 0 runs one iteration and a budget above 16 runs 16.
+Before the loop starts, the controller copies the column descriptors of the job's code into registers (one lookup a cycle) and builds the two column lists. EMS_ITER, the early-stop disable and the die table are sampled when the job is taken. bgn_reg returns the die table from a register, so the controller names the die in the dispatch cycle and copies the table into bgn_llr one cycle later. The copy is the table as it stood in the dispatch cycle. A budget of 0 runs one iteration and a budget above 16 runs 16.
 
 First touch. In iteration 1, a read of column j in layer 0, or in layer 1 when (0, j) is zero, takes its posterior from bgn_llr. The read pipeline reads the column's three plane words, cuts the window out of each with bgn_rot_win16 and feeds the demapper. Hard-input jobs drive ``llr_in_soft`` low. Every c2v read in iteration 1 returns the all-zero message (``v2c_in_c2v_zero``), so the c2v store needs no valid bits.
 

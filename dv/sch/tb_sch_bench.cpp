@@ -234,11 +234,11 @@ void Bench::step() {
   drive();
   top_->clk = 0;
   top_->eval();
-  respond_comb();
-  top_->eval();
   observe();
+  const uint64_t table = die_table_word(top_->sch_llr_die & 15);
   top_->clk = 1;
   top_->eval();
+  top_->reg_llr_table = table;
   ++cycle_;
   after_edge();
 }
@@ -350,11 +350,11 @@ void Bench::drive() {
   top_->tok_gnt = gnt_;
 }
 
-void Bench::respond_comb() {
-  const int die = top_->sch_llr_die & 15;
+// The die table port of bgn_reg is a register that takes the table of the named die at each edge
+uint64_t Bench::die_table_word(int die) const {
   uint64_t table = 0;
   for (int k = 0; k < bgn::kLlrEntries; ++k) table |= static_cast<uint64_t>(driven_tables_[die][k] & 63) << (6 * k);
-  top_->reg_llr_table = table;
+  return table;
 }
 
 // OBSERVE

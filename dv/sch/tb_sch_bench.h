@@ -139,7 +139,7 @@ class Bench {
  private:
   void step();
   void drive();
-  void respond_comb();
+  uint64_t die_table_word(int die) const;
   void observe();
   void after_edge();
   void offer_next();

@@ -52,7 +52,22 @@ module bgn_reg_llr (
 
   wire [TABLE_W-1:0] llr_rd_table = llr_table_q[llr_rd_die];
 
-  assign llr_rd_value  = llr_rd_table[llr_rd_entry*BGN_LLR_W+:BGN_LLR_W];
-  assign reg_llr_table = llr_table_q[llr_die];
+  assign llr_rd_value = llr_rd_table[llr_rd_entry*BGN_LLR_W+:BGN_LLR_W];
+
+  // DEMAPPER PORT
+  // The table of llr_die leaves from a register, so the die select of the scheduler does
+  // not cross the unit in one cycle. The scheduler takes the table one cycle after it
+  // names the die.
+  reg [TABLE_W-1:0] llr_out_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_out_q <= TABLE_RESET;
+    end else begin
+      llr_out_q <= llr_table_q[llr_die];
+    end
+  end
+
+  assign reg_llr_table = llr_out_q;
 
 endmodule

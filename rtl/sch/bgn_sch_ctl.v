@@ -352,12 +352,24 @@ module bgn_sch_ctl (
     end
   end
 
-  assign sch_col_code      = job_code;
-  assign sch_col_idx       = load_idx_q;
+  assign sch_col_code = job_code;
+  assign sch_col_idx  = load_idx_q;
 
   // DEMAPPER TABLE
+  // bgn_reg returns the die table from a register, so the table is copied in the cycle
+  // after dispatch. It is still the table as it stood in the dispatch cycle.
+  reg llr_cfg_load_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_cfg_load_q <= 1'b0;
+    end else begin
+      llr_cfg_load_q <= (state_q == CTL_DISPATCH);
+    end
+  end
+
   assign sch_llr_die       = job_q[BGN_JOB_DIE_LSB+:BGN_DIE_W];
-  assign sch_llr_cfg_load  = (state_q == CTL_DISPATCH);
+  assign sch_llr_cfg_load  = llr_cfg_load_q;
   assign sch_llr_cfg_table = reg_llr_table;
 
   // TOKEN
