@@ -175,7 +175,7 @@ access                                             wait states
 read of a code table entry                         1
 writing 0 to VALID of a VALID code (clear)         1, see Code table
 writing 1 to VALID of a code that is not VALID     until the loader ends, at most 512
-an access whose setup phase is at E1               1, see Reset
+an access whose setup phase is at E1               one more than above, see Reset
 =================================================  =========================================
 
 =======  ==============  ======  ===========  ===================================================
@@ -244,11 +244,11 @@ reason  rule broken
 9       full parity block not invertible
 ======  ============================================
 
-Writing 0 to VALID while it is set clears it, unless a job that uses the code is active (accepted and not yet completed), in which case the write is refused with PSLVERR. The write takes one wait state, the first cycle of its access phase, and the busy test is made in that cycle. VALID falls at the end of the wait state if the clear is made, and PSLVERR follows in the next cycle, which completes the write. During the wait state the code reads as not VALID to the command port, and a header accepted in it counts as active at the test. A job accepted for the code before the test is active at the test. So a header for the code is taken as follows:
+Writing 0 to VALID while it is set clears it, unless a job that uses the code is active (accepted and not yet completed), in which case the write is refused with PSLVERR. The write takes one wait state, the first cycle of its access phase, and the busy test is made in that cycle. If the clear is made, VALID falls at the end of the wait state. The response follows in the next cycle, which completes the write. During the wait state the code reads as not VALID to the command port. A job accepted for the code before the test is active at the test, and so is a header for the code accepted in the wait state itself. A header for the code is therefore taken as follows:
 
 - accepted in the setup phase or earlier: the job runs normally and the clear is refused;
 - accepted in the wait state: the header completes CODE_ERROR and the clear is refused;
-- accepted in the cycle that completes the write or later: the header completes CODE_ERROR if the clear was made, and runs normally if another job had the clear refused.
+- accepted in the cycle that completes the write or later: the header completes CODE_ERROR if the clear was made, and runs normally if the clear was refused.
 
 A job keeps the code it was accepted with, because the code cannot change while the job is active.
 
