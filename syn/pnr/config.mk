@@ -79,8 +79,9 @@ export NUM_CORES ?= $(shell nproc)
 # GLOBAL ROUTING
 # bgn_reg's incremental route inside the timing repair after global routing overflowed one
 # gcell by one track, at the platform's 25% adjustment and again at 20%, and stopped the flow.
-# Its timing was met after CTS except on APB paths that the repair could not fix, so the
-# repair after global routing is skipped there, and the final report times the routed design.
+# The repair was then working on APB paths from input to output that it could not fix, which
+# now start and end at registers. The repair after global routing is skipped for this unit,
+# and the final report times the routed design.
 PNR_LAYER_ADJUSTMENT_bgn_reg = 0.20
 PNR_SKIP_GRT_REPAIR_bgn_reg  = 1
 export BGN_LAYER_ADJUSTMENT    = $(or $(PNR_LAYER_ADJUSTMENT_$(UNIT)),0.25)
