@@ -66,7 +66,7 @@ make target       top           cells     area (um2)    worst setup slack (ps)  
 synth-llr         bgn_llr       205,040   25,306        +802.1                  1,604 s
 synth-col_acc     bgn_col_acc   118,937   14,078        +1,682.0                239 s
 synth-cmd         bgn_cmd       124,786   14,193        +970.9                  1,320 s
-synth-reg         bgn_reg       22,232    2,860         +1,162.8                51 s
+synth-reg         bgn_reg       22,357    2,895         +1,201.1                114 s
 ================  ============  ========  ============  ======================  ========
 
 Every unit in the table meets 400 MHz at the slow corner without changes. bgn_llr has 10,663 flip-flops. Its worst path runs from the die table through the LLR lookup and the half sort into the first pipeline register. The run times were measured on a shared machine and vary with its load.
