@@ -7,7 +7,7 @@ PORT = re.compile(r"^\s*(input|output|inout)\s+(?:(?:wire|reg|logic)\s+)?(signed
 PARAM = re.compile(r"^\s*parameter\b.*?\b(\w+)\s*=")
 BODY_PORT = re.compile(r"^\s*(input|output|inout)\s+(?:(?:wire|reg|logic)\s+)?(signed\s+)?(\[[^\]]*\]\s*)?(\w+)\s*;\s*$")
 DECLARATION = re.compile(r"^  (?:wire|reg|logic)\s+(signed\s+)?(\[[^\]]*\]\s*)?(\w+)\s*((?:\[[^\]]*\]\s*)*)(/\*\s*verilator\s+public\w*\s*\*/)?")
-HIERARCHICAL = re.compile(r"\b[A-Za-z_]\w*\.([A-Za-z_]\w*)\b")
+HIERARCHICAL = re.compile(r"(?<=\w)\.([A-Za-z_]\w*)\b")
 
 
 def strip_indent(text):
@@ -99,7 +99,8 @@ def preamble(body):
 
 
 def sources(tree):
-    return sorted(list(tree.glob("rtl/**/*.sv")) + list(tree.glob("rtl/**/*.v")) + list(tree.glob("dv/**/*.sv")))
+    return sorted(list(tree.glob("rtl/**/*.sv")) + list(tree.glob("rtl/**/*.v")) + list(tree.glob("dv/**/*.sv"))
+                  + list(tree.glob("dv/**/*.v")))
 
 
 def mirrors(body, ports, referenced):
