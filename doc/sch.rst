@@ -211,7 +211,7 @@ Stop test
 
 The last write of a layer is edge 0 of its last group. It carries ``ssyn_upd_last``, and the tracker answers once for every layer. The controller counts the answers. The answer for layer 0 of iteration 1 is ignored. With early stop enabled, a zero answer for layer n >= 1 ends the decode with iteration count n / 2 + 1. The answer for the last layer ends it in any case, and a zero syndrome then gives OK_SOFT.
 
-Decisions go to the slot through a 64-entry queue. An entry of layer n leaves the queue only once the answers for layers 0 to n - 1 have come in. When a decode stops at layer n, the entries of later layers are dropped from the queue, so they reach neither the test nor the slot, and the CNU never has to stall. At the end of a codeword the controller drops the lanes (``sch_cnu_flush``) and waits at least 16 cycles and until both sidebands are empty, so that a late answer cannot reach the next codeword. It drops ``tok_req`` once the queue is empty and the last slot write has left.
+Decisions go to the slot through a 64-entry queue. An entry of layer n leaves the queue only once the answers for layers 0 to n - 1 have come in. When a decode stops at layer n, the entries of later layers are dropped from the queue, so they reach neither the test nor the slot, and the CNU never has to stall. At the end of a codeword the controller drops the lanes (``sch_cnu_flush``) and waits at least 16 cycles and until both sidebands are empty, so that a late answer cannot reach the next codeword. It drops ``tok_req`` once the queue is empty and the last slot write has left. The queue can outlast the flush. When Z is not a multiple of 16, a window that wraps at Z takes two slot writes, and a final check with many such windows leaves more writes than the stop test and the flush take. The controller then waits in its drain state (the scheduler test drain_wait).
 
 Memories
 ~~~~~~~~

@@ -9,7 +9,8 @@ SCH_TB_DEPS    := $(SCH_TB_SRCS) dv/sch/tb_sch_bench.h dv/sch/tb_sch_top.v $(cal
 SCH_TB_TIMEOUT ?= 900
 SCH_TB_PAR     ?= 4
 SCH_TB_JOBS    ?= 4
-SCH_TB_TESTS   ?= soft_default fallback_default odd_codes back_to_back abort token iterations layer_stop throughput
+SCH_TB_TESTS   ?= soft_default fallback_default odd_codes back_to_back abort token iterations layer_stop throughput \
+                  drain_wait
 
 # The lanes link the shared lane libraries.
 $(SCH_TB_BIN): $(SCH_TB_DEPS) $(MODEL_LIB)

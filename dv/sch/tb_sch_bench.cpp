@@ -362,6 +362,7 @@ void Bench::observe() {
   if (!top_->rst_n) return;
 
   if (offering_ >= 0 && top_->sch_cmd_ready) on_dequeue();
+  if (top_->tb_drain_wait && active_job_ >= 0) ++jobs_[active_job_].drain_wait;
 
   for (int s = 0; s < kSlots; ++s) {
     if (!((top_->sch_soft_slot_claim >> s) & 1)) continue;

@@ -75,6 +75,7 @@ struct Job {
   bool codeword_ended = false;
   int slot = -1;
   long last_write = -1;
+  long drain_wait = 0;  // cycles in the drain state with slot writes still pending
 };
 
 struct Slot {

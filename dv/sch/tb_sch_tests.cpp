@@ -313,6 +313,48 @@ void test_layer_stop(Bench& bench) {
   bench.drain();
 }
 
+// Nb 36 staircase at Z = 184 in which the last group of each layer (group 2 of layer 0 and
+// group 4 of layer 1) takes every window across Z. Each edge of the last check of a layer then
+// needs a second slot write, which leaves about 36 cycles of writes after its last decision is
+// queued, more than the stop test and the 16 flush cycles take.
+bgn::Code wrap_end_code(std::mt19937_64& rng) {
+  bgn::Code code;
+  code.nb = 36;
+  code.z = 184;
+  code.start_group[0] = 3;
+  code.start_group[1] = 5;
+  for (int j = 0; j < code.nb; ++j) {
+    if (j != code.nb - 1)
+      code.e[0][j] = bgn::Entry{true, static_cast<uint16_t>(137 + (7 * j) % 15), static_cast<uint8_t>(1 + rng() % 63)};
+    code.e[1][j] = bgn::Entry{true, static_cast<uint16_t>(105 + (11 * j) % 15), static_cast<uint8_t>(1 + rng() % 63)};
+  }
+  return code;
+}
+
+// Every codeword ends at a layer whose last check splits all its slot writes, so the
+// controller reaches its drain state while the decision queue still holds writes
+void test_drain_wait(Bench& bench) {
+  bench.load_code(2, wrap_end_code(bench.rng()));
+  load_soft_tables(bench);
+  bench.reset(4);
+  std::vector<int> ids;
+  ids.push_back(bench.add(soft_job(bench, "clean word, one iteration, early stop disabled", 2, 4, 0.0, 1, true)));
+  ids.push_back(bench.add(fallback_job(bench, "fallback, one iteration, early stop disabled", 2, 1, 0.002, 1, true)));
+  ids.push_back(bench.add(soft_job(bench, "soft, two iterations", 2, 5, 0.07, 2, false)));
+  ids.push_back(bench.add(fallback_job(bench, "fallback, three iterations", 2, 2, 0.001, 3, false)));
+  ids.push_back(bench.add(fallback_job(bench, "clean fallback word, four iterations, early stop disabled", 2, 0, 0.0, 4,
+                                       true)));
+  bench.traffic().ready_percent = 70;
+  bench.traffic().grant_delay_max = 10;
+  bench.drain();
+  for (int id : ids) {
+    const Expect& e = bench.job(id).expect;
+    bench.note("job %d, %s after %d iterations: %ld cycles in the drain state with slot writes pending", id,
+               e.status == bgn::kStOkSoft ? "converged" : "not converged", e.iterations, bench.job(id).drain_wait);
+    bench.check(bench.job(id).drain_wait > 0, id, "drain state never waited for the slot writer");
+  }
+}
+
 void test_throughput(Bench& bench) {
   bench.load_code(0, bgn::default_code());
   load_soft_tables(bench);
@@ -386,6 +428,7 @@ const TestCase kTests[] = {
     {"iterations", 0x49544552, test_iterations},        // "ITER"
     {"layer_stop", 0x4C415952, test_layer_stop},        // "LAYR"
     {"throughput", 0x52415445, test_throughput},        // "RATE"
+    {"drain_wait", 0x4452414E, test_drain_wait},        // "DRAN"
     {"random", 0x524E4431, test_random},                // "RND1"
     {"random", 0x524E4432, test_random},                // "RND2"
     {"random", 0x524E4433, test_random},                // "RND3"

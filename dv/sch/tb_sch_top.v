@@ -36,7 +36,8 @@ module tb_sch_top (
     tb_cnu_in_valid,
     tb_cnu_flush,
     tb_llr_in_valid,
-    tb_llr_cfg_load
+    tb_llr_cfg_load,
+    tb_drain_wait
 );
 
   `include "bgn_defs.vh"
@@ -78,6 +79,7 @@ module tb_sch_top (
   output wire tb_cnu_flush;
   output wire tb_llr_in_valid;
   output wire tb_llr_cfg_load;
+  output wire tb_drain_wait;
 
   // LANE BUSES
   wire                                 sch_cnu_flush;
@@ -107,6 +109,12 @@ module tb_sch_top (
   assign tb_cnu_flush    = sch_cnu_flush;
   assign tb_llr_in_valid = sch_llr_in_valid;
   assign tb_llr_cfg_load = sch_llr_cfg_load;
+
+  // The controller waits in its drain state for the slot writer. No port shows
+  // it, so the tests that aim at it read the state through the hierarchy.
+  localparam [3:0] CTL_DRAIN = 4'd7;
+
+  assign tb_drain_wait = (u_sch.u_ctl.state_q == CTL_DRAIN) && !u_sch.u_ctl.slot_idle;
 
   // SCHEDULER
   bgn_sch u_sch (
