@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <functional>
 #include <fstream>
+#include <memory>
 #include <string>
 
 #include "ems.h"
@@ -750,6 +751,38 @@ static void test_small_codes(Env& env) {
   env.check_statistics();
 }
 
+// WRITE QUEUE FULL AT THE END OF A CRC PASS
+// With AWREADY low, a zero-iteration soft word holds the DRAM stage. A fast word with data then
+// waits for it in the two-entry write queue, with a fast failure behind it, so the queue is full
+// when the next fast word with data ends its CRC pass. The output path holds that word until
+// AWREADY returns. The test reads the case from the probe bound into bgn_top, since no port shows it.
+static void test_write_queue_full(Env& env) {
+  soft_setup(env);
+  env.set_ctrl(false, false);
+  auto held = std::make_shared<uint64_t>(0);
+  env.monitors.push_back([&env, held] {
+    *held += env.top->rootp->bgn_top__DOT__u_tb_top_probe__DOT__crc_held_seen;
+  });
+
+  env.dram.config.aw_ready = 0.0;
+  targeted_job(env, 0, kGradedDie, kSoftClean);
+  env.run_until([&] { return env.top->m_axi_awvalid != 0; }, 20000, "the soft word's first write address");
+  targeted_job(env, 0, kGradedDie, kFastOk);
+  targeted_job(env, 0, kGradedDie, kFastFail);
+  const int last = targeted_job(env, 0, kGradedDie, kFastOk);
+  env.run_until([&] { return *held != 0; }, 40000, "a word held at the end of its CRC pass");
+  env.run(100);
+  if (env.sb.job(last).state == Job::kDone) env.fail("the held word completed while AWREADY was low");
+  env.dram.config.aw_ready = 1.0;
+  env.finish();
+
+  char text[80];
+  std::snprintf(text, sizeof text, "word held at the end of its CRC pass for %llu cycles",
+                static_cast<unsigned long long>(*held));
+  env.note(text);
+  env.check_statistics();
+}
+
 void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"power_share", "power", {"seed_rated_stream"}, test_power_share});
   tests.push_back({"encode", "encode", {"seed_encode_stream"}, test_encode});
@@ -765,6 +798,7 @@ void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"demap_ties", "soft", {"seed_tied_levels"}, test_demap_ties});
   tests.push_back({"table_rewrite", "soft", {"seed_table_after_dispatch"}, test_table_rewrite});
   tests.push_back({"small_codes", "soft", {"seed_small_soft"}, test_small_codes});
+  tests.push_back({"write_queue_full", "soft", {"seed_held_write_address"}, test_write_queue_full});
   tests.push_back({"perf_soft", "perf_soft", {"seed_soft_stream"}, perf_soft});
 }
 

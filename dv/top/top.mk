@@ -4,7 +4,8 @@ TOP_FLISTS   ?= rtl/bgn_top.f rtl/bgn_top_chk.f
 TOP_SIM_DIR  := $(BUILD)/top-sim
 TOP_SIM      := $(TOP_SIM_DIR)/Vbgn_top
 TOP_SRCS     := $(sort $(wildcard $(TOP_DIR)/*.cpp))
-TOP_DEPS     := $(TOP_SRCS) $(wildcard $(TOP_DIR)/*.h) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh)
+TOP_PROBE    := $(TOP_DIR)/tb_probe.sv
+TOP_DEPS     := $(TOP_SRCS) $(TOP_PROBE) $(wildcard $(TOP_DIR)/*.h) $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/*/*.sv rtl/include/*.vh)
 
 TOP_TIMEOUT  ?= 1800
 TOP_PLUSARGS := +verilator+rand+reset+2 $(MUTANT_ARGS)
@@ -12,7 +13,7 @@ TOP_PLUSARGS := +verilator+rand+reset+2 $(MUTANT_ARGS)
 $(TOP_SIM): $(TOP_DEPS) $(MODEL_LIB)
 	@for f in $(TOP_FLISTS); do test -f $$f || { echo "top-level testbench: file list $$f not found"; exit 1; }; done
 	@mkdir -p $(TOP_SIM_DIR)
-	$(VERILATOR) $(VFLAGS) --top-module bgn_top $(addprefix -f ,$(TOP_FLISTS)) \
+	$(VERILATOR) $(VFLAGS) --top-module bgn_top $(addprefix -f ,$(TOP_FLISTS)) $(TOP_PROBE) \
 	  --Mdir $(TOP_SIM_DIR)/obj -o $(abspath $(TOP_SIM)) \
 	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath $(TOP_DIR))" \
 	  -LDFLAGS "$(abspath $(MODEL_LIB))" \
