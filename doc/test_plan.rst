@@ -167,7 +167,7 @@ soft_stop_loading        soft      seed_soft_frame_cut          10,842 cycles, 5
 soft_short_outcomes      soft      seed_one_iteration           7,191 cycles, 2.1 s   at EMS_ITER 1: soft frames with CODE_ERROR and LENGTH_ERROR, an erased soft page, a wrong codeword read clean as a soft and as a hard job (UNCORRECTABLE with the CRC flag in zero iterations on the soft path), a soft word left UNCORRECTABLE and a fallback left REREAD, each with its path, CRC flag and iteration count
 soft_cut_in_plane_a      soft      seed_tlast_after_hard_plane  6,886 cycles, 1.3 s   four pairs of soft frames sent at full rate with TLAST on beat 1, 2, 3 or 4 of plane A, each completing LENGTH_ERROR on the parser path with zero counts, and a decodable hard job behind each pair; the eight frames take 24 pages, so a lost page release would stall the hard jobs and the soft job that follows, and STATUS must end with no active tag and 8 free pages
 soft_kill_slot_wait      soft      seed_output_slots_full       10,042 cycles, 6.0 s  AWREADY held low while a fallback and then a soft job decode into the two soft output slots (the eight pages hold no more than two soft jobs and a fallback); the soft job behind them must not request the token, is aborted over APB while it waits for a slot and completes ABORTED on the soft path with no write, and once AWREADY is released the other two write their data and complete OK_SOFT, followed by one more soft decode
-write_queue_full         soft      seed_held_write_address      not run yet           AWREADY held low under a zero-iteration soft word, so its writes hold the DRAM stage; behind it a fast word with data waits in the two-entry write queue with a fast failure (fallback disabled) behind that, so the next fast word with data ends its CRC pass with the queue full (``bgn_dma.v`` line 366). The test waits for that case on the probe ``crc_held_seen``, checks that the held word has not completed 100 cycles later, then releases AWREADY, and every completion is checked against the model
+write_queue_full         soft      seed_held_write_address      3,803 cycles, 0.6 s   AWREADY held low under a zero-iteration soft word, so its writes hold the DRAM stage; behind it a fast word with data waits in the two-entry write queue with a fast failure (fallback disabled) behind that, so the next fast word with data ends its CRC pass with the queue full (``bgn_dma.v`` line 366). The test waits for that case on the probe ``crc_held_seen``, checks that the held word has not completed 100 cycles later, then releases AWREADY, and every completion is checked against the model
 =======================  ========  ===========================  ====================  ================================================================================
 
 Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8.
@@ -478,27 +478,29 @@ rtl/reg/bgn_reg_stats.v        102                                         satur
 Open lines
 ~~~~~~~~~~
 
-These branch points are reachable from the ports and no CI test is known to reach them yet. Each row names the stimulus that should. Every reachable line is hit.
+This branch point is reachable from the ports and no CI test reaches it yet. The row names the stimulus that should. Every reachable line is hit.
 
 =============================  ==========================================  =====================================================================================
 file                           lines                                       reason and stimulus
 =============================  ==========================================  =====================================================================================
 rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle, for example abort headers for idle tags back to back on the command port while APB aborts of idle tags run without wait states
-rtl/dma/bgn_dma.v              366                                         branch point: a fast result with data at the end of its CRC pass while the two-entry write queue is full, with a soft result holding the DRAM stage under AWREADY low, a fast result with data waiting for it and a fast failure behind that. A soft result cannot be the held one, because it starts its CRC pass only with the write queue empty and the DRAM stage idle. The soft test write_queue_full aims at this case and has not been built or run yet
 =============================  ==========================================  =====================================================================================
 
 Branch points closed after this run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One branch point that the run above left open is now reached by a directed test, which reads the case from a probe and fails when it does not occur. Every decode in it is checked against the model as in the other scheduler tests. ``make coverage`` has not been run again since, so the figures above still count it as missed.
+Two branch points that the run above left open are now reached by directed tests. Each test reads its case from a probe and fails when the case does not occur, and every decode in it is checked against the model as in the other tests of its testbench. ``make coverage`` has not been run again since, so the figures above still count both as missed.
 
-=====================  ====  ==============================  ==================================================================================
-file                   line  test                            case
-=====================  ====  ==============================  ==================================================================================
-rtl/sch/bgn_sch_ctl.v  222   drain_wait (``make test-sch``)  branch point: the drain state entered while the decision writer still holds writes
-=====================  ====  ==============================  ==================================================================================
+=====================  ====  =========================================  ==================================================================================
+file                   line  test                                       case
+=====================  ====  =========================================  ==================================================================================
+rtl/sch/bgn_sch_ctl.v  222   drain_wait (``make test-sch``)             branch point: the drain state entered while the decision writer still holds writes
+rtl/dma/bgn_dma.v      366   write_queue_full (``make test-top-soft``)  branch point: a fast result with data ends its CRC pass while the write queue is full
+=====================  ====  =========================================  ==================================================================================
 
-Whether this could happen was not settled before. A kill empties the decision queue at once, but a normal end reaches it when Z is not a multiple of 16 and many windows of the last check of the final layer wrap at Z. Each such window takes two slot writes, so the decision writer falls one cycle behind per window while the check's c2v messages leave the CNU, and the stop test (3 cycles) and the 16 flush cycles do not cover the 36 cycles of backlog of the code below. drain_wait uses an Nb = 36 staircase code at Z = 184 whose shifts put every window of the last group of each layer across Z (group 2 of layer 0 and group 4 of layer 1, from starting groups 3 and 5). Five codewords at one to four iterations, soft and fallback, with and without early stop, each waited 18 cycles in the drain state, and all their results and decisions matched the model. The testbench top reads the controller's state and the writer's idle flag through the hierarchy (``tb_drain_wait``).
+Whether the first could happen was not settled before. A kill empties the decision queue at once, but a normal end reaches it when Z is not a multiple of 16 and many windows of the last check of the final layer wrap at Z. Each such window takes two slot writes, so the decision writer falls one cycle behind per window while the check's c2v messages leave the CNU, and the stop test (3 cycles) and the 16 flush cycles do not cover the 36 cycles of backlog of the code below. drain_wait uses an Nb = 36 staircase code at Z = 184 whose shifts put every window of the last group of each layer across Z (group 2 of layer 0 and group 4 of layer 1, from starting groups 3 and 5). Five codewords at one to four iterations, soft and fallback, with and without early stop, each waited 18 cycles in the drain state, and all their results and decisions matched the model. The testbench top reads the controller's state and the writer's idle flag through the hierarchy (``tb_drain_wait``).
+
+The second needs a fast result with data at the end of its CRC pass while the two-entry write queue is full. A soft result cannot be the held one, because it starts its CRC pass only with the write queue empty and the DRAM stage idle, so a soft result must hold the DRAM stage instead. In write_queue_full a zero-iteration soft word holds it with AWREADY low, a fast word with data and a fast failure fill the queue behind it, and the next fast word with data stayed held for 239 cycles in all, until the queue moved after AWREADY returned. The test reads ``crc_held_seen`` of ``dv/top/tb_probe.sv``, a probe bound into bgn_top for the RTL top model only, and is described with the cover closure tests.
 
 Cover holes
 ~~~~~~~~~~~
