@@ -26,14 +26,13 @@ module bgn_cmd_tracker_fv (
   localparam integer TAGS = 32;
   localparam [3:0] ST_ABORTED = 4'd6;
   localparam [3:0] ST_TIMEOUT = 4'd7;
-  localparam [6:0] BACKLOG_MAX = 7'd63;
 
   wire [TAGS-1:0] trk_active;
   wire [TAGS-1:0] trk_kill_mask;
   wire [TAGS-1:0] trk_kill_timeout;
   wire [     7:0] trk_code_busy;
   wire [     5:0] trk_active_count;
-  wire            trk_abort_ignored;
+  wire [     1:0] trk_ignored_aborts;
 
   bgn_cmd_tracker u_tracker (
       .clk                  (clk),
@@ -62,7 +61,7 @@ module bgn_cmd_tracker_fv (
       .trk_kill_timeout     (trk_kill_timeout),
       .trk_code_busy        (trk_code_busy),
       .trk_active_count     (trk_active_count),
-      .trk_abort_ignored    (trk_abort_ignored)
+      .trk_ignored_aborts   (trk_ignored_aborts)
   );
 
   // RESET
@@ -201,17 +200,14 @@ module bgn_cmd_tracker_fv (
   wire fv_reg_miss = reg_abort_valid && !fv_open[reg_abort_tag];
   wire fv_enc_lost = cpq_enc_commit && trk_kill_mask[cpq_enc_commit_tag]
       && cpq_enc_commit_status != ST_ABORTED && cpq_enc_commit_status != ST_TIMEOUT;
-  wire [7:0] fv_backlog_sum;
-  reg [6:0] fv_backlog_q;
-
-  assign fv_backlog_sum = {1'b0, fv_backlog_q} + {7'd0, fv_prs_miss} + {7'd0, fv_reg_miss}
-      + {7'd0, fv_enc_lost} - {7'd0, fv_backlog_q != 7'd0};
+  wire [1:0] fv_ignored = {1'b0, fv_prs_miss} + {1'b0, fv_reg_miss} + {1'b0, fv_enc_lost};
+  reg [1:0] fv_ignored_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_backlog_q <= 7'd0;
+      fv_ignored_q <= 2'd0;
     end else begin
-      fv_backlog_q <= (fv_backlog_sum > {1'b0, BACKLOG_MAX}) ? BACKLOG_MAX : fv_backlog_sum[6:0];
+      fv_ignored_q <= fv_ignored;
     end
   end
 
@@ -265,12 +261,11 @@ module bgn_cmd_tracker_fv (
       a_timeout_is_kill : assert ((trk_kill_timeout & ~trk_kill_mask) == {TAGS{1'b0}});
       a_active_count : assert (trk_active_count == fv_active_count);
       a_code_busy : assert (trk_code_busy == fv_code_busy);
-      a_ignored_count : assert (trk_abort_ignored == (fv_backlog_q != 7'd0));
+      a_ignored_count : assert (trk_ignored_aborts == fv_ignored_q);
 
       // induction strengthening: the tracker's own copies of the shadow
       a_queued_matches : assert (u_tracker.trk_queued_q == fv_queued);
       a_code_matches : assert (fv_code_ok == {TAGS{1'b1}});
-      a_backlog_matches : assert ({1'b0, u_tracker.trk_ignored_q} == fv_backlog_q);
     end
 
     if (rst_n && fv_past_q) begin
@@ -289,7 +284,7 @@ module bgn_cmd_tracker_fv (
       c_tag_reused : cover (prs_alloc_valid && fv_free_q[prs_alloc_tag]);
       c_abort_then_sent : cover (cpq_free_valid && trk_kill_mask[cpq_free_tag]);
       c_abort_settled : cover (reg_abort_valid && fv_open_q[reg_abort_tag] && fv_settled[reg_abort_tag]);
-      c_two_misses : cover (fv_prs_miss && fv_reg_miss && fv_backlog_q != 7'd0);
+      c_three_ignored : cover (fv_ignored == 2'd3 && fv_ignored_q == 2'd3);
       c_encoder_lost : cover (fv_enc_lost);
       c_timeout_then_sent : cover (cpq_free_valid && trk_kill_timeout[cpq_free_tag]);
       c_four_events : cover (prs_alloc_valid && prs_cpl_commit && cpq_dma_commit && cpq_free_valid

@@ -69,7 +69,7 @@ module bgn_cmd (
     output wire          cmd_cpl_fire,
     output wire          cmd_busy,
     output wire          cmd_dup_tag,
-    output wire          cmd_abort_ignored,
+    output wire [   1:0] cmd_ignored_aborts,
     output wire [   5:0] cmd_active_tags,
     output wire [   3:0] cmd_free_pages,
     output wire          cmd_hdr_fire,
@@ -299,7 +299,7 @@ module bgn_cmd (
       .trk_kill_timeout     (cmd_kill_timeout),
       .trk_code_busy        (cmd_code_busy),
       .trk_active_count     (cmd_active_tags),
-      .trk_abort_ignored    (cmd_abort_ignored)
+      .trk_ignored_aborts   (cmd_ignored_aborts)
   );
 
   bgn_cmd_cplq u_cplq (

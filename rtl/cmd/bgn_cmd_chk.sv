@@ -43,9 +43,8 @@ module bgn_cmd_chk (
     input wire [  4:0] reg_abort_tag,
     input wire [ 31:0] cmd_kill_timeout,
     input wire [  7:0] cmd_code_busy,
-    input wire         cmd_abort_ignored,
+    input wire [  1:0] cmd_ignored_aborts,
     input wire [ 31:0] trk_queued_q,
-    input wire [  5:0] trk_ignored_q,
     input wire         prs_cpl_commit,
     input wire         prs_cpl_valid,
     input wire [  4:0] prs_cpl_commit_tag,
@@ -78,7 +77,6 @@ module bgn_cmd_chk (
   localparam [1:0] KIND_FALLBACK = 2'd2;
   localparam [3:0] ST_ABORTED = 4'd6;
   localparam [3:0] ST_TIMEOUT = 4'd7;
-  localparam [6:0] BACKLOG_MAX = 7'd63;
 
   // STREAM PORTS
   a_cmd_in_hold :
@@ -253,35 +251,20 @@ module bgn_cmd_chk (
       == {TAGS{1'b0}});
 
   // IGNORED ABORTS
-  // Misses beyond one a cycle wait in a backlog that saturates at 63
   wire chk_prs_miss = prs_abort_valid && !chk_open[prs_abort_tag];
   wire chk_reg_miss = reg_abort_valid && !chk_open[reg_abort_tag];
   wire [3:0] chk_enc_status = enc_cpl_data[11:8];
   wire chk_enc_lost = cpq_enc_commit && cmd_kill_mask[enc_cpl_data[4:0]]
       && chk_enc_status != ST_ABORTED && chk_enc_status != ST_TIMEOUT;
-  wire [7:0] chk_backlog_sum;
-  reg [6:0] chk_backlog_q;
+  wire [1:0] chk_ignored = {1'b0, chk_prs_miss} + {1'b0, chk_reg_miss} + {1'b0, chk_enc_lost};
 
-  assign chk_backlog_sum = {1'b0, chk_backlog_q} + {7'd0, chk_prs_miss} + {7'd0, chk_reg_miss}
-      + {7'd0, chk_enc_lost} - {7'd0, chk_backlog_q != 7'd0};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_backlog_q <= 7'd0;
-    end else begin
-      chk_backlog_q <= (chk_backlog_sum > {1'b0, BACKLOG_MAX}) ? BACKLOG_MAX : chk_backlog_sum[6:0];
-    end
-  end
-
+  // Every ignored abort of a cycle reaches the statistics in the next cycle
   a_ignored_count :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_abort_ignored == (chk_backlog_q != 7'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> cmd_ignored_aborts == $past(chk_ignored));
 
-  // The tracker's own copies of the shadow
+  // The tracker's own copy of the shadow
   a_queued_matches :
   assert property (@(posedge clk) disable iff (!rst_n) trk_queued_q == chk_queued_q);
-
-  a_backlog_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, trk_ignored_q} == chk_backlog_q);
 
   // CODES IN USE
   reg [2:0] chk_code_q[0:TAGS-1];
@@ -434,9 +417,8 @@ bind bgn_cmd bgn_cmd_chk u_bgn_cmd_chk (
     .reg_abort_tag     (reg_abort_tag),
     .cmd_kill_timeout  (cmd_kill_timeout),
     .cmd_code_busy     (cmd_code_busy),
-    .cmd_abort_ignored (cmd_abort_ignored),
+    .cmd_ignored_aborts(cmd_ignored_aborts),
     .trk_queued_q      (u_tracker.trk_queued_q),
-    .trk_ignored_q     (u_tracker.trk_ignored_q),
     .prs_cpl_commit    (prs_cpl_commit),
     .prs_cpl_valid     (prs_cpl_valid),
     .prs_cpl_commit_tag(prs_cpl_commit_tag),

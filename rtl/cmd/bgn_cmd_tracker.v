@@ -26,15 +26,13 @@ module bgn_cmd_tracker (
     output wire [31:0] trk_kill_timeout,
     output wire [ 7:0] trk_code_busy,
     output wire [ 5:0] trk_active_count,
-    output wire        trk_abort_ignored
+    output wire [ 1:0] trk_ignored_aborts
 );
 
   `include "bgn_defs.vh"
 
   localparam integer TIME_W = 33;  // one bit above the limit, so the elapsed sign never wraps
   localparam integer DEADLINE_W = TIME_W + 1;  // {limited, deadline}
-  localparam integer BACKLOG_W = 6;
-  localparam [BACKLOG_W:0] BACKLOG_MAX = (1 << BACKLOG_W) - 1;
 
   // TAG STATE
   reg [BGN_TAGS-1:0] trk_active_q;
@@ -53,12 +51,10 @@ module bgn_cmd_tracker (
   wire trk_expire_s1;
 
   // ABORT COUNTING
-  reg [BACKLOG_W-1:0] trk_ignored_q;
+  reg [BGN_ABORT_IGN_W-1:0] trk_ignored_q;
   wire trk_prs_hit;
   wire trk_reg_hit;
-  wire [1:0] trk_ignored_new;
   wire trk_enc_lost;
-  wire [BACKLOG_W:0] trk_ignored_sum;
 
   integer tag_index;
 
@@ -165,30 +161,25 @@ module bgn_cmd_tracker (
   end
 
   // IGNORED ABORTS
-  // An abort header and an APB abort can both miss in one cycle, while the
-  // statistics input takes one pulse a cycle, so misses wait in a backlog.
-  // It saturates only after 63 excess misses in a row.
   // The encoder fixes a frame's outcome when its last beat enters the output
   // buffer, before the completion is offered. A kill marked in between does not
   // change the completion, so it is counted as ignored when the completion is committed.
   assign trk_enc_lost = cpq_enc_commit && trk_killed_q[cpq_enc_commit_tag]
       && (cpq_enc_commit_status != BGN_ST_ABORTED) && (cpq_enc_commit_status != BGN_ST_TIMEOUT);
-  assign trk_ignored_new = {1'b0, prs_abort_valid && !trk_prs_hit}
-      + {1'b0, reg_abort_valid && !trk_reg_hit};
-  assign trk_ignored_sum = {1'b0, trk_ignored_q} + {{(BACKLOG_W - 1) {1'b0}}, trk_ignored_new}
-      + {{BACKLOG_W{1'b0}}, trk_enc_lost}
-      - {{BACKLOG_W{1'b0}}, (trk_ignored_q != {BACKLOG_W{1'b0}})};
 
+  // An abort header, an APB abort and an encoder commit can each be ignored in the
+  // same cycle, so the statistics take the count of the cycle, 0 to 3.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trk_ignored_q <= {BACKLOG_W{1'b0}};
+      trk_ignored_q <= {BGN_ABORT_IGN_W{1'b0}};
     end else begin
-      trk_ignored_q <= (trk_ignored_sum > BACKLOG_MAX) ? BACKLOG_MAX[BACKLOG_W-1:0]
-          : trk_ignored_sum[BACKLOG_W-1:0];
+      trk_ignored_q <= {{(BGN_ABORT_IGN_W - 1) {1'b0}}, prs_abort_valid && !trk_prs_hit}
+          + {{(BGN_ABORT_IGN_W - 1) {1'b0}}, reg_abort_valid && !trk_reg_hit}
+          + {{(BGN_ABORT_IGN_W - 1) {1'b0}}, trk_enc_lost};
     end
   end
 
-  assign trk_abort_ignored = (trk_ignored_q != {BACKLOG_W{1'b0}});
+  assign trk_ignored_aborts = trk_ignored_q;
 
   // SUMMARIES
   reg [7:0] trk_code_busy_c;

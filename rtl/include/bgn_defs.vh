@@ -194,6 +194,7 @@ localparam integer BGN_STAT_FLIP10       = 20;
 localparam integer BGN_STAT_DUP_TAG      = 21;
 localparam integer BGN_STAT_ABORT_IGN    = 22;
 localparam integer BGN_STATS             = 23;
+localparam integer BGN_ABORT_IGN_W       = 2;      // aborts ignored in one cycle, 0 to 3
 
 // FAST-PATH RESULT {flips10, flips01, iterations, status, has_data, slot, addr, code, tag}
 localparam integer BGN_RES_TAG_LSB   = 0;

@@ -53,7 +53,7 @@ module bgn_reg (
     input  wire        cmd_cpl_fire,
     input  wire [63:0] cmd_cpl_data,
     input  wire        cmd_dup_tag,
-    input  wire        cmd_abort_ignored,
+    input  wire [ 1:0] cmd_ignored_aborts,
     input  wire        pwr_soft_en_s1
 );
 
@@ -328,7 +328,7 @@ module bgn_reg (
 
   // CONTROL REGISTERS
   wire irq_clear_write = wr_commit && (acc_class_q == CLS_IRQ_STATUS);
-  wire [IRQ_BITS-1:1] irq_set = {tbl_load_fail, cmd_abort_ignored, cmd_dup_tag};
+  wire [IRQ_BITS-1:1] irq_set = {tbl_load_fail, |cmd_ignored_aborts, cmd_dup_tag};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -443,17 +443,17 @@ module bgn_reg (
 
   // STATISTICS
   bgn_reg_stats u_stats (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cmd_cpl_fire     (cmd_cpl_fire),
-      .cmd_cpl_data     (cmd_cpl_data),
-      .cmd_dup_tag      (cmd_dup_tag),
-      .cmd_abort_ignored(cmd_abort_ignored),
-      .pwr_soft_en_s1   (pwr_soft_en_s1),
-      .stat_clear       (wr_commit && (acc_class_q == CLS_STAT)),
-      .stat_clear_idx   (acc_stat_q),
-      .stat_rd_idx      (dec_stat),
-      .stat_rd_value    (stat_rd_value)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cmd_cpl_fire      (cmd_cpl_fire),
+      .cmd_cpl_data      (cmd_cpl_data),
+      .cmd_dup_tag       (cmd_dup_tag),
+      .cmd_ignored_aborts(cmd_ignored_aborts),
+      .pwr_soft_en_s1    (pwr_soft_en_s1),
+      .stat_clear        (wr_commit && (acc_class_q == CLS_STAT)),
+      .stat_clear_idx    (acc_stat_q),
+      .stat_rd_idx       (dec_stat),
+      .stat_rd_value     (stat_rd_value)
   );
 
   wire reg_unused = ^{reg_pprot, tbl_load_busy, dec_code_ofs[15:13]};

@@ -5,8 +5,8 @@ module bgn_reg_stats (
     input  wire        cmd_cpl_fire,
     input  wire [63:0] cmd_cpl_data,
     input  wire        cmd_dup_tag,
-    input  wire        cmd_abort_ignored,
-    input  wire        pwr_soft_en_s1,     // soft enable, already one stage late
+    input  wire [ 1:0] cmd_ignored_aborts,
+    input  wire        pwr_soft_en_s1,      // soft enable, already one stage late
     input  wire        stat_clear,
     input  wire [ 4:0] stat_clear_idx,
     input  wire [ 4:0] stat_rd_idx,
@@ -28,7 +28,7 @@ module bgn_reg_stats (
   reg [      BGN_FLIP_W-1:0] stat_flip01_s1;
   reg [      BGN_FLIP_W-1:0] stat_flip10_s1;
   reg                        stat_dup_s1;
-  reg                        stat_abort_s1;
+  reg [ BGN_ABORT_IGN_W-1:0] stat_abort_s1;
   reg                        stat_clear_s1;
   reg [                 4:0] stat_clear_idx_s1;
 
@@ -41,7 +41,7 @@ module bgn_reg_stats (
       stat_flip01_s1 <= {BGN_FLIP_W{1'b0}};
       stat_flip10_s1 <= {BGN_FLIP_W{1'b0}};
       stat_dup_s1    <= 1'b0;
-      stat_abort_s1  <= 1'b0;
+      stat_abort_s1  <= {BGN_ABORT_IGN_W{1'b0}};
       stat_clear_s1  <= 1'b0;
       stat_clear_idx_s1 <= 5'd0;
     end else begin
@@ -52,7 +52,7 @@ module bgn_reg_stats (
       stat_flip01_s1 <= cmd_cpl_data[BGN_CPL_F01_LSB+:BGN_FLIP_W];
       stat_flip10_s1 <= cmd_cpl_data[BGN_CPL_F10_LSB+:BGN_FLIP_W];
       stat_dup_s1    <= cmd_dup_tag;
-      stat_abort_s1  <= cmd_abort_ignored;
+      stat_abort_s1  <= cmd_ignored_aborts;
       stat_clear_s1  <= stat_clear;
       stat_clear_idx_s1 <= stat_clear_idx;
     end
@@ -82,7 +82,7 @@ module bgn_reg_stats (
       stat_inc[BGN_STAT_FLIP10] = stat_flip10_s1;
     end
     stat_inc[BGN_STAT_DUP_TAG]   = {{(INC_W - 1) {1'b0}}, stat_dup_s1};
-    stat_inc[BGN_STAT_ABORT_IGN] = {{(INC_W - 1) {1'b0}}, stat_abort_s1};
+    stat_inc[BGN_STAT_ABORT_IGN] = {{(INC_W - BGN_ABORT_IGN_W) {1'b0}}, stat_abort_s1};
   end
 
   // COUNTERS
