@@ -242,7 +242,7 @@ As a check that the proofs can fail, the mutant rows of the two units were appli
 Tag tracker
 ~~~~~~~~~~~
 
-The wrapper keeps two counters per tag: accepts less completions sent on the port, and commits less completions sent. A tag is owed while the two differ and queued while the second is not zero. Both are three bits wide, so a second accept or commit shows as 2 instead of wrapping into a legal value. The wrapper also keeps each tag's code and a backlog of ignored aborts.
+The wrapper keeps two counters per tag: accepts less completions sent on the port, and commits less completions sent. A tag is owed while the two differ and queued while the second is not zero. Both are three bits wide, so a second accept or commit shows as 2 instead of wrapping into a legal value. The wrapper also keeps each tag's code and the count of aborts ignored in the previous cycle.
 
 The neighbours are modelled by these assumptions:
 
@@ -288,10 +288,10 @@ property                          meaning
 ``a_kill_kind_held``              the timeout flag does not change while the tag is marked
 ``a_active_count``                the active count equals the number of active tags
 ``a_code_busy``                   a code is busy exactly while an active tag or a header accepted in the cycle uses it
-``a_ignored_count``               the ignored-abort pulse follows the backlog of aborts that missed and of marks an encoder frame did not honour
+``a_ignored_count``               the ignored-abort count equals, one cycle late, the aborts that missed and the marks an encoder frame did not honour, 0 to 3 a cycle
 ================================  ================================================================================================
 
-Together they give the tracker's half of one completion per accepted tag. A tag stays active from its accept until its completion is sent, so no second job can take it and no completion finds it free. Accept, commit, send, abort and timeout can meet in any combination in one cycle. A mark set by an abort or a timeout stays visible to the stage holding the job until that job's one completion leaves. Three more assertions tie the tracker's queued bits, code words and ignored backlog to the shadow, so that the induction closes (``a_queued_matches``, ``a_code_matches`` and ``a_backlog_matches``, the first and last also in the checker).
+Together they give the tracker's half of one completion per accepted tag. A tag stays active from its accept until its completion is sent, so no second job can take it and no completion finds it free. Accept, commit, send, abort and timeout can meet in any combination in one cycle. A mark set by an abort or a timeout stays visible to the stage holding the job until that job's one completion leaves. Two more assertions tie the tracker's queued bits and code words to the shadow, so that the induction closes (``a_queued_matches``, also in the checker, and ``a_code_matches``).
 
 Not proved here: the deadline arithmetic and the sweep bound (a timeout within 32 cycles of the limit), which the directed test timeout covers, and the rules of the parser, the engines and the completion queue, which are assumed.
 
@@ -483,9 +483,10 @@ These branch points are reachable from the ports and no CI test reaches them yet
 file                           lines                                       reason and stimulus
 =============================  ==========================================  =====================================================================================
 rtl/sch/bgn_sch_ctl.v          222                                         branch point: the drain state entered while the decision writer (bgn_sch_slot) still holds a write. A kill empties its queue at once, and after a normal end the 16 flush cycles outlasted its backlog in every run, so whether this can happen is not settled
-rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle, for example abort headers for idle tags back to back on the command port while APB aborts of idle tags run without wait states
 rtl/dma/bgn_dma.v              366                                         branch point: a result at the end of its CRC pass that cannot move on, because the two-entry write queue is full (two fast results waiting for AWREADY or WREADY while a soft result ends its CRC pass) or because a fallback hand-over meets a fast write completion in the same cycle. completion_races holds AWREADY low behind one fast job and does not reach it
 =============================  ==========================================  =====================================================================================
+
+The results above were measured while the tracker still held ignored aborts in a 6-bit backlog. Its branch point for a full backlog, the one branch point of cmd that no test reached, went away with the backlog, because the tracker now passes the count of each cycle (0 to 3) to ABORT_IGN. ``make coverage`` has not been run since.
 
 Cover holes
 ~~~~~~~~~~~

@@ -156,8 +156,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). With an even split of that port it had missed setup by 5.5 ps from `lane_post` into `diff_s1`. bgn_sch_vnu_lane was terminated in detailed routing after 2 h 24 min and has no final figures (make pnr UNIT=bgn_sch_vnu_lane, with 300 ps on the lane side of a registered port). After global routing it missed setup at the slow corner by 62.1 ps on 377 registered output ports, whose clock insertion delay inside the lane does not fit that share, and by 8.3 ps on three paths from `lane_c2v`. The lane side of a registered port has 600 ps since, and no lane has been laid out with it. The minimum input delay of 0 ps is met against the lane's propagated clock, so the hold repair pads every input by about the clock insertion delay at the fast corner (1,475 hold buffers in the v2c lane, 4,493 in the variable-node lane, 834 ps of them on the failing `lane_c2v` path). bgn_reg, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run on this release, because layouts run one at a time and the variable-node lane held the layout cores until too late to start another, so placement of the large units is not shown. An earlier detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run, because its Icarus build was stopped twice for memory and a third time after 23 minutes at 3.4 GB. bgn_dma and bgn_cmd pass only with models of the responses they take from other units (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
 - bgn_dma takes every AXI B beat as the response to its oldest burst without checking that a burst is outstanding, so a response with no request (which a compliant slave never sends) corrupts its completion state with the unwritten entry of the burst FIFO.
-- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three reachable branch points still have no test, and whether the drain branch of bgn_sch_ctl can be reached is not settled (see the test plan, Code coverage).
-- The tracker keeps a 6-bit backlog of ignored aborts, because abort headers and APB aborts of idle tags can arrive in the same cycle and the statistics count one a cycle. More than 63 such aborts beyond one a cycle would saturate it, and ABORT_IGN would then count fewer aborts than were ignored. This was found by reading the tracker and has not been run.
+- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Two reachable branch points still have no test, and whether the drain branch of bgn_sch_ctl can be reached is not settled (see the test plan, Code coverage). A third, in the tag tracker, went away with its backlog of ignored aborts after that run.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
