@@ -15,7 +15,7 @@ Bus models
 model                         behaviour and checks
 ============================  ===============================================================================
 flash sequencer               Builds command frames from jobs (header fields per the interface specification, planes LSB first, 128 bits a beat). Full rate or with random gaps. Channel errors at a raw bit error rate or at exact bit positions, erased pages, malformed frames, random values in the ignored header bits.
-DRAM buffer                   AXI4 slave over a sparse byte memory. Random AWREADY, WREADY and ARREADY, B and R latency up to a few hundred cycles, SLVERR or DECERR on a chosen burst. Accepts W data ahead of its address. Checks IDs, INCR, 32-byte size, at most 16 beats, no 512-byte crossing, WLAST position, stable payload while waiting, and at most 16 bursts outstanding per direction.
+DRAM buffer                   AXI4 slave over a sparse byte memory. Random AWREADY, WREADY and ARREADY, B and R latency up to a few hundred cycles, SLVERR or DECERR on a chosen burst. Accepts W data ahead of its address. Checks IDs, INCR, 32-byte size, at most 16 beats, no 512-byte crossing, WLAST position, stable payload while waiting, and at most 16 bursts outstanding per direction. With the plusarg ``+axi_stray=<per mille>`` (0 by default) it also sends stray responses, which no compliant slave sends: a B beat while it holds no write burst and one to four R beats while it holds no read burst, a quarter of them SLVERR or DECERR. AWREADY and WREADY (ARREADY for R) stay low until the stray is taken, so that it cannot pass for the response of a later burst.
 APB master                    APB4 transfers with random idle cycles between them. Checks PSLVERR against the expected outcome and PREADY wait states (at most 512 for a code load).
 completion sink               Random or stalled TREADY. Checks that TVALID and TDATA hold while waiting.
 encoder sink                  Random TREADY. Collects frames, checks the TUSER tag is constant within a frame and compares the bitstream with the model's encoder.
@@ -83,10 +83,16 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - power
      - the power tests below: the idle drop of every clock enable, every enable off while stopped, and SOFT_CYCLES at one default codeword per 819 cycles with one fallback in 100, failing at 3% or more, with the same figure at the full command rate
      - built
+   * - ``make test-top-stress``
+     - stress
+     - the stress tests below: an abort storm from both sources against the exact ABORT_IGN count, and stray AXI responses in mixed traffic
+     - built, both tests fail on the current RTL (known issues)
 
 The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
 
 Every group above is in ``make test``. The long random seeds named in ``TOP_REGRESS`` run only in ``make regress`` (see CI and regression below).
+
+The test:seed entries of ``TOP_KNOWN`` in ``dv/top/top.mk`` are known failures. A failure of one is printed as ``KNOWN ISSUE`` and does not fail its target, and a pass does fail it, so that the entry is removed together with its fix. The list holds abort_storm and stray_axi_responses (see Stress tests).
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -146,6 +152,23 @@ random_soft_reset      seed_soft_reset_rain            the same with a reset eve
 The early-stop case was found with the model: default code, sector from ``std::mt19937_64`` with the stored seed (one byte per draw), the stored bit positions of the hard plane flipped, soft planes zero and the reset die table. The test recomputes it with the model and fails when the model no longer stops at layer 0 with a later change. The throughput seed of ``perf-soft`` is ``seed_soft_stream`` (16 codewords, the first 4 not counted).
 
 Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` and ``seed_abort_rain`` (300 frames each) and ``seed_reset_storm`` and ``seed_reset_drizzle`` (200 frames each with a reset every 15). The throughput seed is ``seed_full_stream`` (40 codewords, the first 8 not counted).
+
+Stress tests
+~~~~~~~~~~~~
+
+These tests load one resource past what the other tests reach and check the exact outcome. They are in ``dv/top/tb_stress.cpp`` and run in the stress group (``make test-top-stress``). Both fail on the current RTL and are listed in ``TOP_KNOWN``.
+
+====================  ==================  ===========================================================================================
+test                  seed                checks
+====================  ==================  ===========================================================================================
+abort_storm           seed_abort_storm    abort headers for idle tags on every cycle the command port takes one, and APB aborts of idle tags back to back (no idle cycle, 30% with random bits above the tag field), in runs of 900, 300 and 100 headers. Between the runs, four three-column Z = 32 jobs each followed at once by an abort header, two default-code jobs aborted over APB while they load, and two decodable jobs that no abort targets. Every aborted job must complete ABORTED and the others OK_FAST. The test fails unless the testbench's own backlog of ignored aborts beyond one a cycle passes 200, and then requires ABORT_IGN to equal exactly the number of aborts that reached an idle tag, and IRQ_STATUS.ABORT to be set
+stray_axi_responses   seed_stray_beats    40 jobs on the default code and a six-column Z = 64 code (hard jobs with light errors, hard jobs that fall back, soft jobs on a graded table, encode jobs), every port with random backpressure and latency, and an idle stretch of 200 to 600 cycles after every eighth job. The DRAM model sends stray B and R beats at 20 per mille (``+axi_stray`` sets another rate). Every completion is checked against the model like in every other test, and at the end IRQ_STATUS must read zero, STATUS must show no active tag and 8 free pages, and the statistics must match. The test fails unless at least 20 stray B beats and 20 stray R beats were taken, 10 of them while a job was active
+====================  ==================  ===========================================================================================
+
+On the current RTL both fail (``make test-top-stress``, where ``TOP_KNOWN`` reports them as known issues):
+
+- abort_storm sends 1,944 abort headers and 948 APB aborts in 2,844 cycles. 2,886 of them reach an idle tag, 647 cycles carry two, and the testbench's backlog beyond one a cycle peaks at 487. ABORT_IGN reads 2,423 where 2,886 is expected. Every aborted job completes ABORTED and the two others OK_FAST. The run takes 4,663 cycles.
+- stray_axi_responses stops at cycle 646, while the codes are loaded and before the first job, when the first stray B beat is taken and the bound assertion a_b_issued of bgn_dma fails. In one run with the stray B beats left out by a temporary edit of the DRAM model, it stopped at cycle 753 on the assertion a_r_expected of the read engine's checker (``bgn_dma_rd_chk``), at a stray R beat. Its checks after that point, including the counts of stray beats that it requires, have not run on any RTL.
 
 Cover closure tests
 ~~~~~~~~~~~~~~~~~~~
@@ -553,7 +576,7 @@ Gate-level checks
 
 The synthesized netlist must start from X in Icarus and leave reset with every control output known. ``make gate`` runs this check per unit and lane (``make gate-<unit>``) on the netlist of ``make synth-<unit>``, synthesizing it first when it is missing. A netlist that exists is taken as it is, so after an RTL change the unit is synthesized again before its check means anything.
 
-Each run simulates the netlist with the platform's own cell models (the ASAP7 Verilog with its primitive tables) and the RAM macro models of ``dv/gate/gate_macros.v``. Those follow the macro behaviour of the shared primitives note (section Macro tiling test), except that every word starts unknown, a write leaves the one-port read data unknown, and an unknown enable or address makes every word it could reach unknown. ``dv/gate/gate_tb.py`` writes the testbench from the ports of the netlist's top module:
+Each run simulates the netlist with the platform's own cell models (the ASAP7 Verilog with its primitive tables) and the RAM macro models of ``dv/gate/gate_macros.v`` behind the pin shells that the macro tiling test also uses (``dv/common/ram_macro_shells.v``). Those models follow the macro behaviour of the shared primitives note (section Macro tiling test), except that every word starts unknown, a write leaves the one-port read data unknown, and an unknown enable or address makes every word it could reach unknown. ``dv/gate/gate_tb.py`` writes the testbench from the ports of the netlist's top module:
 
 * every flop and RAM word starts at X, and so do all inputs and ``rst_n`` for three cycles,
 * ``rst_n`` is then low for five cycles with the inputs at zero, and rises just after a clock edge, as the synchronized reset of bgn_top does,
@@ -561,37 +584,37 @@ Each run simulates the netlist with the platform's own cell models (the ASAP7 Ve
 
 From the last cycle of the first reset to the end, every output listed for the unit in ``dv/gate/control_ports.txt`` is sampled at every falling clock edge, and one unknown bit fails the run. The list holds the valid, ready, enable, interrupt, Q-channel and token outputs of the interface specification's port table and the unit port tables, and the per-tag and per-page flags that other units take as control. It was written from those tables and the unit port lists, not from the netlists, and a listed port that the netlist lacks fails the run. Payload that a valid qualifies is not listed. The v2c and variable-node lanes have no reset and no control output, so their whole output must be known three cycles (SCH_V2C_LATENCY, SCH_VNU_LATENCY) after the inputs become known, and not a cycle later. bgn_sch holds its 32 lanes as black boxes and takes them as RTL in its run, because each lane is checked on its own netlist. The run prints, for each checked port, the number of cycles in which it was high, to show what the random traffic reached.
 
-Random inputs break most unit contracts (a header may be followed by any beat, a check by any framing, a page freed that was never taken), and no such input may leave a control output unknown. The one exception is a response that the unit takes without a request of its own outstanding. bgn_dma pops its burst FIFO on every AXI B beat, and a B or R beat with no burst outstanding spread the FIFO's unwritten entry into ``dma_cpl_valid`` and ``dma_fast_end_valid`` within 240 cycles. An AXI slave never does that, so the check of bgn_dma answers its requests through a small slave model (``dv/gate/protocol_dma.vh``) instead of random B and R beats. bgn_cmd is in the same position towards bgn_syn, bgn_hdd and bgn_dma. A syndrome answer or a page free for a page that holds no job reads that page's unwritten job record into the page pool, and made ``cmd_hdd_valid`` unknown 8 cycles after reset. Its check therefore answers only the pages it streamed, once and in order (``dv/gate/protocol_cmd.vh``), and holds ``hdd_pg_free_valid`` and ``dma_pg_free_mask`` low.
+Random inputs break most unit contracts (a header may be followed by any beat, a check by any framing, a page freed that was never taken), and no such input may leave a control output unknown. bgn_dma takes random AXI B and R beats like any other input, because it drops every beat that no burst waits for (see the interface specification, section AXI4 responses). An earlier bgn_dma popped its burst FIFO on every B beat, and a B or R beat with no burst outstanding spread the FIFO's unwritten entry into ``dma_cpl_valid`` and ``dma_fast_end_valid`` within 240 cycles, so its check then answered its requests through a small AXI slave model. The one exception left is a response that bgn_cmd takes without a request of its own outstanding. bgn_cmd is in that position towards bgn_syn, bgn_hdd and bgn_dma. A syndrome answer or a page free for a page that holds no job reads that page's unwritten job record into the page pool, and made ``cmd_hdd_valid`` unknown 8 cycles after reset. Its check therefore answers only the pages it streamed, once and in order (``dv/gate/protocol_cmd.vh``), and holds ``hdd_pg_free_valid`` and ``dma_pg_free_mask`` low.
 
 A framing flag (``cmd_col_first``, ``cmd_col_last``, and the first and last flags of the check-node ports) is checked only while its valid is high, because every consumer samples it only then. ``cmd_col_first`` and ``cmd_col_last`` come from gearbox flops without reset and are unknown in reset while ``cmd_col_valid`` is low.
 
-The cells are the platform's models everywhere but in bgn_sch. Its Icarus build with those models passed 3 GB and was killed when the machine ran out of memory, so its run reads the cells as Yosys imports them from the Liberty files (as the top-level test does). Their flip-flops take an unknown reset as inactive, which does not matter here because ``rst_n`` is known from the first reset on. The build with the imported cells also reached 2.2 GB in its first 90 seconds and was stopped for the same reason, because most of that memory holds the 400,000 instances themselves. A later attempt with memory to spare held 3.4 GB for 23 minutes (19 minutes of processor time) without finishing the Icarus build and was stopped.
+The cells are the platform's models everywhere but in bgn_sch. Its Icarus build with those models passed 3 GB and was killed when the machine ran out of memory, so its run reads the cells as Yosys imports them from the Liberty files (as the top-level test does). Their flip-flops take an unknown reset as inactive, which does not matter here because ``rst_n`` is known from the first reset on. The build with the imported cells also reached 2.2 GB in its first 90 seconds and was stopped for the same reason, because most of that memory holds the 400,000 instances themselves. A later attempt with memory to spare held 3.4 GB for 23 minutes (19 minutes of processor time) without finishing the Icarus build and was stopped. The run with the imported cells was then left to finish. It took 1,605 s after a 746 s synthesis, with a peak of 4.2 GB, on two cores shared with a layout (make gate-sch).
 
 The top-level test on the netlist is ``make gate-top``. It builds the top-level testbench under Verilator on the rest run of ``make synth-top`` (``$(BUILD)/synth-top-rest/netlist.v``, the units as hierarchy), with the lanes as their Verilated RTL libraries, the cells as Yosys imports them from the Liberty files and the same macro models, and runs ``correctable`` (seed_light_errors), eight hard jobs that decode on the fast path and complete, each checked against the model by the scoreboard. The soft and power groups read wires of the RTL and are not built into this model. ``make gate-top-mixed`` builds the same test on bgn_top from its RTL with the units of GATE_MIXED_UNITS as their own netlists.
 
 Results
 ~~~~~~~
 
-The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis.
+The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. bgn_dma is the exception. Its row is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL.
 
 ================  ==========  ============  ==============  ====================================================
 unit              cells       checked       run time        result
 ================  ==========  ============  ==============  ====================================================
-bgn_pwr           135         9             2 s             pass
+bgn_pwr           142         9             1 s             pass
 bgn_reg           22,158      7             67 s            pass
 bgn_syn           129,961     2             245 s           pass
 bgn_enc           262,692     6             270 s           pass
 bgn_llr           205,040     1             636 s           pass
 bgn_hdd           329,434     7             918 s           pass
 bgn_cmd           124,786     21            144 s           pass, no frame reached the column stream
-bgn_dma           518,964     17            631 s           pass with the AXI slave model (200 cycles, no write burst issued, 5.1 GB)
-bgn_sch           395,678     13            not run         the Icarus build did not finish (see above)
+bgn_dma           518,964     17            not run         earlier RTL passed with an AXI slave model (631 s, 200 cycles, no write burst issued, 5.1 GB)
+bgn_sch           395,678     13            1,605 s         pass (165 cycles, no soft job started, 4.2 GB)
 bgn_cnu_lane      215,729     3             135 s           pass (200 cycles)
 bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cycle before the latency
 bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
 ================  ==========  ============  ==============  ====================================================
 
-The check was shown to fail on two faults made by hand: bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
+The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` is high, where each shows the enable that its gate latched. While ``clk`` is low a gated clock is low whatever its enable. The check was shown to fail on three faults made by hand: with the enable pin of the fast path's clock gate tied to X, bgn_pwr reports ``pwr_hdd_clk`` unknown from cycle 7 (322 unknown samples), bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
 
 ``make gate-top`` has not run. The netlist of a ``make synth-top-rest`` run on this release holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share.
 

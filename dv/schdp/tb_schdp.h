@@ -3,12 +3,16 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
 #include <random>
 #include <string>
 #include <vector>
 
 #include "ems.h"
 #include "gf64.h"
+#include "tb_unit.h"
 #include "verilated.h"
 
 namespace schdp {
@@ -38,23 +42,6 @@ constexpr int kC2vBits = kIncLsb + (bgn::kMsgLen - 1) * kIncBits;
 constexpr int kIncMax = (1 << kIncBits) - 1;
 
 // BUS PACKING
-inline void put_bits(uint32_t* words, int lsb, int width, uint32_t value) {
-  for (int b = 0; b < width; ++b) {
-    const int bit = lsb + b;
-    const uint32_t mask = 1u << (bit & 31);
-    if ((value >> b) & 1)
-      words[bit >> 5] |= mask;
-    else
-      words[bit >> 5] &= ~mask;
-  }
-}
-
-inline uint32_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint32_t value = 0;
-  for (int b = 0; b < width; ++b) value |= ((words[(lsb + b) >> 5] >> ((lsb + b) & 31)) & 1u) << b;
-  return value;
-}
-
 // Buses narrower than 65 bits are plain integers in the Verilated model
 template <std::size_t Words>
 uint32_t* words_of(VlWide<Words>& signal) {
@@ -233,6 +220,110 @@ class Stimulus {
 
  private:
   std::mt19937 rng_;
+};
+
+// RESET
+// Four cycles with rst_n low. They count as cycles but do not advance the simulation time.
+template <typename Model>
+void hold_reset(Model& dut, long& cycle) {
+  dut.rst_n = 0;
+  for (int c = 0; c < 4; ++c) {
+    dut.clk = 0;
+    dut.eval();
+    dut.clk = 1;
+    dut.eval();
+    ++cycle;
+  }
+  dut.rst_n = 1;
+}
+
+// SLOT HARNESS
+// Clock, reset, watchdog and the in-order latency check of a unit that takes one slot a
+// cycle and returns it Latency cycles later. The test derives from it and gives
+// drive(slot or nullptr), output_valid() and compare_lane(slot, lane).
+template <typename Test, typename Model, typename Slot, int Latency>
+struct SlotHarness {
+  static constexpr int latency = Latency;
+  static constexpr long kWatchdogCycles = 2000000;
+
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Model> dut;
+  long cycle = 0;
+  long checked = 0;
+  int failures = 0;
+  std::string scenario;
+  uint32_t seed = 0;
+  std::deque<Slot> in_flight;
+
+  SlotHarness(int argc, char** argv) : context(new VerilatedContext) {
+    context->commandArgs(argc, argv);
+    dut.reset(new Model(context.get()));
+  }
+
+  void fail(const std::string& detail) {
+    ++failures;
+    if (failures <= 20)
+      std::printf("FAIL %s seed 0x%08X cycle %ld: %s\n", scenario.c_str(), seed, cycle, detail.c_str());
+  }
+
+  void check_output() {
+    if (!test().output_valid()) {
+      if (!in_flight.empty() && cycle - in_flight.front().cycle >= Latency) {
+        fail("slot " + std::to_string(in_flight.front().index) + " did not leave after " + std::to_string(Latency) +
+             " cycles");
+        in_flight.pop_front();
+      }
+      return;
+    }
+    if (in_flight.empty()) {
+      fail("output valid with no slot in flight");
+      return;
+    }
+    const Slot slot = in_flight.front();
+    in_flight.pop_front();
+    if (cycle - slot.cycle != Latency)
+      fail("slot " + std::to_string(slot.index) + " left after " + std::to_string(cycle - slot.cycle) + " cycles");
+    for (int lane = 0; lane < kLanes; ++lane) test().compare_lane(slot, lane);
+    ++checked;
+  }
+
+  void step(const Slot* slot) {
+    dut->clk = 0;
+    test().drive(slot);
+    if (slot) {
+      in_flight.push_back(*slot);
+      in_flight.back().cycle = cycle;
+    }
+    dut->eval();
+    check_output();
+    clock_rise(*dut, *context, cycle, kWatchdogCycles);
+  }
+
+  void reset() {
+    test().drive(nullptr);
+    hold_reset(*dut, cycle);
+    in_flight.clear();
+  }
+
+  void drain() {
+    for (int c = 0; c < Latency + 4; ++c) step(nullptr);
+    if (!in_flight.empty()) fail(std::to_string(in_flight.size()) + " slots never left");
+    in_flight.clear();
+  }
+
+  // Summary line and exit code
+  int finish(const char* name) {
+    dut->final();
+    if (checked == 0) {
+      std::printf("FAIL no slot was checked\n");
+      return 1;
+    }
+    std::printf("%s: %s, %ld slots, %d failures\n", name, failures ? "FAILED" : "passed", checked, failures);
+    return failures ? 1 : 0;
+  }
+
+ private:
+  Test& test() { return static_cast<Test&>(*this); }
 };
 
 // SLOT RUNS

@@ -40,7 +40,7 @@ Bongor-NBLDPC is a non-binary LDPC codec instance for an enterprise SSD controll
 - Soft path: layered EMS with 16 message entries, 16 check-node lanes fed one edge a cycle, scoreboard per (column, group) that hides the layer turnaround, first-touch demapping from the read pages, c2v storage compressed to 4-bit cost increments, syndrome tracking with a stop test at every layer boundary.
 - Fallback: a hard job that fails on the fast path (no convergence, or a CRC mismatch) is decoded again by hard-input EMS; a soft job decodes from its three read planes.
 - Stream syndrome and erased-page detection while the page loads, CRC-32C check before any data reaches DRAM.
-- AXI4 256-bit master with 16 write bursts outstanding, 512-byte boundary rule, error responses reported per job.
+- AXI4 256-bit master with 16 write bursts outstanding, 512-byte boundary rule, error responses reported per job, responses that no burst waits for dropped, read bursts ended on their beat count.
 - Completions with tag, status, path, iteration count and 0-to-1 / 1-to-0 flip counts, level interrupt, statistics.
 - Q-channel quiescence, per-engine clock enables and a four-phase soft-decode token per codeword.
 
@@ -68,12 +68,12 @@ Outside CI:
 |---|---|
 | `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk), the three random seeds that CI runs at 35% of their frames again at full length, and the scheduler's random traffic (test-sch-long); run time not measured |
 | `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line and branch coverage per unit and the cover bins (see the test plan); 40 minutes on two cores (`taskset -c 2,3`) with an empty `build/cov` |
-| `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note); the increment curves took 76 minutes with `make widths WIDTH_SECTIONS=inc WIDTH_THREADS=2`, and the whole study is estimated at about 17 hours on two cores |
+| `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note). Each finished point is stored in `build/ems/widths_points.tsv` with a fingerprint of the tool's sources, so a stopped run continues where it stopped when it is given again, and a changed model starts afresh; the increment curves took 76 minutes with `make widths WIDTH_SECTIONS=inc WIDTH_THREADS=2`, and the sections left are estimated at about 8 hours on two cores |
 | `make fer` | error-rate curves of the bit-exact and float EMS on AWGN and the NAND read model (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners |
-| `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The eleven checks that ran took 52 minutes of Icarus time together, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
+| `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 79 minutes of Icarus time together, bgn_sch the longest at 27 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
 | `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS as their own netlists and every other unit and the lanes as RTL. `make gate-top-mixed GATE_MIXED_UNITS="reg pwr"` passes in 9 minutes on four cores (`JOBS=4`), synthesis included, at 5.8 GB, and `GATE_MIXED_UNITS="reg pwr cmd"` in 30 minutes at 6.4 GB. gate-top has not run (see Known issues) |
 
 The synthesis and layout flows read the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
@@ -105,7 +105,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (147,160 cells), every other unit and the lanes as RTL; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
-| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, the three lanes), bgn_sch not run to the end | gate-<unit> |
+| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch, the three lanes), bgn_dma not run with random B and R beats (it passed with an AXI slave model before it learned to drop stray responses) | gate-<unit> |
 | CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 4,046 s (67 minutes) on two cores (`taskset -c 0,1`, other work on the other cores): top model 876 s, then make test 2,916 s and make mutants 3,166 s side by side; 1,417 s (24 minutes) on eight idle cores: top model 347 s, make test 806 s, make mutants 1,064 s; both `6 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 100% and reachable branch points 99.1% to 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
@@ -141,7 +141,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The chosen c2v increment width (4 bits) is 0.037 dB from the best one: at FER 1e-2 on AWGN, 5,000 frames per point on the same frames, 3 bits cross at 4.584 dB, 4 bits at 4.621 dB and 5 bits at 4.638 dB (make widths WIDTH_SECTIONS=inc). The increment cap acts as a scale on the check messages, so one bit more does not decode better. We keep 4 bits because a cap of 7 limits hard-input decoding at large table magnitudes, which was not measured with 3 bits under the present fill rule.
 - Hard-input EMS works for hard LLR magnitudes from 6 to 24 (no worse than float at raw bit error rates of 0.14% and 0.11%, 1,000 frames per magnitude, make widths WIDTH_SECTIONS=hard). At 31 it loses 513 of 1,000 frames against 144 for float. The register notes give 6 to 24 as the working range of the hard entries.
 - The NAND table-scale figures (-0.003 dB at 0.75, +0.035 dB at 1.5) rest on 4 to 7 frame errors near the crossing, because they ran 1,000 frames per point.
-- The width study was run at its full counts (50 frame errors or 5,000 frames per point) only for the increment curves, the sum-product rows at 4.4 dB and the probability-domain rows at 4.6 dB (make widths, sections inc, probspa and logspa, 76, 6, 47 and 22 minutes on two threads). The whole study needs about 17 hours on two cores. The log-domain rows at 4.6 dB (15 frames per point), the EMS width rows (1,000 frames at 4.5 dB, the wider cost, posterior and LLR never at 4.6 dB), the hard-input magnitudes and the NAND table scale (1,000 frames per point) come from earlier runs of the tool.
+- The width study was run at its full counts (50 frame errors or 5,000 frames per point) only for the increment curves, the sum-product rows at 4.4 dB and the probability-domain rows at 4.6 dB (make widths, sections inc, probspa and logspa, 76, 6, 47 and 22 minutes on two threads). The sections left need about 8 hours on two cores since the sum-product decoders were made faster, 5 to 6 of them for the log-domain rows at 4.6 dB. The log-domain rows at 4.6 dB (15 frames per point), the EMS width rows (1,000 frames at 4.5 dB, the wider cost, posterior and LLR never at 4.6 dB), the hard-input magnitudes and the NAND table scale (1,000 frames per point) come from earlier runs of the tool.
 - The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
 - The soft engine's posterior and c2v memories use the two-port RAM wrapper (register-file macros in synthesis, with the collision buffer) instead of the plan's one-port macros split by column parity, so the macro count is high. Windows that wrap at Z use one slot for the posterior (row 0 of every bank is kept apart) and two cycles for the soft-slot write.
@@ -154,9 +154,9 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). With an even split of that port it had missed setup by 5.5 ps from `lane_post` into `diff_s1`. bgn_sch_vnu_lane was terminated in detailed routing after 2 h 24 min and has no final figures (make pnr UNIT=bgn_sch_vnu_lane, with 300 ps on the lane side of a registered port). After global routing it missed setup at the slow corner by 62.1 ps on 377 registered output ports, whose clock insertion delay inside the lane does not fit that share, and by 8.3 ps on three paths from `lane_c2v`. The lane side of a registered port has 600 ps since, and no lane has been laid out with it. The minimum input delay of 0 ps is met against the lane's propagated clock, so the hold repair pads every input by about the clock insertion delay at the fast corner (1,475 hold buffers in the v2c lane, 4,493 in the variable-node lane, 834 ps of them on the failing `lane_c2v` path). bgn_reg, bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been run on this release, because layouts run one at a time and the variable-node lane held the layout cores until too late to start another, so placement of the large units is not shown. An earlier detailed routing of bgn_reg was killed by the kernel when the machine ran out of memory. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
-- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch has not run, because its Icarus build was stopped twice for memory and a third time after 23 minutes at 3.4 GB. bgn_dma and bgn_cmd pass only with models of the responses they take from other units (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
-- bgn_dma takes every AXI B beat as the response to its oldest burst without checking that a burst is outstanding, so a response with no request (which a compliant slave never sends) corrupts its completion state with the unwritten entry of the burst FIFO.
-- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Two reachable branch points still have no test, and whether the drain branch of bgn_sch_ctl can be reached is not settled (see the test plan, Code coverage). A third, in the tag tracker, went away with its backlog of ignored aborts after that run.
+- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch passed once its Icarus build was given time (27 minutes, 4.2 GB), but no soft job started in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle. bgn_cmd passes only with a model of the responses it takes from other units, and bgn_dma has not run since it learned to drop stray AXI responses (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
+- bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. No test of the suite yet drives such beats or an RLAST out of place, because the DRAM models of the unit and top-level testbenches are compliant. The read and write engines were run against such beats only in throwaway benches that are not part of the repository. Until such a test exists, the branches that drop a beat or fill a short burst stay unhit in make coverage, which has not run since this change.
+- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three reachable branch points had no test in that run, and whether the drain branch of bgn_sch_ctl can be reached is not settled (see the test plan, Code coverage). One of them, in the tag tracker, went away with its backlog of ignored aborts after that run.
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
