@@ -266,7 +266,7 @@ As a check that the proofs can fail, the mutant rows of the two units were appli
 Tag tracker
 ~~~~~~~~~~~
 
-The wrapper keeps two counters per tag: accepts less completions sent on the port, and commits less completions sent. A tag is owed while the two differ and queued while the second is not zero. Both are three bits wide, so a second accept or commit shows as 2 instead of wrapping into a legal value. The wrapper also keeps each tag's code and a backlog of ignored aborts.
+The wrapper keeps two counters per tag: accepts less completions sent on the port, and commits less completions sent. A tag is owed while the two differ and queued while the second is not zero. Both are three bits wide, so a second accept or commit shows as 2 instead of wrapping into a legal value. The wrapper also keeps each tag's code and the count of aborts ignored in the previous cycle.
 
 The neighbours are modelled by these assumptions:
 
@@ -312,10 +312,10 @@ property                          meaning
 ``a_kill_kind_held``              the timeout flag does not change while the tag is marked
 ``a_active_count``                the active count equals the number of active tags
 ``a_code_busy``                   a code is busy exactly while an active tag or a header accepted in the cycle uses it
-``a_ignored_count``               the ignored-abort pulse follows the backlog of aborts that missed and of marks an encoder frame did not honour
+``a_ignored_count``               the ignored-abort count equals, one cycle late, the aborts that missed and the marks an encoder frame did not honour, 0 to 3 a cycle
 ================================  ================================================================================================
 
-Together they give the tracker's half of one completion per accepted tag. A tag stays active from its accept until its completion is sent, so no second job can take it and no completion finds it free. Accept, commit, send, abort and timeout can meet in any combination in one cycle. A mark set by an abort or a timeout stays visible to the stage holding the job until that job's one completion leaves. Three more assertions tie the tracker's queued bits, code words and ignored backlog to the shadow, so that the induction closes (``a_queued_matches``, ``a_code_matches`` and ``a_backlog_matches``, the first and last also in the checker).
+Together they give the tracker's half of one completion per accepted tag. A tag stays active from its accept until its completion is sent, so no second job can take it and no completion finds it free. Accept, commit, send, abort and timeout can meet in any combination in one cycle. A mark set by an abort or a timeout stays visible to the stage holding the job until that job's one completion leaves. Two more assertions tie the tracker's queued bits and code words to the shadow, so that the induction closes (``a_queued_matches``, also in the checker, and ``a_code_matches``).
 
 Not proved here: the deadline arithmetic and the sweep bound (a timeout within 32 cycles of the limit), which the directed test timeout covers, and the rules of the parser, the engines and the completion queue, which are assumed.
 
@@ -501,13 +501,15 @@ rtl/reg/bgn_reg_stats.v        102                                         satur
 Open lines
 ~~~~~~~~~~
 
-This branch point is reachable from the ports and no CI test reaches it yet. The row names the stimulus that should. Every reachable line is hit.
+The run left this branch point without a test. Every reachable line is hit.
 
 =============================  ==========================================  =====================================================================================
 file                           lines                                       reason and stimulus
 =============================  ==========================================  =====================================================================================
-rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle. abort_storm drives this case (a backlog of up to 487), but it is a known failure and make coverage has not run with it
+rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle. It went away with the backlog, because the tracker now passes the count of each cycle (0 to 3) to ABORT_IGN
 =============================  ==========================================  =====================================================================================
+
+The results above were measured while the tracker still held ignored aborts in a 6-bit backlog.
 
 Branch points closed after this run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
