@@ -92,7 +92,7 @@ The bound assertion that no one-port macro of the soft engine sees two accesses 
 
 Every group above is in ``make test``. The long random seeds named in ``TOP_REGRESS`` run only in ``make regress`` (see CI and regression below).
 
-The test:seed entries of ``TOP_KNOWN`` in ``dv/top/top.mk`` are known failures. A failure of one is printed as ``KNOWN ISSUE`` and does not fail its target, and a pass does fail it, so that the entry is removed together with its fix. The list holds stray_axi_responses (see Stress tests).
+The test:seed entries of ``TOP_KNOWN`` in ``dv/top/top.mk`` are known failures. A failure of one is printed as ``KNOWN ISSUE`` and does not fail its target, and a pass does fail it, so that the entry is removed together with its fix. The list is empty.
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -156,7 +156,7 @@ Random seeds are ``seed_busy_ports``, ``seed_mixed_codes``, ``seed_tag_churn`` a
 Stress tests
 ~~~~~~~~~~~~
 
-These tests load one resource past what the other tests reach and check the exact outcome. They are in ``dv/top/tb_stress.cpp`` and run in the stress group (``make test-top-stress``). stray_axi_responses fails on the current RTL and is listed in ``TOP_KNOWN``.
+These tests load one resource past what the other tests reach and check the exact outcome. They are in ``dv/top/tb_stress.cpp`` and run in the stress group (``make test-top-stress``).
 
 ====================  ==================  ===========================================================================================
 test                  seed                checks
@@ -165,10 +165,10 @@ abort_storm           seed_abort_storm    abort headers for idle tags on every c
 stray_axi_responses   seed_stray_beats    40 jobs on the default code and a six-column Z = 64 code (hard jobs with light errors, hard jobs that fall back, soft jobs on a graded table, encode jobs), every port with random backpressure and latency, and an idle stretch of 200 to 600 cycles after every eighth job. The DRAM model sends stray B and R beats at 20 per mille (``+axi_stray`` sets another rate). Every completion is checked against the model like in every other test, and at the end IRQ_STATUS must read zero, STATUS must show no active tag and 8 free pages, and the statistics must match. The test fails unless at least 20 stray B beats and 20 stray R beats were taken, 10 of them while a job was active
 ====================  ==================  ===========================================================================================
 
-Results (``make test-top-named TOP_TESTS=abort_storm`` for the first):
+Results (``make test-top-named TOP_TESTS=abort_storm`` and ``TOP_TESTS=stray_axi_responses``):
 
 - abort_storm sends 1,944 abort headers and 948 APB aborts in 2,844 cycles. 2,886 of them reach an idle tag, 647 cycles carry two, and the testbench's backlog beyond one a cycle peaks at 487. It passes since the tracker passes the count of each cycle to ABORT_IGN, which reads exactly 2,886. With the earlier 6-bit backlog it read 2,423. The run takes 4,844 cycles.
-- stray_axi_responses stops at cycle 646, while the codes are loaded and before the first job, when the first stray B beat is taken and the bound assertion a_b_issued of bgn_dma fails. In one run with the stray B beats left out by a temporary edit of the DRAM model, it stopped at cycle 753 on the assertion a_r_expected of the read engine's checker (``bgn_dma_rd_chk``), at a stray R beat. Its checks after that point, including the counts of stray beats that it requires, have not run on any RTL.
+- stray_axi_responses takes 1,063 stray B beats and 2,770 stray R beats in 56,479 cycles, 3,676 of them while a job is active, and all 40 completions match the model. On the RTL before bgn_dma dropped such beats it stopped at cycle 646, at the first stray B beat, on the bound assertion a_b_issued of bgn_dma.
 
 Cover closure tests
 ~~~~~~~~~~~~~~~~~~~
