@@ -47,7 +47,7 @@ run                                             wall time                    sta
 ``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.4``      47 min                       full counts
 ``WIDTH_SECTIONS=probspa WIDTH_POINTS=4.6``     22 min                       full counts
 ``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.6``      (5 to 6 hours)               not run, rows below from a 15-frame run
-``WIDTH_SECTIONS=ems``                          (about 45 minutes)           not run, 4.5 dB rows below from a 1,000-frame run
+``WIDTH_SECTIONS=ems``                          22 min                       full counts
 ``WIDTH_SECTIONS=hard``, ``nand``               (about 40 and 55 minutes)    not run, rows below from 1,000-frame runs
 ==============================================  ===========================  ===========================================
 
@@ -158,27 +158,36 @@ posterior cost  7      127
 c2v increment   4      15
 ==============  =====  ===============================
 
-``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB, and the chosen and wider widths at 4.6 dB, each to 50 frame errors. It was not run on this release. The rows below come from the earlier tool, which ran every row at 4.5 dB for 1,000 frames on the same frames and was stopped before the 4.6 dB rows. At 4.6 dB the 4- and 5-bit increments are covered by the increment curves below, with 5,000 frames. The wider cost, posterior and LLR were not run at 4.6 dB.
+``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB, and the chosen and wider widths at 4.6 dB, each to 50 frame errors or 5,000 frames. The run took 22 minutes of wall time with ``WIDTH_THREADS=2`` on two cores that a layout also used. Every row of a point decodes the same frames.
 
-==============================  ============  ==========  ==========
-setting                         frame errors  SER         iterations
-==============================  ============  ==========  ==========
-float                           312 / 1000    2.53e-03    6.79
-inc 4, cost 7, post 7, llr 6    248 / 1000    2.00e-03    6.69
-inc 5, cost 7, post 7, llr 6    335 / 1000    2.80e-03    6.87
-inc 4, cost 8, post 7, llr 6    248 / 1000    2.00e-03    6.69
-inc 4, cost 7, post 8, llr 6    248 / 1000    2.00e-03    6.69
-inc 4, cost 7, post 7, llr 7    98 / 1000     4.75e-04    6.04
-inc 3, cost 7, post 7, llr 6    109 / 1000    5.36e-04    6.11
-inc 2, cost 7, post 7, llr 6    287 / 1000    4.76e-04    6.72
-inc 4, cost 6, post 7, llr 6    248 / 1000    2.00e-03    6.69
-==============================  ============  ==========  ==========
+====================================  =========  ===============  ==========  ==========
+setting                               Eb/N0      frame errors     SER         iterations
+====================================  =========  ===============  ==========  ==========
+float                                 4.5 dB     50 / 170         2.84e-03    6.59
+inc 4, cost 7, post 7, llr 6          4.5 dB     50 / 177         2.05e-03    6.59
+inc 5, cost 7, post 7, llr 6          4.5 dB     50 / 170         2.63e-03    6.72
+inc 4, cost 8, post 7, llr 6          4.5 dB     50 / 177         2.05e-03    6.59
+inc 4, cost 7, post 8, llr 6          4.5 dB     50 / 177         2.05e-03    6.59
+inc 4, cost 7, post 7, llr 7          4.5 dB     50 / 542         6.17e-04    6.02
+inc 3, cost 7, post 7, llr 6          4.5 dB     50 / 464         6.30e-04    6.07
+inc 2, cost 7, post 7, llr 6          4.5 dB     50 / 161         5.94e-04    6.64
+inc 4, cost 6, post 7, llr 6          4.5 dB     50 / 177         2.05e-03    6.59
+inc 4, cost 7, post 7, llr 5          4.5 dB     50 / 113         4.43e-03    6.99
+inc 3, cost 7, post 7, llr 6, fill 127  4.5 dB   50 / 100         7.59e-03    7.33
+float                                 4.6 dB     50 / 1,638       1.44e-04    5.17
+inc 4, cost 7, post 7, llr 6          4.6 dB     50 / 2,673       8.02e-05    5.09
+inc 5, cost 7, post 7, llr 6          4.6 dB     50 / 1,580       1.14e-04    5.27
+inc 4, cost 8, post 7, llr 6          4.6 dB     50 / 2,673       8.02e-05    5.09
+inc 4, cost 7, post 8, llr 6          4.6 dB     50 / 2,673       8.02e-05    5.09
+inc 4, cost 7, post 7, llr 7          4.6 dB     22 / 5,000       5.34e-06    4.65
+====================================  =========  ===============  ==========  ==========
 
-* A wider cost or posterior changes no frame. The posterior clamp does not act at this point.
-* A 7-bit LLR (four steps per nat) gains a great deal, because the input is then quantized more finely. It is not a change of the message arithmetic, and the die table stays 6 bits wide.
-* A 5-bit increment loses 87 more frames than the 4-bit one, outside the 95% band (about 2.7 points either side), and a 3-bit increment (cap 7) loses far fewer (109 against 248). A 2-bit one is worse again. The cap acts as a scaling of the check messages against the channel, which helps min-sum, so the rule that one bit more never hurts does not hold for the increment. The increment curves below give the difference in dB.
-* A narrower cost (6 bits) changes no frame either.
-* 4.5 dB lies near a FER of 2.5e-1 rather than 1e-1, so these rows rank the widths but give no distance in dB.
+* A wider cost or posterior and a narrower cost change no frame at either point, so the clamps do not act here.
+* A 7-bit LLR (four steps per nat) gains the most. At 4.6 dB it loses 22 of 5,000 frames (FER 4.4e-3) against 50 of 2,673 (1.9e-2) for the chosen 6 bits, and at 4.5 dB its FER is a third of theirs. The input is then quantized more finely, which is not a change of the message arithmetic, and the die table stays 6 bits wide. A 5-bit LLR loses more (FER 4.4e-1 against 2.8e-1 at 4.5 dB).
+* A 5-bit increment is no better than the 4-bit one at 4.5 dB and worse at 4.6 dB (FER 3.2e-2 against 1.9e-2). A 3-bit increment (cap 7) is better at 4.5 dB (FER 1.1e-1 against 2.8e-1), and a 2-bit one is about level with 4 bits in FER at a lower SER. The cap acts as a scaling of the check messages against the channel, which helps min-sum, so the rule that one bit more never hurts does not hold for the increment. The increment curves below give the difference in dB.
+* The earlier arithmetic (3-bit increment, fill at 127) loses most, 50 of 100 frames at 4.5 dB.
+* The bit-exact decoder with the chosen widths loses fewer frames than float at 4.6 dB (FER 1.9e-2 against 3.1e-2), as in ``make fer``.
+* 4.5 dB lies near a FER of 2.8e-1, so the 4.5 dB rows rank the widths but give no distance in dB.
 
 C2V increment curves
 --------------------
