@@ -48,7 +48,8 @@ run                                             wall time                    sta
 ``WIDTH_SECTIONS=probspa WIDTH_POINTS=4.6``     22 min                       full counts
 ``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.6``      (5 to 6 hours)               not run, rows below from a 15-frame run
 ``WIDTH_SECTIONS=ems``                          22 min                       full counts
-``WIDTH_SECTIONS=hard``, ``nand``               (about 40 and 55 minutes)    not run, rows below from 1,000-frame runs
+``WIDTH_SECTIONS=hard``                         29 min                       full counts
+``WIDTH_SECTIONS=nand``                         (about 55 minutes)           not run, rows below from 1,000-frame runs
 ==============================================  ===========================  ===========================================
 
 The rows that were not rerun come from the earlier version of the tool, which drew its frames with other seed rules and ran fixed frame counts.
@@ -212,30 +213,30 @@ against 4 bits     0.037 dB better       0                     0.017 dB worse
 Hard-input table magnitude
 --------------------------
 
-A hard-input fallback decode sees one magnitude for every bit (table entries 8 and 9). ``make widths WIDTH_SECTIONS=hard`` sweeps that magnitude on a binary symmetric channel at two raw bit error rates, each magnitude to 50 frame errors. It was not run on this release, and the table comes from the earlier tool with 1,000 frames per magnitude. The float decoder is scale free, so it runs once per error rate. A bit-exact row is within the band when its FER is at most the upper end of the 95% Wilson interval of the float FER.
+A hard-input fallback decode sees one magnitude for every bit (table entries 8 and 9). ``make widths WIDTH_SECTIONS=hard`` sweeps that magnitude on a binary symmetric channel at two raw bit error rates, each magnitude to 50 frame errors or 5,000 frames. The float decoder is scale free, so it runs once per error rate. A bit-exact row is within the band when its FER is at most the upper end of the 95% Wilson interval of the float FER. The run took 29 minutes of wall time with ``WIDTH_THREADS=2`` on two cores that a layout also used.
 
-=========  =========  ================  ==========  ===============
-raw BER    magnitude  frame errors      iterations  against float
-=========  =========  ================  ==========  ===============
-0.14%      float       144 / 1000       3.93        reference
-0.14%      6           122 / 1000       3.81        no worse
-0.14%      8            34 / 1000       3.49        no worse
-0.14%      12           19 / 1000       3.46        no worse
-0.14%      16            1 / 1000       2.40        no worse
-0.14%      24           28 / 1000       2.65        no worse
-0.14%      31          513 / 1000       5.84        worse
-0.11%      float        30 / 1000       2.76        reference
-0.11%      6            23 / 1000       2.71        no worse
-0.11%      8             2 / 1000       2.57        no worse
-0.11%      12            1 / 1000       2.57        no worse
-0.11%      16            0 / 1000       2.13        no worse
-0.11%      24           23 / 1000       2.34        no worse
-0.11%      31          753 / 1000       6.80        worse
-=========  =========  ================  ==========  ===============
+=========  =========  ================  ==========  ==========  ===============
+raw BER    magnitude  frame errors      FER         iterations  against float
+=========  =========  ================  ==========  ==========  ===============
+0.14%      float        50 / 445        1.1e-1      3.81        reference
+0.14%      6            50 / 589        8.5e-2      3.64        no worse
+0.14%      8            50 / 1,827      2.7e-2      3.42        no worse
+0.14%      12           50 / 2,167      2.3e-2      3.42        no worse
+0.14%      16            7 / 5,000      1.4e-3      2.41        no worse
+0.14%      24           50 / 2,065      2.4e-2      2.61        no worse
+0.14%      31           50 / 102        4.9e-1      5.70        worse
+0.11%      float        50 / 1,464      3.4e-2      2.81        reference
+0.11%      6            50 / 1,879      2.7e-2      2.73        no worse
+0.11%      8            31 / 5,000      6.2e-3      2.60        no worse
+0.11%      12           22 / 5,000      4.4e-3      2.60        no worse
+0.11%      16           11 / 5,000      2.2e-3      2.15        no worse
+0.11%      24           50 / 1,739      2.9e-2      2.40        no worse
+0.11%      31           50 / 72         6.9e-1      6.42        worse
+=========  =========  ================  ==========  ==========  ===============
 
 * At both error rates every magnitude from 6 to 24 loses no more frames than the float decoder, and from 8 to 16 far fewer. The increment cap of 15 scales the check messages down against the channel, which helps on hard input, where the float min-sum decoder is overconfident.
-* Above 16 the frame errors rise again, and at 31 the bit-exact decoder loses 513 and 753 of 1,000 frames. With steps capped at 15, the two checks of a symbol (30) no longer outweigh one wrong bit (31). The register documentation (LLR tables) therefore gives 6 to 24 as the range for the hard entries.
-* The float decoder sits at 1.4e-1 and 3.0e-2 at the two error rates, so the second point lies above the FER of 1e-2 that was aimed at.
+* Above 16 the frame errors rise again, and at 31 the bit-exact decoder loses about half and two thirds of its frames. With steps capped at 15, the two checks of a symbol (30) no longer outweigh one wrong bit (31). The register documentation (LLR tables) therefore gives 6 to 24 as the range for the hard entries.
+* The float decoder sits at 1.1e-1 and 3.4e-2 at the two error rates, so the second point lies above the FER of 1e-2 that was aimed at.
 * The earlier arithmetic lost 13, 0, 19 and 20 of 20 frames at magnitudes 8, 12, 24 and 31 (0.15%, float 5 of 20).
 
 NAND table scale

@@ -96,7 +96,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | bit-exact EMS versus float EMS at FER 1e-2, AWGN | within 0.1 dB, 5,000 frames per point | bit-exact 4.621 dB, float 4.643 dB, gap -0.022 dB (5,000 frames at 4.60 and 4.65 dB) | fer |
 | bit-exact EMS versus float EMS at FER 1e-2, NAND read model | within 0.1 dB, 5,000 frames per point | bit-exact sigma 0.0755, float 0.0751, gap -0.044 dB (5,000 frames at 0.0760, 0.0750 and 0.0740) | fer |
 | c2v increment width, bit-exact EMS at FER 1e-2, AWGN | (reported only) | 3 bits 4.584 dB, 4 bits (chosen) 4.621 dB, 5 bits 4.638 dB (5,000 frames per point) | widths (inc) |
-| hard-input EMS across die-table magnitudes, BSC at 0.14% and 0.11% | no worse than float within the 95% band from 8 to 24 | met from 6 to 24; 31 loses (513 against 144 of 1,000 at 0.14%) | widths (hard) |
+| hard-input EMS across die-table magnitudes, BSC at 0.14% and 0.11% | no worse than float within the 95% band from 8 to 24 | met from 6 to 24; 31 loses (FER 4.9e-1 against 1.1e-1 for float at 0.14%, 50 frame errors or 5,000 frames per point) | widths (hard) |
 | soft NAND decode with the die table scaled by 0.75 and 1.5 | within 0.1 dB of the unscaled table | -0.003 dB and +0.035 dB (1,000 frames per point) | widths (nand) |
 | bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 396,272 cells, 659 macros, slack +885.3 ps | synth-sch |
 | bgn_cmd | 400 MHz, slow corner | 124,786 cells, slack +970.9 ps | synth-cmd |
@@ -141,7 +141,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The chosen c2v increment width (4 bits) is 0.037 dB from the best one: at FER 1e-2 on AWGN, 5,000 frames per point on the same frames, 3 bits cross at 4.584 dB, 4 bits at 4.621 dB and 5 bits at 4.638 dB (make widths WIDTH_SECTIONS=inc). The increment cap acts as a scale on the check messages, so one bit more does not decode better. We keep 4 bits because a cap of 7 limits hard-input decoding at large table magnitudes, which was not measured with 3 bits under the present fill rule.
 - Hard-input EMS works for hard LLR magnitudes from 6 to 24 (no worse than float at raw bit error rates of 0.14% and 0.11%, 1,000 frames per magnitude, make widths WIDTH_SECTIONS=hard). At 31 it loses 513 of 1,000 frames against 144 for float. The register notes give 6 to 24 as the working range of the hard entries.
 - The NAND table-scale figures (-0.003 dB at 0.75, +0.035 dB at 1.5) rest on 4 to 7 frame errors near the crossing, because they ran 1,000 frames per point.
-- The width study was run at its full counts (50 frame errors or 5,000 frames per point) for the increment curves, the sum-product rows at 4.4 dB, the probability-domain rows at 4.6 dB and the EMS widths (make widths, sections inc, probspa, logspa and ems, 76, 6, 47, 22 and 22 minutes on two threads). The log-domain rows at 4.6 dB (15 frames per point), the hard-input magnitudes and the NAND table scale (1,000 frames per point) come from earlier runs of the tool, and need about 7 hours on two cores, 5 to 6 of them for the log-domain rows. make widths keeps every finished point, so a stopped run continues where it stopped.
+- The width study was run at its full counts (50 frame errors or 5,000 frames per point) for the increment curves, the sum-product rows at 4.4 dB, the probability-domain rows at 4.6 dB, the EMS widths and the hard-input magnitudes (make widths, sections inc, probspa, logspa, ems and hard, 76, 6, 47, 22, 22 and 29 minutes on two threads). The log-domain rows at 4.6 dB (15 frames per point) and the NAND table scale (1,000 frames per point) come from earlier runs of the tool, and need about 6 to 7 hours on two cores, 5 to 6 of them for the log-domain rows. make widths keeps every finished point, so a stopped run continues where it stopped.
 - A 7-bit bit LLR decodes markedly better than the chosen 6 bits: 22 of 5,000 frames lost at 4.6 dB against 50 of 2,673 (make widths WIDTH_SECTIONS=ems). Its distance in dB was not measured. The die table, the LLR unit and the demapper stay at 6 bits.
 - The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
