@@ -49,7 +49,7 @@ run                                             wall time                    sta
 ``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.6``      (5 to 6 hours)               not run, rows below from a 15-frame run
 ``WIDTH_SECTIONS=ems``                          22 min                       full counts
 ``WIDTH_SECTIONS=hard``                         29 min                       full counts
-``WIDTH_SECTIONS=nand``                         (about 55 minutes)           not run, rows below from 1,000-frame runs
+``WIDTH_SECTIONS=nand``                         59 min                       full counts
 ==============================================  ===========================  ===========================================
 
 The rows that were not rerun come from the earlier version of the tool, which drew its frames with other seed rules and ran fixed frame counts.
@@ -242,17 +242,17 @@ raw BER    magnitude  frame errors      FER         iterations  against float
 NAND table scale
 ----------------
 
-``make widths WIDTH_SECTIONS=nand`` decodes soft reads with the die table of the read model scaled by 0.75 and 1.5 (entries clipped at 31) against the unscaled table, on the same frames, each point to 50 frame errors. It was not run on this release, and the table comes from the earlier tool with 1,000 frames per point. The sigma at FER 1e-2 is interpolated between 0.0762 and 0.0752, and the shift is given in dB of sigma against the unscaled table (positive is better).
+``make widths WIDTH_SECTIONS=nand`` decodes soft reads with the die table of the read model scaled by 0.75 and 1.5 (entries clipped at 31) against the unscaled table, on the same frames, each point to 50 frame errors or 5,000 frames. The sigma at FER 1e-2 is interpolated on log FER between the two points around it, and the shift is given in dB of sigma against the unscaled table (positive is better). The run took 59 minutes of wall time with ``WIDTH_THREADS=2`` on two cores that a layout also used.
 
-=============  ==============  ==============  ==============  ===============  =====
+=============  ==============  ==============  ==============  ===============  =========
 table          sigma 0.0762    sigma 0.0752    sigma 0.0742    sigma at 1e-2    shift
-=============  ==============  ==============  ==============  ===============  =====
-unscaled       63 / 1000       7 / 1000        0 / 1000        0.07536          0
-scaled 0.75    94 / 1000       7 / 1000        1 / 1000        0.07534          -0.003 dB
-scaled 1.5     29 / 1000       4 / 1000        1 / 1000        0.07566          +0.035 dB
-=============  ==============  ==============  ==============  ===============  =====
+=============  ==============  ==============  ==============  ===============  =========
+unscaled       50 / 758        28 / 5,000      3 / 5,000       0.07544          0
+scaled 0.75    50 / 496        50 / 4,906      10 / 5,000      0.07519          -0.028 dB
+scaled 1.5     50 / 2,540      16 / 5,000      9 / 5,000       0.07583          +0.045 dB
+=============  ==============  ==============  ==============  ===============  =========
 
-Both scaled tables stay within 0.1 dB of the unscaled one. The crossings rest on 4 to 7 frame errors at sigma 0.0752, so the shifts are estimates, but the waterfall is steep (a factor of about 10 in FER per 0.001 of sigma, or 0.11 dB), so a shift of 0.1 dB would show as a tenfold change in FER, and no point changes by more than 2.2 times.
+Both scaled tables stay within 0.1 dB of the unscaled one. The smaller table loses a little, because its steps are coarser after rounding, and the larger one gains a little, as the earlier 1,000-frame run also showed (-0.003 and +0.035 dB).
 
 Accuracy target
 ---------------
