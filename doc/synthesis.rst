@@ -235,14 +235,14 @@ The paths from ``lane_post`` into the ``diff_s1`` registers, which failed before
 
 bgn_sch_vnu_lane was started with make pnr UNIT=bgn_sch_vnu_lane on commit 3184959, with 300 ps on the lane side of a registered port, and did not finish (see below). The flow's metrics after global routing give 35,309 cells at 55.0% utilization and a worst setup slack of -62.1 ps at the slow corner (hold +23.9 ps). Timed again with OpenROAD on the flow's global-routing result and its parasitics, 380 endpoints fail. 377 of them are registered output ports (``lane_post``, ``lane_c2v_word``, ``lane_floor``, ``lane_dec``), each a flip-flop behind up to 229 ps of the lane's clock tree, with about 110 ps from clock to output and an output buffer. The other three are ``dec_cost_s1[15]`` from ``lane_c2v`` at -8.3 ps. With 600 ps on the lane side, the registered outputs have +237.9 ps on the same result, and the three ``lane_c2v`` paths are unchanged.
 
-The hold repair pads the lane inputs heavily. Every input has a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the first pass of detailed routing left 22,053 violations in the variable-node lane, against 7,885 in the v2c lane. The minimum delays now split a hold budget of 100 ps between the two sides (see Constraints). In the second run of the variable-node lane (make pnr UNIT=bgn_sch_vnu_lane on commit 4c1c602, with 40% utilization), the hold repair inserted 953 buffers instead of 4,493, the lane held 30,627 cells at 41% after global routing, and the flow's timing after global routing met setup (+234.4 ps worst) and hold with no violation. Its first pass of detailed routing still left 21,306 violations, mostly end-of-line keep-out and shorts on M2, which later passes reduced to 255 after about 2 h 50 min of detailed routing.
+The hold repair pads the lane inputs heavily. Every input has a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the first pass of detailed routing left 22,053 violations in the variable-node lane, against 7,885 in the v2c lane. The minimum delays now split a hold budget of 100 ps between the two sides (see Constraints). In the second run of the variable-node lane (make pnr UNIT=bgn_sch_vnu_lane on commit 4c1c602, with 40% utilization), the hold repair inserted 953 buffers instead of 4,493, the lane held 30,627 cells at 41% after global routing, and the flow's timing after global routing met setup (+234.4 ps worst) and hold with no violation. Its first pass of detailed routing still left 21,306 violations, mostly end-of-line keep-out and shorts on M2, which later passes reduced to one (see below).
 
 Units not taken through the flow
 --------------------------------
 
 Layouts ran one at a time, because a 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB:
 
-* bgn_sch_vnu_lane (28,613 cells in synthesis) was started after the v2c lane and was terminated from outside the run in its third pass of detailed routing, 2 h 24 min after its start, with 12,030 routing violations left. For about 25 minutes of that time its processes had been held stopped. Detailed routing alone had run for 1 h 55 min, and its resident memory had reached 10.8 GB, about twice the peak of the v2c lane. Its second run, with the hold budget and 40% utilization, is described above. VNU_BULLET
+* bgn_sch_vnu_lane (28,613 cells in synthesis) was started after the v2c lane and was terminated from outside the run in its third pass of detailed routing, 2 h 24 min after its start, with 12,030 routing violations left. For about 25 minutes of that time its processes had been held stopped. Detailed routing alone had run for 1 h 55 min, and its resident memory had reached 10.8 GB, about twice the peak of the v2c lane. Its second run, with the hold budget and 40% utilization, is described above. That run (commit 4c1c602, NUM_CORES=4 on cores 4 to 7) was stopped from outside after 4 h 0 min, in its 19th pass of detailed routing, which had started 3 h 34 min before. The passes had taken the violations from 21,306 to 11,250, 10,185 and 2,376, then to 13, 2 and 1, and the last four passes had not removed that one. Its peak memory was 11.3 GB. It has no routed figures, and make pnr-report fails on it.
 * bgn_reg (about 22,400 cells and 15 macros) was run three times on two cores (NUM_CORES=2, taskset -c 2,3) beside the variable-node lane. The first run (commit 4c1c602) placed 29,747 cells and met hold after CTS, but missed setup by -496.1 ps on 94 endpoints, every one a combinational path from an input to an output: ``reg_pready``, ``reg_pslverr`` and ``reg_prdata`` from the APB inputs and ``cmd_code_busy``, and the die table output from ``llr_die``. With the driver's 1,250 ps before the unit and the receiver's 1,250 ps after it, such a path has no time at all. The timing repair after global routing then worked on those paths, and the incremental route inside it overflowed one gcell by one track (GRT-0232), which stops the flow (49 min 40 s, 1.1 GB). The second run, with the layer adjustment cut from 25% to 20% (syn/pnr/fastroute.tcl), stopped in the same way (45 min 35 s, 1.1 GB). bgn_reg now answers APB from registers and registers its die table port (see the interface specification, Registers), and its third run (commit 7c83ad6) skips the repair after global routing. It met setup and hold after CTS. After global routing, with no repair, two paths miss setup by 19.6 ps. They start at ``reg_psel``, pass about 260 ps of hold buffers that the repair put on that input, run through the APB write decode and end at the read enable of a code-table macro of a client copy. Its detailed routing on two threads had run 32 minutes and was halfway through its first pass, with 1,649 violations and 9.0 GB, when it was stopped from outside the run, 1 h 45 min after its start, so it has no routed figures and make pnr-report fails on it.
 * bgn_cnu_lane (about 216,000 cells), bgn_cmd (125,000 to 200,000 cells), bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells) are meant to stop after placement with ``PNR_TARGET=place_repair_timing``. None was run.
 * bgn_cnu (sixteen CNU lanes, about 3.5 million cells) and bgn_sch with its lanes (over a million cells and 659 macros) are beyond a flat layout on this machine. Neither has a parameter that reduces the lane count, and the lanes have no abstract that the flow could place as a hard macro, so neither was run.
