@@ -217,7 +217,7 @@ bgn_pwr           036906c  routed  425     34.2     8.7   +831.9    +8.2     +1,
 bgn_sch_v2c_lane  3184959  routed  15,282  1,850.0  53.3  +29.2     +52.8    +156.9    +16.4    +595.2       0
 ================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
 
-Neither unit has a macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 5 to 18. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs. The variable-node lane was terminated before its routing step wrote that figure, so its entry is the largest resident size seen with ps.
+Neither unit has a macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 5 to 18. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs. The first run of the variable-node lane was terminated before its routing step wrote that figure, so its entry is the largest resident size seen with ps. The runs below the first three ran on this release, two at a time: the variable-node lane on cores 4 to 7, and the three bgn_reg runs one after another on cores 2 and 3 (the first two stopped by the flow in global routing, the third terminated in detailed routing). They are described under Units not taken through the flow.
 
 ================  =========  =========================  ===================
 unit              NUM_CORES  wall time                  peak memory
@@ -225,6 +225,10 @@ unit              NUM_CORES  wall time                  peak memory
 bgn_pwr           2          5 min 45 s                 1.2 GB
 bgn_sch_v2c_lane  4          1 h 7 min                  5.2 GB
 bgn_sch_vnu_lane  4          terminated at 2 h 24 min   at least 10.8 GB
+bgn_sch_vnu_lane  4          terminated at 4 h 0 min    11.3 GB
+bgn_reg           2          stopped at 49 min 40 s     1.1 GB
+bgn_reg           2          stopped at 45 min 35 s     1.1 GB
+bgn_reg           2          terminated at 1 h 45 min   at least 9.0 GB
 ================  =========  =========================  ===================
 
 bgn_pwr is routed, DRC clean and has no negative slack at either corner (make pnr UNIT=bgn_pwr). Its enable paths now end at the clock gates inside the unit, and the gates' enable checks are part of the setup figures. An earlier run with the gates in place but without the clock-output entries of syn/port_budgets.tcl showed -94.5 ps, which was the clock edge at the gated clock outputs timed as data against the 1,250 ps output delay. Before the gates moved, the unit failed by 234.9 ps on its port-to-port enable paths.
