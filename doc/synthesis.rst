@@ -244,7 +244,7 @@ The hold repair pads the lane inputs heavily. Every input has a minimum delay of
 Units not taken through the flow
 --------------------------------
 
-Layouts ran one at a time, because a 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB:
+A 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB, so layouts run one at a time, except that the variable-node lane and bgn_reg (about 52,000 cells between them) ran side by side on this release:
 
 * bgn_sch_vnu_lane (28,613 cells in synthesis) was started after the v2c lane and was terminated from outside the run in its third pass of detailed routing, 2 h 24 min after its start, with 12,030 routing violations left. For about 25 minutes of that time its processes had been held stopped. Detailed routing alone had run for 1 h 55 min, and its resident memory had reached 10.8 GB, about twice the peak of the v2c lane. Its second run, with the hold budget and 40% utilization, is described above. That run (commit 4c1c602, NUM_CORES=4 on cores 4 to 7) was stopped from outside after 4 h 0 min, in its 19th pass of detailed routing, which had started 3 h 34 min before. The passes had taken the violations from 21,306 to 11,250, 10,185 and 2,376, then to 13, 2 and 1, and the last four passes had not removed that one. Its peak memory was 11.3 GB. It has no routed figures, and make pnr-report fails on it.
 * bgn_reg (about 22,400 cells and 15 macros) was run three times on two cores (NUM_CORES=2, taskset -c 2,3) beside the variable-node lane. The first run (commit 4c1c602) placed 29,747 cells and met hold after CTS, but missed setup by -496.1 ps on 94 endpoints, every one a combinational path from an input to an output: ``reg_pready``, ``reg_pslverr`` and ``reg_prdata`` from the APB inputs and ``cmd_code_busy``, and the die table output from ``llr_die``. With the driver's 1,250 ps before the unit and the receiver's 1,250 ps after it, such a path has no time at all. The timing repair after global routing then worked on those paths, and the incremental route inside it overflowed one gcell by one track (GRT-0232), which stops the flow (49 min 40 s, 1.1 GB). The second run, with the layer adjustment cut from 25% to 20% (syn/pnr/fastroute.tcl), stopped in the same way (45 min 35 s, 1.1 GB). bgn_reg now answers APB from registers and registers its die table port (see the interface specification, Registers), and its third run (commit 7c83ad6) skips the repair after global routing. It met setup and hold after CTS. After global routing, with no repair, two paths miss setup by 19.6 ps. They start at ``reg_psel``, pass about 260 ps of hold buffers that the repair put on that input, run through the APB write decode and end at the read enable of a code-table macro of a client copy. Its detailed routing on two threads had run 32 minutes and was halfway through its first pass, with 1,649 violations and 9.0 GB, when it was stopped from outside the run, 1 h 45 min after its start, so it has no routed figures and make pnr-report fails on it.
