@@ -277,7 +277,7 @@ LLR tables
 
 Die d (0 to 15) has ten entries at 0x4000 + 0x40 d + 4 k. Entries 0 to 7 hold the LLR of read level k = 4 hard + 2 soft A + soft B, and entries 8 and 9 those of a hard read of 0 and 1. Each is a signed 6-bit value in bits [5:0] (RW). A write of -32 is stored as -31. Reset values are +12 for entries 0 to 3 and 8, and -12 for entries 4 to 7 and 9.
 
-The soft engine decodes with costs of 7 bits and c2v steps of at most 15, which suits tables of about two steps per nat. For the hard entries (8 and 9), the only ones that a fallback decode reads, magnitudes from 6 to 24 decode no worse than a floating-point decoder of the same schedule, and 31 does not. At a raw bit error rate of 0.14%, magnitude 31 loses 513 of 1,000 frames where the floating-point decoder loses 144 (``make widths WIDTH_SECTIONS=hard``). Firmware should therefore program hard magnitudes from 6 to 24.
+The soft engine decodes with costs of 7 bits and c2v steps of at most 15, which suits tables of about two steps per nat. For the hard entries (8 and 9), the only ones that a fallback decode reads, magnitudes from 6 to 24 decode no worse than a floating-point decoder of the same schedule, and 31 does not. At a raw bit error rate of 0.14%, magnitude 31 has a frame error rate of 4.9e-1 where the floating-point decoder has 1.1e-1, with 50 frame errors or 5,000 frames per point (``make widths WIDTH_SECTIONS=hard``). Firmware should therefore program hard magnitudes from 6 to 24.
 
 Power
 -----
