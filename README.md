@@ -140,7 +140,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 
 - The chosen c2v increment width (4 bits) is 0.037 dB from the best one: at FER 1e-2 on AWGN, 5,000 frames per point on the same frames, 3 bits cross at 4.584 dB, 4 bits at 4.621 dB and 5 bits at 4.638 dB (make widths WIDTH_SECTIONS=inc). The increment cap acts as a scale on the check messages, so one bit more does not decode better. We keep 4 bits because a cap of 7 limits hard-input decoding at large table magnitudes, which was not measured with 3 bits under the present fill rule.
 - Hard-input EMS works for hard LLR magnitudes from 6 to 24 (no worse than float at raw bit error rates of 0.14% and 0.11%, 50 frame errors or 5,000 frames per magnitude, make widths WIDTH_SECTIONS=hard). At 31 its FER is 4.9e-1 against 1.1e-1 for float at 0.14%. The register notes give 6 to 24 as the working range of the hard entries.
-- The width study was run at its full counts (50 frame errors or 5,000 frames per point) for the increment curves, the sum-product rows at 4.4 dB, the probability-domain rows at 4.6 dB, the EMS widths, the hard-input magnitudes and the NAND table scale (make widths, sections inc, probspa, logspa, ems, hard and nand, 76, 6, 47, 22, 22, 29 and 59 minutes on two threads). The log-domain rows at 4.6 dB (15 frames per point) come from an earlier run of the tool. They need 5 to 6 hours on two cores and are the one section left. make widths keeps every finished point, so a stopped run continues where it stopped.
+- The width study was run at its full counts (50 frame errors or 5,000 frames per point) for the increment curves, the sum-product rows at 4.4 dB, the probability-domain rows at 4.6 dB, the EMS widths, the hard-input magnitudes and the NAND table scale (make widths, runs inc, probspa at 4.4 dB, logspa at 4.4 dB, probspa at 4.6 dB, ems, hard and nand, 76, 6, 47, 22, 22, 29 and 59 minutes on two threads). The log-domain rows at 4.6 dB (15 frames per point) come from an earlier run of the tool. They need 5 to 6 hours on two cores and are the one section left. make widths keeps every finished point, so a stopped run continues where it stopped.
 - A 7-bit bit LLR decodes markedly better than the chosen 6 bits: 22 of 5,000 frames lost at 4.6 dB against 50 of 2,673 (make widths WIDTH_SECTIONS=ems). Its distance in dB was not measured. The die table, the LLR unit and the demapper stay at 6 bits.
 - The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
