@@ -144,7 +144,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - A 7-bit bit LLR decodes markedly better than the chosen 6 bits: 22 of 5,000 frames lost at 4.6 dB against 50 of 2,673 (make widths WIDTH_SECTIONS=ems). Its distance in dB was not measured. The die table, the LLR unit and the demapper stay at 6 bits.
 - The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
-- The soft engine's posterior and c2v memories use the two-port RAM wrapper (register-file macros in synthesis, with the collision buffer) instead of the plan's one-port macros split by column parity, so the macro count is high. Windows that wrap at Z use one slot for the posterior (row 0 of every bank is kept apart) and two cycles for the soft-slot write.
+- The soft engine's posterior and c2v memories use the two-port RAM wrapper (register-file macros in synthesis, with the collision buffer) instead of one-port macros split by column parity, so the macro count is high. Windows that wrap at Z use one slot for the posterior (row 0 of every bank is kept apart) and two cycles for the soft-slot write.
 - The scheduler copies the job's 36 column descriptors at dispatch and does not prefetch the next job's code, which is part of its 136 cycles of overhead per codeword.
 - A job killed while it waits for the token returns at once, but its token request stays high until the grant arrives and then drops unused, as the four-phase rule requires.
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
