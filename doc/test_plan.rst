@@ -86,7 +86,7 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
    * - ``make test-top-stress``
      - stress
      - the stress tests below: an abort storm from both sources against the exact ABORT_IGN count, and stray AXI responses in mixed traffic
-     - built, both tests fail on the current RTL (known issues)
+     - built
 
 The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
 
