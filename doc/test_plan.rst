@@ -571,10 +571,10 @@ After the testbench took the stage of a stop at the edge where it landed, stop.a
 
 Two stage attributions are one edge or one sweep early, and stop_at_last_beat shows both as notes (``stop outside the stage cross``) that count no bin. An APB abort takes its stage at the edge where the write completes, one edge before the tag is marked, so an abort that completes in the cycle before the last beat can be reported by the fast path. A cycle limit takes its stage where the limit runs out, and the sweeper may land the timeout up to 32 cycles later, after the last beat. The interface specification allows either path in both cases.
 
-Results
--------
+First results
+-------------
 
-On the top with the command unit, register file, power unit, fast path, syndrome unit, output path and encoder (no soft engine in ``rtl/bgn_top.f`` yet):
+These results were taken on the first top, with the command unit, register file, power unit, fast path, syndrome unit, output path and encoder but before the soft engine joined ``rtl/bgn_top.f``. They are kept as a record. The figures of the release are in the README (Measured results).
 
 - ``make test-top``: 21 of 21 tests pass, about 10 s of run time.
 - ``make test-top-random``: 6 of 6 seeds pass, about 45 s of run time. Twelve further seeds of each random test were run by hand and passed.
