@@ -611,7 +611,7 @@ The top-level test on the netlist is ``make gate-top``. It builds the top-level 
 Results
 ~~~~~~~
 
-The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. bgn_dma is the exception. Its row is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL.
+The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. bgn_dma is the exception. Its row is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL. The rows of bgn_reg and bgn_cmd are from netlists taken before bgn_reg answered APB from registers and before the tracker counted every ignored abort, and neither check has run since.
 
 ================  ==========  ============  ==============  ====================================================
 unit              cells       checked       run time        result
@@ -634,7 +634,7 @@ The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` 
 
 ``make gate-top`` has not run. The netlist of a ``make synth-top-rest`` run on this release holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share.
 
-``make gate-top-mixed`` has run instead, first with bgn_reg and bgn_pwr as netlists and then with bgn_cmd added. The units were synthesized for it on this release, and every other unit and all the lanes stood as RTL. Both runs passed with 3,470 cycles, and the scoreboard matched all eight completions against the model. So the register file, the clock gates and the command front end have carried a top-level test as gates, but bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not. The Verilated model is two-state and its flip-flops start at random values (``+verilator+rand+reset+2``), so this test shows that the netlists work, and unknown values after reset are left to the Icarus checks above.
+``make gate-top-mixed`` has run instead, first with bgn_reg and bgn_pwr as netlists and then with bgn_cmd added. The units were synthesized for it on this release, before bgn_reg answered APB from registers and before the tracker counted every ignored abort, and every other unit and all the lanes stood as RTL. Both runs passed with 3,470 cycles, and the scoreboard matched all eight completions against the model. So the register file, the clock gates and the command front end have carried a top-level test as gates, but bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not. The Verilated model is two-state and its flip-flops start at random values (``+verilator+rand+reset+2``), so this test shows that the netlists work, and unknown values after reset are left to the Icarus checks above.
 
 The runs below used four cores (JOBS=4) beside a layout on the other four. Wall time counts the synthesis of the listed units and every other step that the make run found out of date, the Verilated build included. Peak memory is given for the largest process and for the run as a whole, sampled every 5 seconds.
 
