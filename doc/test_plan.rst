@@ -193,7 +193,7 @@ soft_kill_slot_wait      soft      seed_output_slots_full       10,042 cycles, 6
 write_queue_full         soft      seed_held_write_address      3,803 cycles, 0.6 s   AWREADY held low under a zero-iteration soft word, so its writes hold the DRAM stage; behind it a fast word with data waits in the two-entry write queue with a fast failure (fallback disabled) behind that, so the next fast word with data ends its CRC pass with the queue full (``bgn_dma.v`` line 366). The test waits for that case on the probe ``crc_held_seen``, checks that the held word has not completed 100 cycles later, then releases AWREADY, and every completion is checked against the model
 =======================  ========  ===========================  ====================  ================================================================================
 
-Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8.
+Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8, and write_queue_full later still.
 
 Power tests
 ~~~~~~~~~~~
