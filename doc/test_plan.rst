@@ -611,7 +611,7 @@ The top-level test on the netlist is ``make gate-top``. It builds the top-level 
 Results
 ~~~~~~~
 
-The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, except bgn_dma, bgn_reg and bgn_cmd, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. The row of bgn_dma is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL. The rows of bgn_reg and bgn_cmd are from netlists taken before bgn_reg answered APB from registers and before the tracker counted every ignored abort, and neither check has run since.
+The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, except bgn_dma, bgn_reg, bgn_cmd and bgn_sch, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. The row of bgn_dma is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL. The rows of bgn_reg and bgn_cmd are from netlists taken before bgn_reg answered APB from registers and before the tracker counted every ignored abort, and neither check has run since. The row of bgn_sch predates the register that delays its copy of the die table.
 
 ================  ==========  ============  ==============  ====================================================
 unit              cells       checked       run time        result
