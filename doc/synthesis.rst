@@ -181,7 +181,7 @@ Flow settings
 
 syn/pnr/config.mk reads the unit's file lists, the same ones the unit synthesis uses, with BGN_ICG_CELL and BGN_RAM_MACROS defined (the flow defines SYNTHESIS itself). The flow's own Yosys script synthesizes the design with the slang frontend, with -noabc on the generic pass and without the adder map. The fakeram7 and fakeregfile macros of the platform are added as LEF and library files, so the slang frontend reads them as black boxes. Their layouts are not in the platform, so GDS_ALLOW_EMPTY lets the merge pass over them. Macros get a 2 um halo.
 
-Timing is signed off at the slow corner (WC) and also reported at the fast corner (BC). The macro libraries exist for one corner only, so they are read at both. The floorplan is sized from CORE_UTILIZATION, 50% unless the unit sets its own (35% to 45% for units with many macros, 5% for bgn_pwr so that the power grid fits), with a placement density of 0.60. The figures for the units that have not been run are first estimates from their synthesis areas.
+Timing is signed off at the slow corner (WC) and also reported at the fast corner (BC). The macro libraries exist for one corner only, so they are read at both. The floorplan is sized from CORE_UTILIZATION, 50% unless the unit sets its own (35% to 45% for units with many macros, 40% for the variable-node lane, 5% for bgn_pwr so that the power grid fits), with a placement density of 0.60. The figures for the units that have not been run are first estimates from their synthesis areas.
 
 Yosys runs with TMPDIR=/tmp because ABC hangs in a long temporary path.
 
@@ -235,11 +235,11 @@ bgn_pwr is routed, DRC clean and has no negative slack at either corner (make pn
 
 bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners (make pnr UNIT=bgn_sch_v2c_lane). Detailed routing took 50 minutes of the run and set its peak memory. The worst setup path at the slow corner is a registered ``lane_msg`` output, whose flip-flop and output buffer take 270.8 ps of the 300 ps that the lane side of a registered port had on that commit, 137.0 ps of it clock latency.
 
-The paths from ``lane_post`` into the ``diff_s1`` registers, which failed before, have +128.1 ps at the slow corner (report_checks from ``lane_post`` on the routed result). The previous run, on commit ae5c878 with an even split of ``lane_post``, missed setup on them by 5.5 ps. They run through the symbol compare, the first-match select and the cost subtraction. The hold repair puts buffers on ``lane_post`` (about 200 ps in that run and 125 ps in this one), because the same input also feeds ``sym_s1`` directly and has a minimum input delay of 0 ps. The rest run of make synth-top shows 896.2 ps of slack on the driving side of that port (bgn_sch, in sta_budgets.txt), so the driver's share was cut from 1,250 ps to 1,050 ps, which gives the lane 200 ps more. The shortest hold margin of the lane is still from ``lane_post`` into ``sym_s1``, +16.4 ps at the fast corner.
+The paths from ``lane_post`` into the ``diff_s1`` registers, which failed before, have +128.1 ps at the slow corner (report_checks from ``lane_post`` on the routed result). The previous run, on commit ae5c878 with an even split of ``lane_post``, missed setup on them by 5.5 ps. They run through the symbol compare, the first-match select and the cost subtraction. The hold repair puts buffers on ``lane_post`` (about 200 ps in that run and 125 ps in this one), because the same input also feeds ``sym_s1`` directly and had a minimum input delay of 0 ps in both runs. The rest run of make synth-top shows 896.2 ps of slack on the driving side of that port (bgn_sch, in sta_budgets.txt), so the driver's share was cut from 1,250 ps to 1,050 ps, which gives the lane 200 ps more. The shortest hold margin of the lane is still from ``lane_post`` into ``sym_s1``, +16.4 ps at the fast corner.
 
 bgn_sch_vnu_lane was started with make pnr UNIT=bgn_sch_vnu_lane on commit 3184959, with 300 ps on the lane side of a registered port, and did not finish (see below). The flow's metrics after global routing give 35,309 cells at 55.0% utilization and a worst setup slack of -62.1 ps at the slow corner (hold +23.9 ps). Timed again with OpenROAD on the flow's global-routing result and its parasitics, 380 endpoints fail. 377 of them are registered output ports (``lane_post``, ``lane_c2v_word``, ``lane_floor``, ``lane_dec``), each a flip-flop behind up to 229 ps of the lane's clock tree, with about 110 ps from clock to output and an output buffer. The other three are ``dec_cost_s1[15]`` from ``lane_c2v`` at -8.3 ps. With 600 ps on the lane side, the registered outputs have +237.9 ps on the same result, and the three ``lane_c2v`` paths are unchanged.
 
-The hold repair pads the lane inputs heavily. Every input has a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the first pass of detailed routing left 22,053 violations in the variable-node lane, against 7,885 in the v2c lane. The minimum delays now split a hold budget of 100 ps between the two sides (see Constraints). In the second run of the variable-node lane (make pnr UNIT=bgn_sch_vnu_lane on commit 4c1c602, with 40% utilization), the hold repair inserted 953 buffers instead of 4,493, the lane held 30,627 cells at 41% after global routing, and the flow's timing after global routing met setup (+234.4 ps worst) and hold with no violation. Its first pass of detailed routing still left 21,306 violations, mostly end-of-line keep-out and shorts on M2, which later passes reduced to one (see below).
+The hold repair padded the lane inputs heavily in these runs. Every input had a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the first pass of detailed routing left 22,053 violations in the variable-node lane, against 7,885 in the v2c lane. The minimum delays now split a hold budget of 100 ps between the two sides (see Constraints). In the second run of the variable-node lane (make pnr UNIT=bgn_sch_vnu_lane on commit 4c1c602, with 40% utilization), the hold repair inserted 953 buffers instead of 4,493, the lane held 30,627 cells at 41% after global routing, and the flow's timing after global routing met setup (+234.4 ps worst) and hold with no violation. Its first pass of detailed routing still left 21,306 violations, mostly end-of-line keep-out and shorts on M2, which later passes reduced to one (see below).
 
 Units not taken through the flow
 --------------------------------
