@@ -265,7 +265,7 @@ The unit testbench (``make test-sch``) runs bgn_sch with bgn_cnu and bgn_llr aga
 Timing
 ~~~~~~
 
-``make synth-sch`` synthesizes bgn_sch at the slow corner and times it at 400 MHz, with the v2c and variable-node lanes read as black boxes and the blocks kept as hierarchy. The lanes are synthesized on their own (synth-sch_v2c_lane, synth-sch_vnu_lane). The table below is the last run of make synth-sch. It predates the registered posterior read controls, the 4-bit increments and the collision compare of the two-port wrapper, and has not been repeated since:
+``make synth-sch`` synthesizes bgn_sch at the slow corner and times it at 400 MHz, with the v2c and variable-node lanes read as black boxes and the blocks kept as hierarchy. The lanes are synthesized on their own (synth-sch_v2c_lane, synth-sch_vnu_lane). The table below is an earlier run of make synth-sch. It predates the registered posterior read controls, the 4-bit increments and the collision compare of the two-port wrapper. The later run in the README (Measured results) gives the unit as a whole and no figures per block:
 
 =========  =========  ======  ===============  ======================
 block      cells      macros  cell area (um2)  worst setup slack (ps)
