@@ -97,7 +97,7 @@ The lane side of a registered port gets more than a flip-flop delay because in l
 
 The timing run fails when a lane port or black-box pin has no group, and when a registered port passes any cell other than a buffer or inverter on its way to or from its flip-flop. Each run writes sta_budgets.txt with the worst slack on its side of every port group, which is what the shares are chosen from. The layout flow reads the same file for its own constraints.
 
-Two runs have been made on the instance with the soft engine. The rest run took 4,614 s and 4,746 s on a shared machine.
+Two runs were made first on the instance with the soft engine. The rest run took 4,614 s and 4,746 s on a shared machine.
 
 =========  ===========  ======  ================  =================  ==========================================
 run        cells        macros  cell area (um2)   macro area (um2)   worst setup slack (ps)
