@@ -251,4 +251,4 @@ A 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB, so layouts 
 * bgn_cnu_lane (about 216,000 cells), bgn_cmd (125,000 to 200,000 cells), bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells) are meant to stop after placement with ``PNR_TARGET=place_repair_timing``. None was run.
 * bgn_cnu (sixteen CNU lanes, about 3.5 million cells) and bgn_sch with its lanes (over a million cells and 659 macros) are beyond a flat layout on this machine. Neither has a parameter that reduces the lane count, and the lanes have no abstract that the flow could place as a hard macro, so neither was run.
 
-The layout of bgn_cmd and bgn_sch, the two units that miss 400 MHz in synthesis, therefore remains open, and so does the question whether placement buffering recovers their unbuffered macro nets.
+The layout of bgn_cmd and bgn_sch, the two units that missed 400 MHz in the second whole-instance run, therefore remains open, and so does the question whether placement buffering recovers their unbuffered macro nets.
