@@ -83,7 +83,7 @@ A state word holds the 192 decisions (6 bits each) in the column word layout, fo
 Throughput
 ----------
 
-On the default code (Nb = 32, Z = 192) with early stop disabled and 16 iterations, a job takes 17 passes of 39 cycles plus 3 cycles to hand over, which is 666 cycles per codeword in steady state against the target of 819. We measured this in a unit-level Verilator simulation of bgn_hdd alone, with 24 back-to-back jobs with 3 bit errors each, an output path that accepts every result and frees every slot at once, and the interval between consecutive results taken from the fifth result on. Every interval was 666 cycles. That simulation is not part of make test, but ``make perf-fast`` measures the same case at the instance top (665.7 cycles per codeword over 40 jobs). With the check counts, perf-fast gives 664.7 cycles per codeword (2.46 GB/s of sectors). The counts do not change the pass length.
+On the default code (Nb = 32, Z = 192) with early stop disabled and 16 iterations, a job takes 17 passes of 39 cycles plus 3 cycles to hand over, which is 666 cycles per codeword in steady state against the target of 819. We measured this in a unit-level Verilator simulation of bgn_hdd alone, with 24 back-to-back jobs with 3 bit errors each, an output path that accepts every result and frees every slot at once, and the interval between consecutive results taken from the fifth result on. Every interval was 666 cycles. That simulation is not part of make test, but ``make perf-fast`` measures the same case at the instance top (665.7 cycles per codeword over 40 jobs). With the check counts, perf-fast gave 664.7 cycles per codeword (2.46 GB/s of sectors), and 666.6 in a later run. The counts do not change the pass length.
 
 Error rates
 -----------
