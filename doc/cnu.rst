@@ -123,7 +123,7 @@ cnu_flush clears the busy state of every ECN and slot, the queue, the sequencer,
 Synthesis
 ---------
 
-``make synth-cnu`` synthesizes one lane (bgn_cnu_lane) with Yosys onto the ASAP7 RVT cells and times it with OpenSTA at 2,500 ps at the slow corner, with ideal clocks and zero input and output delays. The flow maps both stores onto fakeregfile_128x64 macros (four each). Results of the run on the committed RTL:
+``make synth-cnu`` synthesizes one lane (bgn_cnu_lane) with Yosys onto the ASAP7 RVT cells and times it with OpenSTA at 2,500 ps at the slow corner, with ideal clocks and the lane port budgets. The flow maps both stores onto fakeregfile_128x64 macros (four each). The table below is an earlier run, made before the port budgets with zero input and output delays. The later run with the budgets (215,729 cells, +200.7 ps) is in the unit synthesis note, section Lane port budgets:
 
 ===========================  ==================================
 figure                       bgn_cnu_lane
