@@ -161,27 +161,27 @@ c2v increment   4      15
 
 ``make widths WIDTH_SECTIONS=ems`` runs the chosen widths, each width one bit wider and the narrower settings at 4.5 dB, and the chosen and wider widths at 4.6 dB, each to 50 frame errors or 5,000 frames. The run took 22 minutes of wall time with ``WIDTH_THREADS=2`` on two cores that a layout also used. Every row of a point decodes the same frames.
 
-====================================  =========  ===============  ==========  ==========
-setting                               Eb/N0      frame errors     SER         iterations
-====================================  =========  ===============  ==========  ==========
-float                                 4.5 dB     50 / 170         2.84e-03    6.59
-inc 4, cost 7, post 7, llr 6          4.5 dB     50 / 177         2.05e-03    6.59
-inc 5, cost 7, post 7, llr 6          4.5 dB     50 / 170         2.63e-03    6.72
-inc 4, cost 8, post 7, llr 6          4.5 dB     50 / 177         2.05e-03    6.59
-inc 4, cost 7, post 8, llr 6          4.5 dB     50 / 177         2.05e-03    6.59
-inc 4, cost 7, post 7, llr 7          4.5 dB     50 / 542         6.17e-04    6.02
-inc 3, cost 7, post 7, llr 6          4.5 dB     50 / 464         6.30e-04    6.07
-inc 2, cost 7, post 7, llr 6          4.5 dB     50 / 161         5.94e-04    6.64
-inc 4, cost 6, post 7, llr 6          4.5 dB     50 / 177         2.05e-03    6.59
-inc 4, cost 7, post 7, llr 5          4.5 dB     50 / 113         4.43e-03    6.99
-inc 3, cost 7, post 7, llr 6, fill 127  4.5 dB   50 / 100         7.59e-03    7.33
-float                                 4.6 dB     50 / 1,638       1.44e-04    5.17
-inc 4, cost 7, post 7, llr 6          4.6 dB     50 / 2,673       8.02e-05    5.09
-inc 5, cost 7, post 7, llr 6          4.6 dB     50 / 1,580       1.14e-04    5.27
-inc 4, cost 8, post 7, llr 6          4.6 dB     50 / 2,673       8.02e-05    5.09
-inc 4, cost 7, post 8, llr 6          4.6 dB     50 / 2,673       8.02e-05    5.09
-inc 4, cost 7, post 7, llr 7          4.6 dB     22 / 5,000       5.34e-06    4.65
-====================================  =========  ===============  ==========  ==========
+========================================  =========  ===============  ==========  ==========
+setting                                   Eb/N0      frame errors     SER         iterations
+========================================  =========  ===============  ==========  ==========
+float                                     4.5 dB     50 / 170         2.84e-03    6.59
+inc 4, cost 7, post 7, llr 6              4.5 dB     50 / 177         2.05e-03    6.59
+inc 5, cost 7, post 7, llr 6              4.5 dB     50 / 170         2.63e-03    6.72
+inc 4, cost 8, post 7, llr 6              4.5 dB     50 / 177         2.05e-03    6.59
+inc 4, cost 7, post 8, llr 6              4.5 dB     50 / 177         2.05e-03    6.59
+inc 4, cost 7, post 7, llr 7              4.5 dB     50 / 542         6.17e-04    6.02
+inc 3, cost 7, post 7, llr 6              4.5 dB     50 / 464         6.30e-04    6.07
+inc 2, cost 7, post 7, llr 6              4.5 dB     50 / 161         5.94e-04    6.64
+inc 4, cost 6, post 7, llr 6              4.5 dB     50 / 177         2.05e-03    6.59
+inc 4, cost 7, post 7, llr 5              4.5 dB     50 / 113         4.43e-03    6.99
+inc 3, cost 7, post 7, llr 6, fill 127    4.5 dB     50 / 100         7.59e-03    7.33
+float                                     4.6 dB     50 / 1,638       1.44e-04    5.17
+inc 4, cost 7, post 7, llr 6              4.6 dB     50 / 2,673       8.02e-05    5.09
+inc 5, cost 7, post 7, llr 6              4.6 dB     50 / 1,580       1.14e-04    5.27
+inc 4, cost 8, post 7, llr 6              4.6 dB     50 / 2,673       8.02e-05    5.09
+inc 4, cost 7, post 8, llr 6              4.6 dB     50 / 2,673       8.02e-05    5.09
+inc 4, cost 7, post 7, llr 7              4.6 dB     22 / 5,000       5.34e-06    4.65
+========================================  =========  ===============  ==========  ==========
 
 * A wider cost or posterior and a narrower cost change no frame at either point, so the clamps do not act here.
 * A 7-bit LLR (four steps per nat) gains the most. At 4.6 dB it loses 22 of 5,000 frames (FER 4.4e-3) against 50 of 2,673 (1.9e-2) for the chosen 6 bits, and at 4.5 dB its FER is a third of theirs. The input is then quantized more finely, which is not a change of the message arithmetic, and the die table stays 6 bits wide. A 5-bit LLR loses more (FER 4.4e-1 against 2.8e-1 at 4.5 dB).
