@@ -129,11 +129,11 @@ Synthesis is before placement and without wire load, and the reset distribution 
 
 ## Documents
 
-- `doc/interface.rst`: ports, formats, registers and ordering rules.
-- `doc/algorithm.rst`: the bit-exact algorithm shared by the RTL and the model.
-- `doc/design_review.rst`: faults found in the plan and their fixes.
-- `doc/test_plan.rst`: test groups, cover points, coverage, formal proofs, mutants, and the CI and regression split.
-- Unit notes: `doc/sch.rst` (soft engine and scheduler), `doc/sch_datapath.rst`, `doc/hdd.rst`, `doc/cnu.rst`, `doc/llr.rst`, `doc/encoder.rst`, `doc/common.rst`, `doc/synthesis.rst` (synthesis and layout), `doc/width_study.rst`.
+- Interface specification (`doc/interface.rst`): ports, formats, registers and ordering rules.
+- Algorithm specification (`doc/algorithm.rst`): the bit-exact algorithm shared by the RTL and the model.
+- Design review (`doc/design_review.rst`): faults found in the plan and their fixes.
+- Test plan (`doc/test_plan.rst`): test groups, cover points, coverage, formal proofs, mutants, and the CI and regression split.
+- Unit notes: Soft engine (`doc/sch.rst`), Scheduler datapath units (`doc/sch_datapath.rst`), Fast path and syndrome unit (`doc/hdd.rst`), Check-node unit (`doc/cnu.rst`), Demapper (`doc/llr.rst`), Encoder (`doc/encoder.rst`), Shared primitives (`doc/common.rst`), Unit synthesis (`doc/synthesis.rst`, synthesis and layout) and Width study (`doc/width_study.rst`).
 - `sw/bgn_regs.h`: register offsets and fields for software.
 
 ## Known issues
