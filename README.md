@@ -142,7 +142,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Hard-input EMS works for hard LLR magnitudes from 6 to 24 (no worse than float at raw bit error rates of 0.14% and 0.11%, 50 frame errors or 5,000 frames per magnitude, make widths WIDTH_SECTIONS=hard). At 31 its FER is 4.9e-1 against 1.1e-1 for float at 0.14%. The register notes give 6 to 24 as the working range of the hard entries.
 - The width study was run at its full counts (50 frame errors or 5,000 frames per point) for the increment curves, the sum-product rows at 4.4 dB, the probability-domain rows at 4.6 dB, the EMS widths, the hard-input magnitudes and the NAND table scale (make widths, runs inc, probspa at 4.4 dB, logspa at 4.4 dB, probspa at 4.6 dB, ems, hard and nand, 76, 6, 47, 22, 22, 29 and 59 minutes on two threads). The log-domain rows at 4.6 dB (15 frames per point) come from an earlier run of the tool. They need 5 to 6 hours on two cores and are the one section left. make widths keeps every finished point, so a stopped run continues where it stopped.
 - A 7-bit bit LLR decodes markedly better than the chosen 6 bits: 22 of 5,000 frames lost at 4.6 dB against 50 of 2,673 (make widths WIDTH_SECTIONS=ems). Its distance in dB was not measured. The die table, the LLR unit and the demapper stay at 6 bits.
-- The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3), which the CRC catches.
+- The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3, make model-hdd-rates), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
 - The soft engine's posterior and c2v memories use the two-port RAM wrapper (register-file macros in synthesis, with the collision buffer) instead of one-port macros split by column parity, so the macro count is high. Windows that wrap at Z use one slot for the posterior (row 0 of every bank is kept apart) and two cycles for the soft-slot write.
 - The scheduler copies the job's 36 column descriptors at dispatch and does not prefetch the next job's code, which is part of its 136 cycles of overhead per codeword.
@@ -153,7 +153,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
-- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped for lack of time halfway through its first pass (1,649 violations at that point, 9.0 GB), so it has no routed figures. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because the variable-node lane and bgn_reg held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
+- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg (make pnr UNIT=bgn_reg) missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped for lack of time halfway through its first pass (1,649 violations at that point, 9.0 GB), so it has no routed figures. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because the variable-node lane and bgn_reg held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch passed once its Icarus build was given time (27 minutes, 4.2 GB), but no soft job started in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle. bgn_cmd passes only with a model of the responses it takes from other units. The checks of bgn_reg and bgn_cmd ran before bgn_reg answered APB from registers and before the tracker counted every ignored abort, that of bgn_sch before the register that delays its copy of the die table, and bgn_dma has not run since it learned to drop stray AXI responses (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists of that same earlier RTL, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. An RLAST out of place was driven only in benches outside the repository, so the branches that end or fill a short read burst have no test, and make coverage has not run since this change.
 - make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 74 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three branch points had no test in that run. Two are reached since by directed tests (drain_wait in make test-sch, write_queue_full in make test-top-soft), and the third, in the tag tracker, went away with its backlog of ignored aborts. make coverage has not run again since (see the test plan, Code coverage).
