@@ -145,7 +145,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3, make model-hdd-rates), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
 - The soft engine's posterior and c2v memories use the two-port RAM wrapper (register-file macros in synthesis, with the collision buffer) instead of one-port macros split by column parity, so the macro count is high. Windows that wrap at Z use one slot for the posterior (row 0 of every bank is kept apart) and two cycles for the soft-slot write.
-- The scheduler copies the job's 36 column descriptors at dispatch and does not prefetch the next job's code, which is part of its 136 cycles of overhead per codeword.
+- The scheduler copies the job's 36 column descriptors at dispatch and does not prefetch the next job's code, which is part of its 136 cycles of overhead per codeword (make test-sch).
 - A job killed while it waits for the token returns at once, but its token request stays high until the grant arrives and then drops unused, as the four-phase rule requires.
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
