@@ -54,7 +54,7 @@ run                                             wall time                    sta
 
 The rows that were not rerun come from the earlier version of the tool, which drew its frames with other seed rules and ran fixed frame counts.
 
-After these runs the sum-product decoders were made faster for the rows left, with the same arithmetic. The log-domain check node convolves in AVX-512 registers where the processor has them, summing every output in the same order as before and with no fused multiply-add, and divides by the peak there. Combines with the identity of the forward-backward recursion are copies, the quantizer and the Walsh-Hadamard stages vectorize, and exp of a quantized message difference comes from a table of the same exp values. In processor time on one core of the shared machine (3 to 5 frames at 4.6 dB per setting, against the decoders before the change, repeated runs on a loaded core), the log-domain decoder became 1.6 to 2.4 times as fast with float messages or quantized input alone and 2.6 to 2.9 times with quantized input and messages, and the probability-domain decoder 1.9 to 2.4 times. That takes the log-domain rows at 4.6 dB, the one run left, from about 12 hours to 5 to 6 hours on two cores. The EMS sections are unchanged.
+After the sum-product runs above, the sum-product decoders were made faster for the rows left, with the same arithmetic. The log-domain check node convolves in AVX-512 registers where the processor has them, summing every output in the same order as before and with no fused multiply-add, and divides by the peak there. Combines with the identity of the forward-backward recursion are copies, the quantizer and the Walsh-Hadamard stages vectorize, and exp of a quantized message difference comes from a table of the same exp values. In processor time on one core of the shared machine (3 to 5 frames at 4.6 dB per setting, against the decoders before the change, repeated runs on a loaded core), the log-domain decoder became 1.6 to 2.4 times as fast with float messages or quantized input alone and 2.6 to 2.9 times with quantized input and messages, and the probability-domain decoder 1.9 to 2.4 times. That takes the log-domain rows at 4.6 dB, the one run left, from about 12 hours to 5 to 6 hours on two cores. The EMS sections are unchanged.
 
 The model test ``test_spa_exact`` (``make test-model``) holds the decoders to their arithmetic. It runs both against a plain reference, one loop per rule with every combine done, on a small random code for nine settings of both domains, and compares decisions, iteration counts and every posterior to the last bit. It also compares both convolution kernels with the plain sums on random vectors. The decoders before the change pass the same comparison. On the study's own frames at 4.6 dB, the decoders before and after the change gave the same decisions, symbol errors and iteration counts on every one of 1,100 frames compared: frames 0 to 199 with float, B&C (6,1) cost and the probability-domain float and B&C (16,16), 0 to 59 with B&C (8,1) signed, 0 to 49 with B (10,2) signed, B (6,1) cost, B&C (10,2) signed and the probability-domain B&C (12,12), and 0 to 39 with B (8,2) signed. That comparison was run once, with a tool kept outside the project.
 
