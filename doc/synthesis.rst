@@ -58,7 +58,7 @@ A fragment syn/<unit>.mk sets SYN_TOP_<unit> and SYN_FILELISTS_<unit> (root-rela
 Results
 -------
 
-The figures below come from the run named in the first column on the current RTL. A run takes several minutes for a large unit, so we run them outside CI.
+The figures below come from the run named in the first column on the current RTL, except that synth-cmd and synth-reg ran before the tracker's per-cycle count of ignored aborts reached bgn_cmd and the statistics of bgn_reg. A run takes several minutes for a large unit, so we run them outside CI.
 
 ================  ============  ========  ============  ======================  ========
 make target       top           cells     area (um2)    worst setup slack (ps)  run time
@@ -73,7 +73,7 @@ Every unit in the table meets 400 MHz at the slow corner without changes. bgn_ll
 
 The area column leaves out the RAM macros. bgn_cmd holds 144 fakeregfile_64x64 macros (33,023 um2), 18 for each of the eight read pages, and bgn_reg holds 15 fakeregfile_128x64 macros (4,128 um2) for the five copies of the code table.
 
-Before the page register and without it, the worst path of bgn_cmd started at ``hdd_pg_rd_addr``, found the page and column, and ran through the collision compare of the macro wrapper into the write address of a page macro (+272.9 ps in 232 s, 197,500 cells). With the register and without the buffer on the page RAMs, the unit has 124,786 cells and its worst path is a flip-flop with 146 loads that holds its value through its own enable select, where the unbuffered load takes 1,260 ps. The run time of 1,320 s reflects the load of the machine. Note that ABC does not see the load of a macro pin, so a net that drives many macro pins stays unbuffered until placement. The worst path of bgn_reg now ends at the host copy of the code table, which keeps its collision buffer. Before the client copies lost theirs it ran from the status of a completion in the statistics event stage through the saturating add of its counter (+1,216.0 ps, 23,319 cells).
+Before the page register and without it, the worst path of bgn_cmd started at ``hdd_pg_rd_addr``, found the page and column, and ran through the collision compare of the macro wrapper into the write address of a page macro (+272.9 ps in 232 s, 197,500 cells). With the register and without the buffer on the page RAMs, the unit has 124,786 cells and its worst path is a flip-flop with 146 loads that holds its value through its own enable select, where the unbuffered load takes 1,260 ps. The run time of 1,320 s reflects the load of the machine. Note that ABC does not see the load of a macro pin, so a net that drives many macro pins stays unbuffered until placement. Before bgn_reg answered APB from registers, its worst path ended at the host copy of the code table, which keeps its collision buffer. Before the client copies lost theirs it ran from the status of a completion in the statistics event stage through the saturating add of its counter (+1,216.0 ps, 23,319 cells).
 
 Whole instance
 --------------
@@ -97,7 +97,7 @@ The lane side of a registered port gets more than a flip-flop delay because in l
 
 The timing run fails when a lane port or black-box pin has no group, and when a registered port passes any cell other than a buffer or inverter on its way to or from its flip-flop. Each run writes sta_budgets.txt with the worst slack on its side of every port group, which is what the shares are chosen from. The layout flow reads the same file for its own constraints.
 
-Two runs have been made on the instance with the soft engine. The rest run took 4,614 s and 4,746 s on a shared machine.
+Two runs were made first on the instance with the soft engine. The rest run took 4,614 s and 4,746 s on a shared machine.
 
 =========  ===========  ======  ================  =================  ==========================================
 run        cells        macros  cell area (um2)   macro area (um2)   worst setup slack (ps)
@@ -181,7 +181,7 @@ Flow settings
 
 syn/pnr/config.mk reads the unit's file lists, the same ones the unit synthesis uses, with BGN_ICG_CELL and BGN_RAM_MACROS defined (the flow defines SYNTHESIS itself). The flow's own Yosys script synthesizes the design with the slang frontend, with -noabc on the generic pass and without the adder map. The fakeram7 and fakeregfile macros of the platform are added as LEF and library files, so the slang frontend reads them as black boxes. Their layouts are not in the platform, so GDS_ALLOW_EMPTY lets the merge pass over them. Macros get a 2 um halo.
 
-Timing is signed off at the slow corner (WC) and also reported at the fast corner (BC). The macro libraries exist for one corner only, so they are read at both. The floorplan is sized from CORE_UTILIZATION, 50% unless the unit sets its own (35% to 45% for units with many macros, 5% for bgn_pwr so that the power grid fits), with a placement density of 0.60. The figures for the units that have not been run are first estimates from their synthesis areas.
+Timing is signed off at the slow corner (WC) and also reported at the fast corner (BC). The macro libraries exist for one corner only, so they are read at both. The floorplan is sized from CORE_UTILIZATION, 50% unless the unit sets its own (35% to 45% for units with many macros, 40% for the variable-node lane, 5% for bgn_pwr so that the power grid fits), with a placement density of 0.60. The figures for the units that have not been run are first estimates from their synthesis areas.
 
 Yosys runs with TMPDIR=/tmp because ABC hangs in a long temporary path.
 
@@ -235,11 +235,11 @@ bgn_pwr is routed, DRC clean and has no negative slack at either corner (make pn
 
 bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners (make pnr UNIT=bgn_sch_v2c_lane). Detailed routing took 50 minutes of the run and set its peak memory. The worst setup path at the slow corner is a registered ``lane_msg`` output, whose flip-flop and output buffer take 270.8 ps of the 300 ps that the lane side of a registered port had on that commit, 137.0 ps of it clock latency.
 
-The paths from ``lane_post`` into the ``diff_s1`` registers, which failed before, have +128.1 ps at the slow corner (report_checks from ``lane_post`` on the routed result). The previous run, on commit ae5c878 with an even split of ``lane_post``, missed setup on them by 5.5 ps. They run through the symbol compare, the first-match select and the cost subtraction. The hold repair puts buffers on ``lane_post`` (about 200 ps in that run and 125 ps in this one), because the same input also feeds ``sym_s1`` directly and has a minimum input delay of 0 ps. The rest run of make synth-top shows 896.2 ps of slack on the driving side of that port (bgn_sch, in sta_budgets.txt), so the driver's share was cut from 1,250 ps to 1,050 ps, which gives the lane 200 ps more. The shortest hold margin of the lane is still from ``lane_post`` into ``sym_s1``, +16.4 ps at the fast corner.
+The paths from ``lane_post`` into the ``diff_s1`` registers, which failed before, have +128.1 ps at the slow corner (report_checks from ``lane_post`` on the routed result). The previous run, on commit ae5c878 with an even split of ``lane_post``, missed setup on them by 5.5 ps. They run through the symbol compare, the first-match select and the cost subtraction. The hold repair puts buffers on ``lane_post`` (about 200 ps in that run and 125 ps in this one), because the same input also feeds ``sym_s1`` directly and had a minimum input delay of 0 ps in both runs. The rest run of make synth-top shows 896.2 ps of slack on the driving side of that port (bgn_sch, in sta_budgets.txt), so the driver's share was cut from 1,250 ps to 1,050 ps, which gives the lane 200 ps more. The shortest hold margin of the lane is still from ``lane_post`` into ``sym_s1``, +16.4 ps at the fast corner.
 
 bgn_sch_vnu_lane was started with make pnr UNIT=bgn_sch_vnu_lane on commit 3184959, with 300 ps on the lane side of a registered port, and did not finish (see below). The flow's metrics after global routing give 35,309 cells at 55.0% utilization and a worst setup slack of -62.1 ps at the slow corner (hold +23.9 ps). Timed again with OpenROAD on the flow's global-routing result and its parasitics, 380 endpoints fail. 377 of them are registered output ports (``lane_post``, ``lane_c2v_word``, ``lane_floor``, ``lane_dec``), each a flip-flop behind up to 229 ps of the lane's clock tree, with about 110 ps from clock to output and an output buffer. The other three are ``dec_cost_s1[15]`` from ``lane_c2v`` at -8.3 ps. With 600 ps on the lane side, the registered outputs have +237.9 ps on the same result, and the three ``lane_c2v`` paths are unchanged.
 
-The hold repair pads the lane inputs heavily. Every input has a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the first pass of detailed routing left 22,053 violations in the variable-node lane, against 7,885 in the v2c lane. The minimum delays now split a hold budget of 100 ps between the two sides (see Constraints). In the second run of the variable-node lane (make pnr UNIT=bgn_sch_vnu_lane on commit 4c1c602, with 40% utilization), the hold repair inserted 953 buffers instead of 4,493, the lane held 30,627 cells at 41% after global routing, and the flow's timing after global routing met setup (+234.4 ps worst) and hold with no violation. Its first pass of detailed routing still left 21,306 violations, mostly end-of-line keep-out and shorts on M2, which later passes reduced to one (see below).
+The hold repair padded the lane inputs heavily in these runs. Every input had a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the first pass of detailed routing left 22,053 violations in the variable-node lane, against 7,885 in the v2c lane. The minimum delays now split a hold budget of 100 ps between the two sides (see Constraints). In the second run of the variable-node lane (make pnr UNIT=bgn_sch_vnu_lane on commit 4c1c602, with 40% utilization), the hold repair inserted 953 buffers instead of 4,493, the lane held 30,627 cells at 41% after global routing, and the flow's timing after global routing met setup (+234.4 ps worst) and hold with no violation. Its first pass of detailed routing still left 21,306 violations, mostly end-of-line keep-out and shorts on M2, which later passes reduced to one (see below).
 
 Units not taken through the flow
 --------------------------------
@@ -251,4 +251,4 @@ A 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB, so layouts 
 * bgn_cnu_lane (about 216,000 cells), bgn_cmd (125,000 to 200,000 cells), bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells) are meant to stop after placement with ``PNR_TARGET=place_repair_timing``. None was run.
 * bgn_cnu (sixteen CNU lanes, about 3.5 million cells) and bgn_sch with its lanes (over a million cells and 659 macros) are beyond a flat layout on this machine. Neither has a parameter that reduces the lane count, and the lanes have no abstract that the flow could place as a hard macro, so neither was run.
 
-The layout of bgn_cmd and bgn_sch, the two units that miss 400 MHz in synthesis, therefore remains open, and so does the question whether placement buffering recovers their unbuffered macro nets.
+The layout of bgn_cmd and bgn_sch, the two units that missed 400 MHz in the second whole-instance run, therefore remains open, and so does the question whether placement buffering recovers their unbuffered macro nets.

@@ -86,7 +86,7 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
    * - ``make test-top-stress``
      - stress
      - the stress tests below: an abort storm from both sources against the exact ABORT_IGN count, and stray AXI responses in mixed traffic
-     - built, both tests fail on the current RTL (known issues)
+     - built
 
 The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
 
@@ -193,7 +193,7 @@ soft_kill_slot_wait      soft      seed_output_slots_full       10,042 cycles, 6
 write_queue_full         soft      seed_held_write_address      3,803 cycles, 0.6 s   AWREADY held low under a zero-iteration soft word, so its writes hold the DRAM stage; behind it a fast word with data waits in the two-entry write queue with a fast failure (fallback disabled) behind that, so the next fast word with data ends its CRC pass with the queue full (``bgn_dma.v`` line 366). The test waits for that case on the probe ``crc_held_seen``, checks that the held word has not completed 100 cycles later, then releases AWREADY, and every completion is checked against the model
 =======================  ========  ===========================  ====================  ================================================================================
 
-Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8.
+Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8, and write_queue_full later still.
 
 Power tests
 ~~~~~~~~~~~
@@ -571,10 +571,10 @@ After the testbench took the stage of a stop at the edge where it landed, stop.a
 
 Two stage attributions are one edge or one sweep early, and stop_at_last_beat shows both as notes (``stop outside the stage cross``) that count no bin. An APB abort takes its stage at the edge where the write completes, one edge before the tag is marked, so an abort that completes in the cycle before the last beat can be reported by the fast path. A cycle limit takes its stage where the limit runs out, and the sweeper may land the timeout up to 32 cycles later, after the last beat. The interface specification allows either path in both cases.
 
-Results
--------
+First results
+-------------
 
-On the top with the command unit, register file, power unit, fast path, syndrome unit, output path and encoder (no soft engine in ``rtl/bgn_top.f`` yet):
+These results were taken on the first top, with the command unit, register file, power unit, fast path, syndrome unit, output path and encoder but before the soft engine joined ``rtl/bgn_top.f``. They are kept as a record. The figures of the release are in the README (Measured results).
 
 - ``make test-top``: 21 of 21 tests pass, about 10 s of run time.
 - ``make test-top-random``: 6 of 6 seeds pass, about 45 s of run time. Twelve further seeds of each random test were run by hand and passed.
@@ -611,7 +611,7 @@ The top-level test on the netlist is ``make gate-top``. It builds the top-level 
 Results
 ~~~~~~~
 
-The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. bgn_dma is the exception. Its row is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL.
+The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, except bgn_dma, bgn_reg, bgn_cmd and bgn_sch, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. The row of bgn_dma is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL. The rows of bgn_reg and bgn_cmd are from netlists taken before bgn_reg answered APB from registers and before the tracker counted every ignored abort, and neither check has run since. The row of bgn_sch predates the register that delays its copy of the die table.
 
 ================  ==========  ============  ==============  ====================================================
 unit              cells       checked       run time        result
@@ -634,7 +634,7 @@ The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` 
 
 ``make gate-top`` has not run. The netlist of a ``make synth-top-rest`` run on this release holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share.
 
-``make gate-top-mixed`` has run instead, first with bgn_reg and bgn_pwr as netlists and then with bgn_cmd added. The units were synthesized for it on this release, and every other unit and all the lanes stood as RTL. Both runs passed with 3,470 cycles, and the scoreboard matched all eight completions against the model. So the register file, the clock gates and the command front end have carried a top-level test as gates, but bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not. The Verilated model is two-state and its flip-flops start at random values (``+verilator+rand+reset+2``), so this test shows that the netlists work, and unknown values after reset are left to the Icarus checks above.
+``make gate-top-mixed`` has run instead, first with bgn_reg and bgn_pwr as netlists and then with bgn_cmd added. The units were synthesized for it on this release, before bgn_reg answered APB from registers and before the tracker counted every ignored abort, and every other unit and all the lanes stood as RTL. Both runs passed with 3,470 cycles, and the scoreboard matched all eight completions against the model. So the register file, the clock gates and the command front end have carried a top-level test as gates, but bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not. The Verilated model is two-state and its flip-flops start at random values (``+verilator+rand+reset+2``), so this test shows that the netlists work, and unknown values after reset are left to the Icarus checks above.
 
 The runs below used four cores (JOBS=4) beside a layout on the other four. Wall time counts the synthesis of the listed units and every other step that the make run found out of date, the Verilated build included. Peak memory is given for the largest process and for the run as a whole, sampled every 5 seconds.
 

@@ -73,7 +73,7 @@ Outside CI:
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners |
-| `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 79 minutes of Icarus time together, bgn_sch the longest at 27 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
+| `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks (bgn_dma's on its earlier RTL) took 79 minutes of Icarus time together, bgn_sch the longest at 27 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
 | `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS as their own netlists and every other unit and the lanes as RTL. `make gate-top-mixed GATE_MIXED_UNITS="reg pwr"` passes in 9 minutes on four cores (`JOBS=4`), synthesis included, at 5.8 GB, and `GATE_MIXED_UNITS="reg pwr cmd"` in 30 minutes at 6.4 GB. gate-top has not run (see Known issues) |
 
 The synthesis and layout flows read the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
@@ -99,13 +99,13 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | hard-input EMS across die-table magnitudes, BSC at 0.14% and 0.11% | no worse than float within the 95% band from 8 to 24 | met from 6 to 24; 31 loses (FER 4.9e-1 against 1.1e-1 for float at 0.14%, 50 frame errors or 5,000 frames per point) | widths (hard) |
 | soft NAND decode with the die table scaled by 0.75 and 1.5 | within 0.1 dB of the unscaled table | -0.028 dB and +0.045 dB (50 frame errors or 5,000 frames per point) | widths (nand) |
 | bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 396,272 cells, 659 macros, slack +885.3 ps | synth-sch |
-| bgn_cmd | 400 MHz, slow corner | 124,786 cells, slack +970.9 ps | synth-cmd |
-| bgn_reg | 400 MHz, slow corner | 22,357 cells, slack +1,201.1 ps | synth-reg |
+| bgn_cmd | 400 MHz, slow corner | 124,786 cells, slack +970.9 ps (before the per-cycle count of ignored aborts) | synth-cmd |
+| bgn_reg | 400 MHz, slow corner | 22,357 cells, slack +1,201.1 ps (registered APB response, before the per-cycle count of ignored aborts) | synth-reg |
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +200.7 ps | synth-cnu |
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
-| top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (147,160 cells), every other unit and the lanes as RTL; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
-| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch, the three lanes), bgn_dma not run with random B and R beats (it passed with an AXI slave model before it learned to drop stray responses) | gate-<unit> |
+| top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (147,160 cells, bgn_reg and bgn_cmd before their registered APB response and ignored-abort count), every other unit and the lanes as RTL; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
+| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch, the three lanes, with bgn_reg, bgn_cmd and bgn_sch on RTL before their last changes), bgn_dma not run with random B and R beats (it passed with an AXI slave model before it learned to drop stray responses) | gate-<unit> |
 | CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 4,459 s (74 minutes) on two cores (`taskset -c 0,1`, two layouts and the width study on the other cores): top model 870 s, then make test 3,495 s and make mutants 3,585 s side by side; 1,417 s (24 minutes) on eight idle cores: top model 347 s, make test 806 s, make mutants 1,064 s; both `6 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 100% and reachable branch points 99.1% to 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
@@ -129,24 +129,23 @@ Synthesis is before placement and without wire load, and the reset distribution 
 
 ## Documents
 
-- `doc/interface.rst`: ports, formats, registers and ordering rules.
-- `doc/algorithm.rst`: the bit-exact algorithm shared by the RTL and the model.
-- `doc/design_review.rst`: faults found in the plan and their fixes.
-- `doc/test_plan.rst`: test groups, cover points, coverage, formal proofs, mutants, and the CI and regression split.
-- Unit notes: `doc/sch.rst` (soft engine and scheduler), `doc/sch_datapath.rst`, `doc/hdd.rst`, `doc/cnu.rst`, `doc/llr.rst`, `doc/encoder.rst`, `doc/common.rst`, `doc/synthesis.rst` (synthesis and layout), `doc/width_study.rst`.
+- Interface specification (`doc/interface.rst`): ports, formats, registers and ordering rules.
+- Algorithm specification (`doc/algorithm.rst`): the bit-exact algorithm shared by the RTL and the model.
+- Design review (`doc/design_review.rst`): faults found in the plan and their fixes.
+- Test plan (`doc/test_plan.rst`): test groups, cover points, coverage, formal proofs, mutants, and the CI and regression split.
+- Unit notes: Soft engine (`doc/sch.rst`), Scheduler datapath units (`doc/sch_datapath.rst`), Fast path and syndrome unit (`doc/hdd.rst`), Check-node unit (`doc/cnu.rst`), Demapper (`doc/llr.rst`), Encoder (`doc/encoder.rst`), Shared primitives (`doc/common.rst`), Unit synthesis (`doc/synthesis.rst`, synthesis and layout) and Width study (`doc/width_study.rst`).
 - `sw/bgn_regs.h`: register offsets and fields for software.
 
 ## Known issues
 
 - The chosen c2v increment width (4 bits) is 0.037 dB from the best one: at FER 1e-2 on AWGN, 5,000 frames per point on the same frames, 3 bits cross at 4.584 dB, 4 bits at 4.621 dB and 5 bits at 4.638 dB (make widths WIDTH_SECTIONS=inc). The increment cap acts as a scale on the check messages, so one bit more does not decode better. We keep 4 bits because a cap of 7 limits hard-input decoding at large table magnitudes, which was not measured with 3 bits under the present fill rule.
 - Hard-input EMS works for hard LLR magnitudes from 6 to 24 (no worse than float at raw bit error rates of 0.14% and 0.11%, 50 frame errors or 5,000 frames per magnitude, make widths WIDTH_SECTIONS=hard). At 31 its FER is 4.9e-1 against 1.1e-1 for float at 0.14%. The register notes give 6 to 24 as the working range of the hard entries.
-- The NAND table-scale figures (-0.003 dB at 0.75, +0.035 dB at 1.5) rest on 4 to 7 frame errors near the crossing, because they ran 1,000 frames per point.
-- The width study was run at its full counts (50 frame errors or 5,000 frames per point) for the increment curves, the sum-product rows at 4.4 dB, the probability-domain rows at 4.6 dB, the EMS widths, the hard-input magnitudes and the NAND table scale (make widths, sections inc, probspa, logspa, ems, hard and nand, 76, 6, 47, 22, 22, 29 and 59 minutes on two threads). The log-domain rows at 4.6 dB (15 frames per point) come from an earlier run of the tool. They need 5 to 6 hours on two cores and are the one section left. make widths keeps every finished point, so a stopped run continues where it stopped.
+- The width study was run at its full counts (50 frame errors or 5,000 frames per point) for the increment curves, the sum-product rows at 4.4 dB, the probability-domain rows at 4.6 dB, the EMS widths, the hard-input magnitudes and the NAND table scale (make widths, runs inc, probspa at 4.4 dB, logspa at 4.4 dB, probspa at 4.6 dB, ems, hard and nand, 76, 6, 47, 22, 22, 29 and 59 minutes on two threads). The log-domain rows at 4.6 dB (15 frames per point) come from an earlier run of the tool. They need 5 to 6 hours on two cores and are the one section left. make widths keeps every finished point, so a stopped run continues where it stopped.
 - A 7-bit bit LLR decodes markedly better than the chosen 6 bits: 22 of 5,000 frames lost at 4.6 dB against 50 of 2,673 (make widths WIDTH_SECTIONS=ems). Its distance in dB was not measured. The die table, the LLR unit and the demapper stay at 6 bits.
-- The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3), which the CRC catches.
+- The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3, make model-hdd-rates), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
-- The soft engine's posterior and c2v memories use the two-port RAM wrapper (register-file macros in synthesis, with the collision buffer) instead of the plan's one-port macros split by column parity, so the macro count is high. Windows that wrap at Z use one slot for the posterior (row 0 of every bank is kept apart) and two cycles for the soft-slot write.
-- The scheduler copies the job's 36 column descriptors at dispatch and does not prefetch the next job's code, which is part of its 136 cycles of overhead per codeword.
+- The soft engine's posterior and c2v memories use the two-port RAM wrapper (register-file macros in synthesis, with the collision buffer) instead of one-port macros split by column parity, so the macro count is high. Windows that wrap at Z use one slot for the posterior (row 0 of every bank is kept apart) and two cycles for the soft-slot write.
+- The scheduler copies the job's 36 column descriptors at dispatch and does not prefetch the next job's code, which is part of its 136 cycles of overhead per codeword (make test-sch).
 - A job killed while it waits for the token returns at once, but its token request stays high until the grant arrives and then drops unused, as the four-phase rule requires.
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
@@ -154,10 +153,10 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
-- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped halfway through its first pass (1,649 violations at that point, 9.0 GB) when the session's layout time ran out, so it has no routed figures. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because layouts run one at a time and the two small units held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
-- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch passed once its Icarus build was given time (27 minutes, 4.2 GB), but no soft job started in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle. bgn_cmd passes only with a model of the responses it takes from other units, and bgn_dma has not run since it learned to drop stray AXI responses (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
+- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg (make pnr UNIT=bgn_reg) missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped for lack of time halfway through its first pass (1,649 violations at that point, 9.0 GB), so it has no routed figures. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because the variable-node lane and bgn_reg held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
+- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch passed once its Icarus build was given time (27 minutes, 4.2 GB), but no soft job started in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle. bgn_cmd passes only with a model of the responses it takes from other units. The checks of bgn_reg and bgn_cmd ran before bgn_reg answered APB from registers and before the tracker counted every ignored abort, that of bgn_sch before the register that delays its copy of the die table, and bgn_dma has not run since it learned to drop stray AXI responses (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists of that same earlier RTL, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. An RLAST out of place was driven only in benches outside the repository, so the branches that end or fill a short read burst have no test, and make coverage has not run since this change.
-- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three branch points had no test in that run. Two are reached since by directed tests (drain_wait in make test-sch, write_queue_full in make test-top-soft), and the third, in the tag tracker, went away with its backlog of ignored aborts; make coverage has not run again since (see the test plan, Code coverage).
+- make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 74 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three branch points had no test in that run. Two are reached since by directed tests (drain_wait in make test-sch, write_queue_full in make test-top-soft), and the third, in the tag tracker, went away with its backlog of ignored aborts. make coverage has not run again since (see the test plan, Code coverage).
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
@@ -165,4 +164,4 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) and kill_sweep (a scheduler test that kills a job every few cycles) run only for their mutant rows, not in CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - make regress (the long random seeds and the scheduler's random traffic) was not run on this release, and its run time is not known.
-- CI time has about a third of its limit to spare on two cores and a fifth on eight. The top-level mutant group build is the longest single step of the eight-core run (947 s, with two compile jobs), so a larger top model lengthens CI there first.
+- CI time has about a quarter of its limit to spare on two cores and a fifth on eight. The top-level mutant group build is the longest single step of the eight-core run (947 s, with two compile jobs), so a larger top model lengthens CI there first.
