@@ -69,7 +69,7 @@ Plan review
      - c2v messages were stored with all 16 entries per edge (2.74 Mbit), not in the required compressed form.
      - medium
      - Per-check records of 16 symbols and 15 saturating cost increments of ``BGN_INC_W`` bits (4 bits, 156 bits a record). A repeated symbol (the compaction fill) gets a zero increment. The model uses the same format bit for bit.
-     - Model test test_ems_check, compression round trips (make test-model). The variable-node unit test (make test-sch-vnu) checks the compressor against the model, and test-sch and test-top-soft compare every soft decode with the model. The width study (make widths) is run by hand, outside CI and make regress.
+     - Model test test_ems_check, compression round trips (make test-model). The variable-node unit test (make test-sch-vnu) checks the compressor against the model, and test-sch and test-top-soft compare every soft decode with the model. The width study (make widths) runs outside CI and make regress.
 
 Second review
 -------------

@@ -112,7 +112,7 @@ The second run misses by -791.3 ps. Its worst path starts at the fast path's pag
 
 The per-unit figures of the second run are in the README. Every other unit meets 400 MHz in it, with the least margin in bgn_reg (+418.0 ps) and bgn_hdd (+501.2 ps).
 
-Since the second run, bgn_cmd registers the page and column of the fast path's read before its page RAMs and decodes the page from that register, and bgn_hdd issues the read one stage earlier, so the adder of bgn_hdd, the page search and the macro address are three separate paths. The page RAMs and the other RAMs listed under Memories and clock gates no longer have the collision compare in front of their write ports. The scheduler is timed as it stands on this branch, without the register on the posterior body write address that its own branch adds.
+Since the second run, bgn_cmd registers the page and column of the fast path's read before its page RAMs and decodes the page from that register, and bgn_hdd issues the read one stage earlier, so the adder of bgn_hdd, the page search and the macro address are three separate paths. The page RAMs and the other RAMs listed under Memories and clock gates no longer have the collision compare in front of their write ports. That run timed the scheduler without the register on the posterior body write address, which came later.
 
 A third run was made on this RTL with the lane budgets, with the three lane runs and the rest run started together (make -j4 synth-top). Its figures:
 

@@ -261,7 +261,7 @@ The target fails unless every run ends in a pass, so a counterexample, an undeci
 
 With the new checker assertions bound, ``make test-top``, ``make test-top-random`` (its two CI seeds), ``make test-top-soft``, ``make perf-power`` and ``make perf-soft`` pass on the release RTL. Of the seeds that moved to ``make regress``, only seed_abort_rain has run with these assertions, and passed.
 
-As a check that the proofs can fail, the mutant rows of the two units were applied to copies by hand and run through the proofs. M13 and M16 of the tracker fail ``a_kill_only_active`` and ``a_kill_rises_owed`` in the base case, M29 fails ``a_stopped_quiet`` and ``a_stopped_no_token``, and M30 fails ``a_active_follows``. M15, which breaks the deadline arithmetic, passes the tracker proof, as expected from what that proof leaves out (see below).
+As a check that the proofs can fail, the mutant rows of the two units were applied to copies outside the mutant runner and run through the proofs. M13 and M16 of the tracker fail ``a_kill_only_active`` and ``a_kill_rises_owed`` in the base case, M29 fails ``a_stopped_quiet`` and ``a_stopped_no_token``, and M30 fails ``a_active_follows``. M15, which breaks the deadline arithmetic, passes the tracker proof, as expected from what that proof leaves out (see below).
 
 Tag tracker
 ~~~~~~~~~~~
@@ -577,7 +577,7 @@ First results
 These results were taken on the first top, with the command unit, register file, power unit, fast path, syndrome unit, output path and encoder but before the soft engine joined ``rtl/bgn_top.f``. They are kept as a record. The figures of the release are in the README (Measured results).
 
 - ``make test-top``: 21 of 21 tests pass, about 10 s of run time.
-- ``make test-top-random``: 6 of 6 seeds pass, about 45 s of run time. Twelve further seeds of each random test were run by hand and passed.
+- ``make test-top-random``: 6 of 6 seeds pass, about 45 s of run time. Twelve further seeds of each random test were run once with ``+seed`` and passed.
 - ``make test-top-encode``: 1 of 1 test passes.
 - ``make perf-fast``: 665.7 cycles per codeword, which is 2.46 GB/s of 4,096-byte sectors at 400 MHz (target 819 cycles, 2.0 GB/s).
 - ``make perf-power``: 9 of 9 tests pass. After the last port event of its work the encoder enable falls 15 edges later, the fast-path enable 9, the soft engine's 12 and the output path's 14 (limit 16). At one codeword per 819 cycles the soft engine is enabled in 1.90% of cycles, and in 6.46% at the full command rate.
@@ -630,7 +630,7 @@ bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cy
 bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
 ================  ==========  ============  ==============  ====================================================
 
-The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` is high, where each shows the enable that its gate latched. While ``clk`` is low a gated clock is low whatever its enable. The check was shown to fail on three faults made by hand: with the enable pin of the fast path's clock gate tied to X, bgn_pwr reports ``pwr_hdd_clk`` unknown from cycle 7 (322 unknown samples), bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
+The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` is high, where each shows the enable that its gate latched. While ``clk`` is low a gated clock is low whatever its enable. The check was shown to fail on three faults put into copies of the netlists: with the enable pin of the fast path's clock gate tied to X, bgn_pwr reports ``pwr_hdd_clk`` unknown from cycle 7 (322 unknown samples), bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
 
 ``make gate-top`` has not run. The netlist of a ``make synth-top-rest`` run on this release holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share.
 
