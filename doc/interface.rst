@@ -187,7 +187,7 @@ Registers
 
 Registers are 32 bits wide at 32-bit aligned byte offsets. An address with bits [1:0] not zero is unmapped. Bits outside a register's fields are ignored on write and read as zero. The following are refused with PSLVERR and change nothing: an unmapped address, a write to a read-only register, a write with PSTRB other than 4'b1111, an illegal value listed below, a code table write while the code is VALID, and clearing VALID of a code in use. Read data of a refused read is zero.
 
-PREADY, PSLVERR and PRDATA are driven from registers, and no APB input reaches them in the same cycle. The slave decides an access at the end of its setup phase: it decodes the address, makes the write checks and takes the read data there. It therefore relies on PADDR, PWRITE, PWDATA and PSTRB holding from the setup phase to the end of the access phase, as APB4 requires. A write takes effect at the edge that completes it. Read data is the register's value in the setup phase. Most accesses complete in their first access cycle. These take wait states:
+PREADY, PSLVERR and PRDATA are driven from registers, and no APB input reaches them in the same cycle. The slave decides an access at the end of its setup phase: it decodes the address, makes the write checks and takes the read data there. It therefore relies on PADDR, PWRITE, PWDATA and PSTRB holding from the setup phase to the end of the access phase, and on every setup phase being followed by an access phase that lasts until PREADY, as APB4 requires. The access completes at the first edge with PREADY high, whatever PSEL and PENABLE show then. A write takes effect at the edge that completes it. Read data is the register's value in the setup phase. Most accesses complete in their first access cycle. These take wait states:
 
 =================================================  =========================================
 access                                             wait states

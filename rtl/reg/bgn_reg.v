@@ -198,7 +198,11 @@ module bgn_reg (
   // response registers alone, so no input port reaches them in the same cycle.
   wire apb_access = reg_psel && reg_penable;
   wire apb_decide = reg_psel && (apb_state_q == ST_IDLE) && !rsp_ready_q;
-  wire apb_done = apb_access && rsp_ready_q;
+
+  // The response is raised only in the access phase of an APB4 master, which lasts until
+  // PREADY, so the access completes without PSEL and PENABLE. This keeps the bus inputs off
+  // the table writes and the macro read enables behind them.
+  wire apb_done = rsp_ready_q;
 
   // WRITE CHECKS
   wire dec_full_strobe = (reg_pstrb == 4'b1111);
@@ -425,7 +429,8 @@ module bgn_reg (
   bgn_reg_code u_code (
       .clk             (clk),
       .rst_n           (rst_n),
-      .tbl_code        (apb_decide ? dec_code : acc_code_q),
+      .tbl_code        (acc_code_q),
+      .tbl_rd_code     (dec_code),
       .tbl_rd_en       (apb_decide && (dec_class == CLS_CODE_ENTRY)),
       .tbl_rd_col      (dec_col),
       .tbl_rd_desc     (tbl_rd_desc),

@@ -21,7 +21,8 @@ module bgn_reg_chk (
     input logic        tbl_load_done,
     input logic        tbl_entry_wr,
     input logic        tbl_geom_wr,
-    input logic [ 2:0] acc_code_q
+    input logic [ 2:0] acc_code_q,
+    input logic        rsp_ready_q
 );
 
   localparam int LOAD_CYCLES_MAX = 512;
@@ -77,6 +78,12 @@ module bgn_reg_chk (
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) reg_pready |-> access)
   else $error("PREADY outside an access phase");
+
+  // The register file completes an access on its response register alone, so the response
+  // must never be raised outside an access phase
+  a_response_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_ready_q |-> reg_psel && reg_penable)
+  else $error("response register set outside an access phase");
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) reg_pslverr |-> reg_pready)
@@ -177,5 +184,6 @@ bind bgn_reg bgn_reg_chk u_bgn_reg_chk (
     .tbl_load_done   (tbl_load_done),
     .tbl_entry_wr    (u_code.tbl_entry_wr),
     .tbl_geom_wr     (u_code.tbl_geom_wr),
-    .acc_code_q      (acc_code_q)
+    .acc_code_q      (acc_code_q),
+    .rsp_ready_q     (rsp_ready_q)
 );

@@ -3,7 +3,8 @@ module bgn_reg_code (
     input  wire        clk,
     input  wire        rst_n,
     // host access
-    input  wire [ 2:0] tbl_code,
+    input  wire [ 2:0] tbl_code,          // code of the access, for writes and the VALID clear
+    input  wire [ 2:0] tbl_rd_code,       // code in the setup phase, for reads and the load start
     input  wire        tbl_rd_en,
     input  wire [ 5:0] tbl_rd_col,
     output wire [29:0] tbl_rd_desc,
@@ -95,9 +96,9 @@ module bgn_reg_code (
         code_start_q[tbl_code*2*BGN_GROUP_W+:2*BGN_GROUP_W] <= tbl_geom_data[23:16];
       end
       if (tbl_load_start) begin
-        code_load_idx_q <= tbl_code;
-        code_error_q[tbl_code] <= 1'b0;
-        code_reason_q[tbl_code*REASON_W+:REASON_W] <= {REASON_W{1'b0}};
+        code_load_idx_q <= tbl_rd_code;
+        code_error_q[tbl_rd_code] <= 1'b0;
+        code_reason_q[tbl_rd_code*REASON_W+:REASON_W] <= {REASON_W{1'b0}};
       end
       if (ldr_done) begin
         code_valid_q[code_load_idx_q] <= ldr_ok;
@@ -178,7 +179,7 @@ module bgn_reg_code (
   wire [ROW_W-1:0] host_rd_row = ldr_rd_en ? row_of(
       code_load_idx_q, ldr_rd_col
   ) : row_of(
-      tbl_code, tbl_rd_col
+      tbl_rd_code, tbl_rd_col
   );
   wire [BGN_COLDESC_W-1:0] host_rd_raw;
   reg [1:0] host_written_q;
@@ -191,10 +192,13 @@ module bgn_reg_code (
     end
   end
 
+  // The bus reads only in a setup phase and writes only as its access completes, and the loader
+  // reads only inside its own held access, so a read never meets a write
   bgn_ram_1r1w #(
       .WIDTH (BGN_COLDESC_W),
       .DEPTH (ROWS),
-      .ADDR_W(ROW_W)
+      .ADDR_W(ROW_W),
+      .COLLISION_BUFFER(1'b0)
   ) u_host_ram (
       .clk        (clk),
       .ram_wr_en  (tbl_entry_wr),
