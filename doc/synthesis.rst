@@ -43,7 +43,7 @@ bgn_hdd state and hard plane               off         the column written at S5 
 bgn_dma soft slots (u_bank_ram)            off         the scheduler writes a slot that the reader does not hold
 bgn_enc beat buffer                        off         read and write pointers are equal only when the buffer is empty or full
 bgn_reg client copies of the code table    off         a client read of the row that the host writes in that cycle is skipped, and only an idle client can name such a row
-bgn_reg host copy of the code table        on          the loader and the bus can read a row while the bus writes it
+bgn_reg host copy of the code table        off         the bus reads a row only in a setup phase and writes one only as its access completes, and the loader reads only inside its own held access
 bgn_cmd deadline RAM                       on          a tag is read by the sweep while it is allocated, by design (flip-flops)
 bgn_cnu lanes, bgn_sch (all)               on          owned by the soft engine, not changed here
 =========================================  ==========  ============================================================
@@ -53,7 +53,7 @@ test-ramtile and test-ramtile-strict include three shapes without the buffer (th
 Adding a unit
 -------------
 
-A fragment syn/<unit>.mk sets SYN_TOP_<unit> and SYN_FILELISTS_<unit> (root-relative file lists), optionally SYN_DEFINES_<unit>, SYN_BLACKBOX_<unit> (modules read as black boxes) and SYN_KEEP_<unit> (instances of the top kept as hierarchy, each reported on its own line), and appends <unit> to SYN_UNITS. syn/common.mk carries the rule and the column accumulator, the widest shared primitive.
+A fragment syn/<unit>.mk sets SYN_TOP_<unit> and SYN_FILELISTS_<unit> (root-relative file lists), optionally SYN_DEFINES_<unit>, SYN_BLACKBOX_<unit> (modules read as black boxes), SYN_KEEP_<unit> (instances of the top kept as hierarchy, each reported on its own line) and SYN_INPUT_MACROS_<unit> (yes to list every input port that reaches a RAM macro pin, with its worst slack, in sta_input_macros.txt), and appends <unit> to SYN_UNITS. syn/common.mk carries the rule and the column accumulator, the widest shared primitive.
 
 Results
 -------
@@ -66,14 +66,14 @@ make target       top           cells     area (um2)    worst setup slack (ps)  
 synth-llr         bgn_llr       205,040   25,306        +802.1                  1,604 s
 synth-col_acc     bgn_col_acc   118,937   14,078        +1,682.0                239 s
 synth-cmd         bgn_cmd       124,786   14,193        +970.9                  1,320 s
-synth-reg         bgn_reg       22,357    2,895         +1,201.1                114 s
+synth-reg         bgn_reg       21,945    2,851         +1,158.2                29 s
 ================  ============  ========  ============  ======================  ========
 
 Every unit in the table meets 400 MHz at the slow corner without changes. bgn_llr has 10,663 flip-flops. Its worst path runs from the die table through the LLR lookup and the half sort into the first pipeline register. The run times were measured on a shared machine and vary with its load.
 
 The area column leaves out the RAM macros. bgn_cmd holds 144 fakeregfile_64x64 macros (33,023 um2), 18 for each of the eight read pages, and bgn_reg holds 15 fakeregfile_128x64 macros (4,128 um2) for the five copies of the code table.
 
-Before the page register and without it, the worst path of bgn_cmd started at ``hdd_pg_rd_addr``, found the page and column, and ran through the collision compare of the macro wrapper into the write address of a page macro (+272.9 ps in 232 s, 197,500 cells). With the register and without the buffer on the page RAMs, the unit has 124,786 cells and its worst path is a flip-flop with 146 loads that holds its value through its own enable select, where the unbuffered load takes 1,260 ps. The run time of 1,320 s reflects the load of the machine. Note that ABC does not see the load of a macro pin, so a net that drives many macro pins stays unbuffered until placement. The worst path of bgn_reg now ends at the host copy of the code table, which keeps its collision buffer. Before the client copies lost theirs it ran from the status of a completion in the statistics event stage through the saturating add of its counter (+1,216.0 ps, 23,319 cells).
+Before the page register and without it, the worst path of bgn_cmd started at ``hdd_pg_rd_addr``, found the page and column, and ran through the collision compare of the macro wrapper into the write address of a page macro (+272.9 ps in 232 s, 197,500 cells). With the register and without the buffer on the page RAMs, the unit has 124,786 cells and its worst path is a flip-flop with 146 loads that holds its value through its own enable select, where the unbuffered load takes 1,260 ps. The run time of 1,320 s reflects the load of the machine. Note that ABC does not see the load of a macro pin, so a net that drives many macro pins stays unbuffered until placement. The worst path of bgn_reg is now a register-to-register path. Before the client copies lost their collision buffers it ran from the status of a completion in the statistics event stage through the saturating add of its counter (+1,216.0 ps, 23,319 cells).
 
 Whole instance
 --------------
@@ -247,7 +247,7 @@ Units not taken through the flow
 A 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB, so layouts run one at a time, except that the variable-node lane and bgn_reg (about 52,000 cells between them) ran side by side on this release:
 
 * bgn_sch_vnu_lane (28,613 cells in synthesis) was started after the v2c lane and was terminated from outside the run in its third pass of detailed routing, 2 h 24 min after its start, with 12,030 routing violations left. For about 25 minutes of that time its processes had been held stopped. Detailed routing alone had run for 1 h 55 min, and its resident memory had reached 10.8 GB, about twice the peak of the v2c lane. Its second run, with the hold budget and 40% utilization, is described above. That run (commit 4c1c602, NUM_CORES=4 on cores 4 to 7) was stopped from outside after 4 h 0 min, in its 19th pass of detailed routing, which had started 3 h 34 min before. The passes had taken the violations from 21,306 to 11,250, 10,185 and 2,376, then to 13, 2 and 1, and the last four passes had not removed that one. Its peak memory was 11.3 GB. It has no routed figures, and make pnr-report fails on it.
-* bgn_reg (about 22,400 cells and 15 macros) was run three times on two cores (NUM_CORES=2, taskset -c 2,3) beside the variable-node lane. The first run (commit 4c1c602) placed 29,747 cells and met hold after CTS, but missed setup by -496.1 ps on 94 endpoints, every one a combinational path from an input to an output: ``reg_pready``, ``reg_pslverr`` and ``reg_prdata`` from the APB inputs and ``cmd_code_busy``, and the die table output from ``llr_die``. With the driver's 1,250 ps before the unit and the receiver's 1,250 ps after it, such a path has no time at all. The timing repair after global routing then worked on those paths, and the incremental route inside it overflowed one gcell by one track (GRT-0232), which stops the flow (49 min 40 s, 1.1 GB). The second run, with the layer adjustment cut from 25% to 20% (syn/pnr/fastroute.tcl), stopped in the same way (45 min 35 s, 1.1 GB). bgn_reg now answers APB from registers and registers its die table port (see the interface specification, Registers), and its third run (commit 7c83ad6) skips the repair after global routing. It met setup and hold after CTS. After global routing, with no repair, two paths miss setup by 19.6 ps. They start at ``reg_psel``, pass about 260 ps of hold buffers that the repair put on that input, run through the APB write decode and end at the read enable of a code-table macro of a client copy. Its detailed routing on two threads had run 32 minutes and was halfway through its first pass, with 1,649 violations and 9.0 GB, when it was stopped from outside the run, 1 h 45 min after its start, so it has no routed figures and make pnr-report fails on it.
+* bgn_reg (about 22,400 cells and 15 macros) was run three times on two cores (NUM_CORES=2, taskset -c 2,3) beside the variable-node lane. The first run (commit 4c1c602) placed 29,747 cells and met hold after CTS, but missed setup by -496.1 ps on 94 endpoints, every one a combinational path from an input to an output: ``reg_pready``, ``reg_pslverr`` and ``reg_prdata`` from the APB inputs and ``cmd_code_busy``, and the die table output from ``llr_die``. With the driver's 1,250 ps before the unit and the receiver's 1,250 ps after it, such a path has no time at all. The timing repair after global routing then worked on those paths, and the incremental route inside it overflowed one gcell by one track (GRT-0232), which stops the flow (49 min 40 s, 1.1 GB). The second run, with the layer adjustment cut from 25% to 20% (syn/pnr/fastroute.tcl), stopped in the same way (45 min 35 s, 1.1 GB). bgn_reg now answers APB from registers and registers its die table port (see the interface specification, Registers), and its third run (commit 7c83ad6) skips the repair after global routing. It met setup and hold after CTS. After global routing, with no repair, two paths miss setup by 19.6 ps. They start at ``reg_psel``, pass about 260 ps of hold buffers that the repair put on that input, run through the APB write decode and end at the read enable of a code-table macro of a client copy. Its detailed routing on two threads had run 32 minutes and was halfway through its first pass, with 1,649 violations and 9.0 GB, when it was stopped from outside the run, 1 h 45 min after its start, so it has no routed figures and make pnr-report fails on it. Since that run, bgn_reg completes an APB access on its response register alone and takes the code of a table write from its access register, and the host copy of the code table has no collision buffer, so no APB input reaches a client copy or a write pin. make synth-reg lists the input ports that reach a macro pin (sta_input_macros.txt). Of the APB inputs only ``reg_psel`` and ``reg_paddr`` do, into the read enable and address of the host copy, which the bus reads in the setup phase of an entry access. With an input delay of 1,250 ps (make sta-reg SYN_IO_DELAY_PS=1250) their worst slack is +587.1 ps, and the column ports of the client copies keep at least +531.2 ps. The unit has not been laid out again.
 * bgn_cnu_lane (about 216,000 cells), bgn_cmd (125,000 to 200,000 cells), bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells) are meant to stop after placement with ``PNR_TARGET=place_repair_timing``. None was run.
 * bgn_cnu (sixteen CNU lanes, about 3.5 million cells) and bgn_sch with its lanes (over a million cells and 659 macros) are beyond a flat layout on this machine. Neither has a parameter that reduces the lane count, and the lanes have no abstract that the flow could place as a hard macro, so neither was run.
 

@@ -53,13 +53,14 @@ synth-%: $(SYN_LIBS)
 	$(MAKE) --no-print-directory sta-$* || exit 1
 
 # Timing of a finished synthesis run, also on its own after a change of constraints.
+# SYN_INPUT_MACROS_<unit> set to yes lists the input ports that reach a RAM macro pin (sta_input_macros.txt).
 # SYN_BUDGETS_<unit> is lane (the top is a lane and takes the port budgets at its ports) or boxes
 # (the black-box lanes in the run take them at their pins), see syn/port_budgets.tcl.
 sta-%:
 	@test -s $(BUILD)/synth-$*/netlist.v || { echo "sta-$*: no netlist, run synth-$* first" >&2; exit 1; }
 	@out=$(BUILD)/synth-$*; start=$$(cat $$out/start_time 2>/dev/null || date +%s); \
 	SYN_TOP=$(SYN_TOP_$*) SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP_$*)" \
-	  SYN_BLACKBOX="$(SYN_BLACKBOX_$*)" SYN_BUDGETS="$(SYN_BUDGETS_$*)" \
+	  SYN_BLACKBOX="$(SYN_BLACKBOX_$*)" SYN_BUDGETS="$(SYN_BUDGETS_$*)" SYN_INPUT_MACROS="$(SYN_INPUT_MACROS_$*)" \
 	  SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" $(STA) -no_init -no_splash -exit syn/sta_unit.tcl > $$out/sta.log 2>&1 \
 	  || { tail -20 $$out/sta.log; echo "synth-$*: timing failed" >&2; exit 1; }; \
 	echo "synth-$*: $$(( $$(date +%s) - start )) s" > $$out/run_time.txt; \

@@ -1,7 +1,8 @@
 # OpenSTA setup check of a synthesized unit at 400 MHz, slow corner.
 # Environment: SYN_TOP, SYN_OUT, SYN_LIBS, SYN_MACRO_LIBS, optional SYN_IO_DELAY_PS, SYN_KEEP
 # (instances of the top kept as hierarchy, each reported with its worst path), SYN_BLACKBOX
-# (black-box modules, read from boxes.lib) and SYN_BUDGETS (lane or boxes, see port_budgets.tcl).
+# (black-box modules, read from boxes.lib), SYN_BUDGETS (lane or boxes, see port_budgets.tcl) and
+# SYN_INPUT_MACROS (any value: list the input ports that reach a RAM macro pin).
 set top $::env(SYN_TOP)
 set out $::env(SYN_OUT)
 set clock_ps 2500
@@ -177,6 +178,42 @@ report_checks -path_delay max -group_path_count 5 -fields {fanout slew cap} \
   -digits 1 > $out/sta_paths.txt
 report_worst_slack -max -digits 1 > $out/sta_worst.txt
 report_tns -digits 1 >> $out/sta_worst.txt
+
+# INPUTS INTO MACROS
+# A layout leaves a path from an input port only the receiver's share of the cycle, behind any
+# hold buffers on that input, so the ports that reach a macro pin are listed with their worst slack.
+if {[info exists ::env(SYN_INPUT_MACROS)] && $::env(SYN_INPUT_MACROS) ne ""} {
+  set macro_pins {}
+  foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ fake*"] {
+    foreach pin [get_pins -of_objects $cell] {
+      if {[get_property $pin direction] eq "input" && ![string match "*clk*" [get_property $pin lib_pin_name]]} {
+        lappend macro_pins $pin
+      }
+    }
+  }
+  set f [open $out/sta_input_macros.txt w]
+  puts $f "port macro_pins worst_slack_ps"
+  foreach port [all_inputs] {
+    set name [get_full_name $port]
+    if {$name eq "clk" || $name eq "rst_n" || [llength $macro_pins] == 0} {
+      continue
+    }
+    set paths [find_timing_paths -from $port -to $macro_pins -path_delay max -group_path_count 100000 \
+      -endpoint_path_count 1]
+    if {[llength $paths] == 0} {
+      continue
+    }
+    set worst INF
+    foreach path $paths {
+      set slack [get_property $path slack]
+      if {$worst eq "INF" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    puts $f "$name [llength $paths] [format %.1f $worst]"
+  }
+  close $f
+}
 
 # One line per kept instance: instance, module and the slack of the worst path that ends in it
 if {[info exists ::env(SYN_KEEP)] && [llength $::env(SYN_KEEP)] > 0} {

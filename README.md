@@ -100,7 +100,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | soft NAND decode with the die table scaled by 0.75 and 1.5 | within 0.1 dB of the unscaled table | -0.028 dB and +0.045 dB (50 frame errors or 5,000 frames per point) | widths (nand) |
 | bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 396,272 cells, 659 macros, slack +885.3 ps | synth-sch |
 | bgn_cmd | 400 MHz, slow corner | 124,786 cells, slack +970.9 ps | synth-cmd |
-| bgn_reg | 400 MHz, slow corner | 22,357 cells, slack +1,201.1 ps | synth-reg |
+| bgn_reg | 400 MHz, slow corner | 21,945 cells, slack +1,158.2 ps | synth-reg |
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +200.7 ps | synth-cnu |
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
@@ -154,7 +154,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
-- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped halfway through its first pass (1,649 violations at that point, 9.0 GB) when the session's layout time ran out, so it has no routed figures. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because layouts run one at a time and the two small units held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
+- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped halfway through its first pass (1,649 violations at that point, 9.0 GB) when the session's layout time ran out, so it has no routed figures. The RTL has since taken the APB inputs off that path, so that no APB input reaches a client copy of the code table (make synth-reg, sta_input_macros.txt), but the unit has not been laid out again. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because layouts run one at a time and the two small units held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch passed once its Icarus build was given time (27 minutes, 4.2 GB), but no soft job started in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle. bgn_cmd passes only with a model of the responses it takes from other units, and bgn_dma has not run since it learned to drop stray AXI responses (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. An RLAST out of place was driven only in benches outside the repository, so the branches that end or fill a short read burst have no test, and make coverage has not run since this change.
 - make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three branch points had no test in that run. Two are reached since by directed tests (drain_wait in make test-sch, write_queue_full in make test-top-soft), and the third, in the tag tracker, went away with its backlog of ignored aborts; make coverage has not run again since (see the test plan, Code coverage).
