@@ -218,7 +218,7 @@ offset   name            access  reset        fields
 
 Budgets, control bits, the erased threshold and the LLR tables are sampled when a job is dispatched to its decoder, and the cycle limit when its header is accepted. CTRL.fallback is sampled when a hard job is dispatched to the fast path, and EMS_ITER, CTRL.early-stop-disable and the die table when a job is dispatched to the soft engine. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts as an abort header accepted one cycle after the APB write completes.
 
-Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. A count in the same cycle as the clear is lost. ABORT_IGN counts every ignored abort, also when an abort header, an APB abort and an encode completion that did not honour its mark meet in one cycle. Soft-path completions count in CPL, SOFT_ITER, FLIP01 and FLIP10 when they are accepted on the completion port, as fast-path ones do. SOFT_CYCLES counts every cycle in which the soft engine's clock enable is on, including its idle delay, and stays at zero while no soft or fallback job runs.
+Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. A read whose setup phase follows the clearing write with no idle cycle returns zero, as the register rules above give. A count in the same cycle as the clear is lost. ABORT_IGN counts every ignored abort, also when an abort header, an APB abort and an encode completion that did not honour its mark meet in one cycle. Soft-path completions count in CPL, SOFT_ITER, FLIP01 and FLIP10 when they are accepted on the completion port, as fast-path ones do. SOFT_CYCLES counts every cycle in which the soft engine's clock enable is on, including its idle delay, and stays at zero while no soft or fallback job runs.
 
 =====  ============  ====================================================
 index  name          counts

@@ -117,7 +117,12 @@ module bgn_reg_stats (
     end
   end
 
-  assign stat_rd_value = (stat_rd_idx < STATS) ? stat_count_q[stat_rd_idx] : {CNT_W{1'b0}};
+  // A clear reaches its counter one stage after the write completes, so a read in that
+  // stage returns zero for the counter being cleared
+  wire stat_rd_cleared = stat_clear_s1 && (stat_clear_idx_s1 == stat_rd_idx);
+
+  assign stat_rd_value = ((stat_rd_idx < STATS) && !stat_rd_cleared) ? stat_count_q[stat_rd_idx] :
+      {CNT_W{1'b0}};
 
   wire stat_unused = ^{cmd_cpl_data[63:56], cmd_cpl_data[23:21], cmd_cpl_data[15:14], cmd_cpl_data[7:0]};
 
