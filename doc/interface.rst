@@ -83,7 +83,7 @@ All other header bits are ignored. A decode frame carries P = ceil(6N / 128) dat
 
 The instance checks each header in this order:
 
-1. An abort header is a command. It marks its target tag if the tag is active and its completion is not yet queued, and is otherwise ignored and counted (IRQ bit ABORT, statistics counter ABORT_IGN). It takes no tag, page or completion of its own.
+1. An abort header is a command. It marks its target tag if the tag is active, not yet marked and its completion is not yet queued. Any abort that changes nothing is ignored and counted (IRQ bit ABORT, statistics counter ABORT_IGN), and that includes an abort of a tag that an earlier abort or its cycle limit has already marked. It takes no tag, page or completion of its own.
 2. Any other header whose tag is active is dropped with its data beats. It gets no completion and is counted (IRQ bit DUP, counter DUP_TAG).
 3. Every other header is accepted and ends in exactly one completion. An opcode other than 1 to 4 completes OPCODE_ERROR. A code that is not VALID when the header is accepted completes CODE_ERROR. A decode frame whose TLAST comes early, or is missing on the expected last beat, completes LENGTH_ERROR, and so does an encode frame with data beats. In each of these cases the beats up to TLAST are consumed and dropped.
 
@@ -324,8 +324,10 @@ abort in the output pass before the first write            completes ABORTED, th
 abort after the first write was issued                     completes ABORTED after the last write response; buffer bytes old or new
 abort of a tag whose completion is already queued          ignored and counted; the queued completion leaves unchanged
 abort of a tag that is not active                          ignored and counted
+abort of a tag that is already marked                      ignored and counted; the job completes once, as the first mark decided
 timeout                                                    as an abort with status TIMEOUT, within 32 cycles after the limit is reached
 completion and abort of the same tag in one cycle          the completion wins; the abort is ignored and counted
+abort header and APB abort of one open tag in one cycle    the header marks the tag; the APB abort is ignored and counted
 abort of an encode job whose last beat is already offered  the frame stays good and completes OK_ENCODE; the abort is ignored and counted
 abort of an encode job around its first ARVALID            no read and no frame only if the header came three or more cycles earlier
 header for a tag whose completion is accepted that cycle   the header is a duplicate and is dropped

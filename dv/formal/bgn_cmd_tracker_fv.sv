@@ -182,21 +182,30 @@ module bgn_cmd_tracker_fv (
   end
 
   // SETTLED TAGS AND IGNORED ABORTS
+  // Every abort either raises a kill mark that no timeout raised or is counted as ignored, so
+  // the count of a cycle is the aborts and unhonoured encoder kills of the cycle before, less
+  // the marks that aborts raised.
   wire [TAGS-1:0] fv_settled = fv_prs_commit | fv_dma_commit | fv_enc_commit | fv_dma_offer
       | fv_enc_offer;
   wire [TAGS-1:0] fv_open = fv_owed & ~fv_settled;
-  wire fv_prs_miss = prs_abort_valid && !fv_open[prs_abort_tag];
-  wire fv_reg_miss = reg_abort_valid && !fv_open[reg_abort_tag];
   wire fv_enc_lost = cpq_enc_commit && trk_kill_mask[cpq_enc_commit_tag]
       && cpq_enc_commit_status != ST_ABORTED && cpq_enc_commit_status != ST_TIMEOUT;
-  wire [1:0] fv_ignored = {1'b0, fv_prs_miss} + {1'b0, fv_reg_miss} + {1'b0, fv_enc_lost};
+  wire [2:0] fv_aborts = {2'd0, prs_abort_valid} + {2'd0, reg_abort_valid} + {2'd0, fv_enc_lost};
+  wire [2:0] fv_marked_aborts = {2'd0, prs_abort_valid && trk_kill_mask[prs_abort_tag]}
+      + {2'd0, reg_abort_valid && trk_kill_mask[reg_abort_tag]};
+  reg [2:0] fv_aborts_q;
+  reg [2:0] fv_marked_aborts_q;
   reg [1:0] fv_ignored_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_ignored_q <= 2'd0;
+      fv_aborts_q        <= 3'd0;
+      fv_marked_aborts_q <= 3'd0;
+      fv_ignored_q       <= 2'd0;
     end else begin
-      fv_ignored_q <= fv_ignored;
+      fv_aborts_q        <= fv_aborts;
+      fv_marked_aborts_q <= fv_marked_aborts;
+      fv_ignored_q       <= trk_ignored_aborts;
     end
   end
 
@@ -226,13 +235,17 @@ module bgn_cmd_tracker_fv (
   // EXPECTED SUMMARIES
   reg [7:0] fv_code_busy;
   reg [5:0] fv_active_count;
+  reg [2:0] fv_abort_kills;  // kill marks raised by an abort in the cycle before
 
   integer index;
 
   always @(*) begin
     fv_active_count = 6'd0;
+    fv_abort_kills  = 3'd0;
     for (index = 0; index < TAGS; index = index + 1) begin
       fv_active_count = fv_active_count + {5'd0, trk_active[index]};
+      fv_abort_kills = fv_abort_kills
+          + {2'd0, trk_kill_mask[index] && !fv_kill_q[index] && !trk_kill_timeout[index]};
     end
     for (index = 0; index < 8; index = index + 1) begin
       fv_code_busy[index] = (fv_code_hit[index*TAGS+:TAGS] != {TAGS{1'b0}})
@@ -250,7 +263,6 @@ module bgn_cmd_tracker_fv (
       a_timeout_is_kill : assert ((trk_kill_timeout & ~trk_kill_mask) == {TAGS{1'b0}});
       a_active_count : assert (trk_active_count == fv_active_count);
       a_code_busy : assert (trk_code_busy == fv_code_busy);
-      a_ignored_count : assert (trk_ignored_aborts == fv_ignored_q);
 
       // induction strengthening: the tracker's own copies of the shadow
       a_queued_matches : assert (u_tracker.trk_queued_q == fv_queued);
@@ -263,6 +275,8 @@ module bgn_cmd_tracker_fv (
       a_kill_held : assert ((fv_kill_q & ~fv_free_q & ~trk_kill_mask) == {TAGS{1'b0}});
       a_kill_kind_held : assert ((fv_kill_q & ~fv_free_q & (trk_kill_timeout ^ fv_timeout_q))
           == {TAGS{1'b0}});
+      a_ignored_count : assert ({1'b0, trk_ignored_aborts} + fv_abort_kills == fv_aborts_q);
+      a_marked_abort_ignored : assert ({1'b0, trk_ignored_aborts} >= fv_marked_aborts_q);
     end
   end
 
@@ -273,7 +287,10 @@ module bgn_cmd_tracker_fv (
       c_tag_reused : cover (prs_alloc_valid && fv_free_q[prs_alloc_tag]);
       c_abort_then_sent : cover (cpq_free_valid && trk_kill_mask[cpq_free_tag]);
       c_abort_settled : cover (reg_abort_valid && fv_open_q[reg_abort_tag] && fv_settled[reg_abort_tag]);
-      c_three_ignored : cover (fv_ignored == 2'd3 && fv_ignored_q == 2'd3);
+      c_three_ignored : cover (trk_ignored_aborts == 2'd3 && fv_ignored_q == 2'd3);
+      c_marked_abort : cover (prs_abort_valid && fv_open[prs_abort_tag] && trk_kill_mask[prs_abort_tag]);
+      c_aborts_meet : cover (prs_abort_valid && reg_abort_valid && prs_abort_tag == reg_abort_tag
+          && fv_open[prs_abort_tag] && !trk_kill_mask[prs_abort_tag]);
       c_encoder_lost : cover (fv_enc_lost);
       c_timeout_then_sent : cover (cpq_free_valid && trk_kill_timeout[cpq_free_tag]);
       c_four_events : cover (prs_alloc_valid && prs_cpl_commit && cpq_dma_commit && cpq_free_valid

@@ -251,16 +251,25 @@ module bgn_cmd_chk (
       == {TAGS{1'b0}});
 
   // IGNORED ABORTS
-  wire chk_prs_miss = prs_abort_valid && !chk_open[prs_abort_tag];
-  wire chk_reg_miss = reg_abort_valid && !chk_open[reg_abort_tag];
+  // Every abort of a cycle either raises a kill mark that no timeout raised, or reaches the
+  // statistics as ignored in the next cycle. A kill that the encoder did not honour is
+  // counted when its completion is committed.
   wire [3:0] chk_enc_status = enc_cpl_data[11:8];
   wire chk_enc_lost = cpq_enc_commit && cmd_kill_mask[enc_cpl_data[4:0]]
       && chk_enc_status != ST_ABORTED && chk_enc_status != ST_TIMEOUT;
-  wire [1:0] chk_ignored = {1'b0, chk_prs_miss} + {1'b0, chk_reg_miss} + {1'b0, chk_enc_lost};
+  wire [2:0] chk_aborts = 3'(prs_abort_valid) + 3'(reg_abort_valid) + 3'(chk_enc_lost);
+  wire [2:0] chk_marked_aborts = 3'(prs_abort_valid && cmd_kill_mask[prs_abort_tag])
+      + 3'(reg_abort_valid && cmd_kill_mask[reg_abort_tag]);
 
-  // Every ignored abort of a cycle reaches the statistics in the next cycle
   a_ignored_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> cmd_ignored_aborts == $past(chk_ignored));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> 3'(cmd_ignored_aborts) + 3'($countones(cmd_kill_mask & ~$past(cmd_kill_mask) & ~cmd_kill_timeout))
+      == $past(chk_aborts));
+
+  // An abort of a tag that is already marked changes nothing, so it is counted
+  a_marked_abort_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      1'b1 |=> 3'(cmd_ignored_aborts) >= $past(chk_marked_aborts));
 
   // The tracker's own copy of the shadow
   a_queued_matches :

@@ -73,12 +73,14 @@ module bgn_cmd_tracker (
   wire [BGN_TAGS-1:0] trk_abort;
   wire [BGN_TAGS-1:0] trk_expire;
 
-  // Aborts hit a tag that is active and whose completion is not yet committed.
-  // A completion committed in the same cycle wins over the abort.
+  // Aborts hit a tag that is active, not yet killed and whose completion is not yet committed.
+  // A completion committed in the same cycle wins over the abort. When the abort header and
+  // the APB abort hit one tag in one cycle, the header takes it and the APB abort is ignored.
   assign trk_prs_hit = trk_active_q[prs_abort_tag] && !trk_queued_q[prs_abort_tag]
-      && !trk_settled[prs_abort_tag];
+      && !trk_settled[prs_abort_tag] && !trk_killed_q[prs_abort_tag];
   assign trk_reg_hit = trk_active_q[reg_abort_tag] && !trk_queued_q[reg_abort_tag]
-      && !trk_settled[reg_abort_tag];
+      && !trk_settled[reg_abort_tag] && !trk_killed_q[reg_abort_tag]
+      && !(prs_abort_valid && trk_prs_hit && (prs_abort_tag == reg_abort_tag));
 
   assign trk_abort = ({{(BGN_TAGS - 1) {1'b0}}, prs_abort_valid && trk_prs_hit} << prs_abort_tag)
       | ({{(BGN_TAGS - 1) {1'b0}}, reg_abort_valid && trk_reg_hit} << reg_abort_tag);
