@@ -16,7 +16,7 @@ model                         behaviour and checks
 ============================  ===============================================================================
 flash sequencer               Builds command frames from jobs (header fields per the interface specification, planes LSB first, 128 bits a beat). Full rate or with random gaps. Channel errors at a raw bit error rate or at exact bit positions, erased pages, malformed frames, random values in the ignored header bits.
 DRAM buffer                   AXI4 slave over a sparse byte memory. Random AWREADY, WREADY and ARREADY, B and R latency up to a few hundred cycles, SLVERR or DECERR on a chosen burst. Accepts W data ahead of its address. Checks IDs, INCR, 32-byte size, at most 16 beats, no 512-byte crossing, WLAST position, stable payload while waiting, and at most 16 bursts outstanding per direction. With the plusarg ``+axi_stray=<per mille>`` (0 by default) it also sends stray responses, which no compliant slave sends: a B beat while it holds no write burst and one to four R beats while it holds no read burst, a quarter of them SLVERR or DECERR. AWREADY and WREADY (ARREADY for R) stay low until the stray is taken, so that it cannot pass for the response of a later burst.
-APB master                    APB4 transfers with random idle cycles between them. Checks PSLVERR against the expected outcome. The wait states of a register access of the environment must be those of the register specification, except for CODE_CTRL writes: a code load may take at most 512 and clear_race checks the clear.
+APB master                    APB4 transfers with random idle cycles between them, or two back to back with the second setup phase in the cycle after the first completes. Checks PSLVERR against the expected outcome. The wait states of a register access of the environment must be those of the register specification, except for CODE_CTRL writes: a code load may take at most 512 and clear_race checks the clear.
 completion sink               Random or stalled TREADY. Checks that TVALID and TDATA hold while waiting.
 encoder sink                  Random TREADY. Collects frames, checks the TUSER tag is constant within a frame and compares the bitstream with the model's encoder.
 power-budget arbiter          Four-phase token with random grant and release delays, or a withheld grant. Checks that a request is held until granted and raised again only after the grant falls.

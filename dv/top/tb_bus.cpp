@@ -316,8 +316,18 @@ void ApbMaster::start(bool write, uint16_t address, uint32_t data, uint32_t stro
   result_ = Result();
 }
 
+void ApbMaster::follow(bool write, uint16_t address, uint32_t data, uint32_t strobe) {
+  if (!busy() || next_) env_.fail("APB follower queued without exactly one open transfer");
+  next_ = true;
+  next_write_ = write;
+  next_address_ = address;
+  next_data_ = data;
+  next_strobe_ = strobe;
+}
+
 void ApbMaster::sample(const Vbgn_top& top) {
   if (state_ == kSetup) {
+    result_.setup_cycle = env_.cycle();
     state_ = kAccess;
     return;
   }
@@ -327,6 +337,19 @@ void ApbMaster::sample(const Vbgn_top& top) {
     result_.error = top.s_apb_pslverr;
     result_.done_cycle = env_.cycle();
     state_ = kIdle;
+
+    // The follower enters its setup phase at the next drive
+    if (next_) {
+      next_ = false;
+      first_result_ = result_;
+      result_ = Result();
+      pending_ = true;
+      idle_left_ = 0;
+      write_ = next_write_;
+      address_ = next_address_;
+      data_ = next_data_;
+      strobe_ = next_strobe_;
+    }
   } else if (++result_.wait_states > wait_limit) {
     char text[80];
     std::snprintf(text, sizeof text, "APB access to 0x%04x waits more than %d cycles", address_, wait_limit);
@@ -359,6 +382,7 @@ void ApbMaster::drive(Vbgn_top& top) {
 void ApbMaster::reset() {
   state_ = kIdle;
   pending_ = false;
+  next_ = false;
 }
 
 // COMPLETION SINK

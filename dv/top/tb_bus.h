@@ -163,11 +163,15 @@ class ApbMaster {
     uint32_t data = 0;
     bool error = false;
     int wait_states = 0;
+    uint64_t setup_cycle = 0;
     uint64_t done_cycle = 0;
   };
   void start(bool write, uint16_t address, uint32_t data, uint32_t strobe = 0xF);
+  // Queues a transfer whose setup phase follows the open one's last cycle, with no idle cycle
+  void follow(bool write, uint16_t address, uint32_t data, uint32_t strobe = 0xF);
   bool busy() const { return state_ != kIdle || pending_; }
   const Result& result() const { return result_; }
+  const Result& first_result() const { return first_result_; }  // of the transfer that a follower ended
 
   void sample(const Vbgn_top& top);
   void drive(Vbgn_top& top);
@@ -187,6 +191,14 @@ class ApbMaster {
   uint32_t data_ = 0;
   uint32_t strobe_ = 0xF;
   Result result_;
+
+  // Follower transfer
+  bool next_ = false;
+  bool next_write_ = false;
+  uint16_t next_address_ = 0;
+  uint32_t next_data_ = 0;
+  uint32_t next_strobe_ = 0xF;
+  Result first_result_;
 };
 
 // COMPLETION AND ENCODER SINKS

@@ -227,18 +227,36 @@ void Env::reset(int cycles) {
 }
 
 // APB
+void Env::check_apb(bool write, uint16_t address, const ApbMaster::Result& result) {
+  if (write && address == stat_reg(kStatSoftCycles) && !result.error) sb.clear_soft_cycles();
+  const int wait_states = apb_wait_states(write, address);
+  if (wait_states >= 0 && result.wait_states != wait_states) {
+    char text[96];
+    std::snprintf(text, sizeof text, "APB %s of 0x%04x took %d wait states, not %d", write ? "write" : "read", address,
+                  result.wait_states, wait_states);
+    fail(text);
+  }
+}
+
 ApbMaster::Result Env::apb(bool write, uint16_t address, uint32_t data, uint32_t strobe) {
   apb_master.start(write, address, data, strobe);
   run_until([&] { return !apb_master.busy(); }, 100000, "an APB transfer");
-  if (write && address == stat_reg(kStatSoftCycles) && !apb_master.result().error) sb.clear_soft_cycles();
-  const int wait_states = apb_wait_states(write, address);
-  if (wait_states >= 0 && apb_master.result().wait_states != wait_states) {
-    char text[96];
-    std::snprintf(text, sizeof text, "APB %s of 0x%04x took %d wait states, not %d", write ? "write" : "read", address,
-                  apb_master.result().wait_states, wait_states);
-    fail(text);
-  }
+  check_apb(write, address, apb_master.result());
   return apb_master.result();
+}
+
+std::pair<ApbMaster::Result, ApbMaster::Result> Env::apb_back_to_back(bool first_write, uint16_t first_address,
+                                                                      uint32_t first_data, bool second_write,
+                                                                      uint16_t second_address, uint32_t second_data) {
+  apb_master.start(first_write, first_address, first_data);
+  apb_master.follow(second_write, second_address, second_data);
+  run_until([&] { return !apb_master.busy(); }, 100000, "two APB transfers");
+  const auto first = apb_master.first_result();
+  const auto second = apb_master.result();
+  if (second.setup_cycle != first.done_cycle + 1) fail("APB transfers not back to back");
+  check_apb(first_write, first_address, first);
+  check_apb(second_write, second_address, second);
+  return {first, second};
 }
 
 void Env::write_reg(uint16_t address, uint32_t data) {

@@ -6,6 +6,7 @@
 #include <random>
 #include <stdexcept>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vbgn_top.h"
@@ -66,6 +67,10 @@ class Env {
 
   // APB, blocking while every other model keeps running
   ApbMaster::Result apb(bool write, uint16_t address, uint32_t data = 0, uint32_t strobe = 0xF);
+  // Two transfers, the second in its setup phase in the cycle after the first completes
+  std::pair<ApbMaster::Result, ApbMaster::Result> apb_back_to_back(bool first_write, uint16_t first_address,
+                                                                   uint32_t first_data, bool second_write,
+                                                                   uint16_t second_address, uint32_t second_data = 0);
   void write_reg(uint16_t address, uint32_t data);
   uint32_t read_reg(uint16_t address);
   void write_refused(uint16_t address, uint32_t data, uint32_t strobe = 0xF);
@@ -135,6 +140,7 @@ class Env {
 
  private:
   void check_reset_quiet();
+  void check_apb(bool write, uint16_t address, const ApbMaster::Result& result);
   void check_levels();
   Frame build_frame(const Job& job, const Shape& shape);
   int queue(Job job, const Shape& shape);
