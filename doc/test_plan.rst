@@ -121,6 +121,7 @@ reset_mid_traffic      seed_reset_writes             reset with write bursts out
 qchannel_header        seed_qchannel_close           QREQn during a frame closes the port at the header boundary and is denied with a header waiting, QREQn falling as a header is offered is denied, an idle request is accepted
 irq                    seed_irq_bits                 irq level follows the CPL bit and the enables, CPL is not cleared by a write, W1C of DUP and ABORT
 statistics             seed_counters                 every counter after a mix of outcomes, and cleared by a write
+clear_then_read        seed_no_idle_cycle            each counter above zero (CPL OK_FAST, FAST_ITER, FLIP01, FLIP10, DUP_TAG and ABORT_IGN at 5) reads zero in a read whose setup phase follows its clearing write with no idle cycle, and the next counter read the same way right after a clear of the one before keeps its count
 dma_error              seed_bad_responses            SLVERR and DECERR each give DMA_ERROR, the next job is unaffected
 timeout_stages         seed_limit_walk               TIMEOUT in the fast path's output pass (a clean word timed to its first write burst, sent again with the limit two edges later, WREADY 3%), an encode job timed out while it waits behind a slow one and one while reading (read data 10%, latency up to 300)
 =====================  ============================  ===========================================================================================

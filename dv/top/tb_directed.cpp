@@ -1,5 +1,7 @@
 #include <algorithm>
 #include <cstdio>
+#include <string>
+#include <vector>
 
 #include "gf64.h"
 #include "tb_tests.h"
@@ -862,6 +864,77 @@ static void test_statistics(Env& env) {
   env.check_statistics();
 }
 
+// CLEAR THEN READ WITH NO IDLE CYCLE
+// A clear takes effect at the edge that completes its write, and a read returns the value in its
+// setup phase, so a read that follows the clear at once sees zero. A read of another counter in
+// the same place sees that counter unchanged.
+static uint64_t expected_count(Env& env, int index) {
+  if (index < 12) return env.sb.cpl_count[index];
+  switch (index) {
+    case kStatFastIter: return env.sb.fast_iter;
+    case kStatFlip01: return env.sb.flip01;
+    case kStatFlip10: return env.sb.flip10;
+    case kStatDupTag: return env.sb.dup_tag;
+    case kStatAbortIgn:
+      if (env.sb.abort_ign_min != env.sb.abort_ign_max) env.fail("ABORT_IGN is not known exactly");
+      return env.sb.abort_ign_min;
+    default: env.fail("no exact expectation for statistics counter " + std::to_string(index));
+  }
+}
+
+static void forget_count(Env& env, int index) {
+  if (index < 12) env.sb.cpl_count[index] = 0;
+  if (index == kStatFastIter) env.sb.fast_iter = 0;
+  if (index == kStatFlip01) env.sb.flip01 = 0;
+  if (index == kStatFlip10) env.sb.flip10 = 0;
+  if (index == kStatDupTag) env.sb.dup_tag = 0;
+  if (index == kStatAbortIgn) env.sb.abort_ign_min = env.sb.abort_ign_max = 0;
+}
+
+static void test_clear_then_read(Env& env) {
+  setup_default(env, false);
+  env.set_ctrl(false, false);
+  const auto& code = bgn::default_code();
+  for (int i = 0; i < 3; ++i) env.decode_job(0, 1 + i, false, light_channel(code, 4 + 3 * i));
+  env.decodable_job(0, 9, 4);
+  const int duplicate = env.decodable_job(0, 9, 4);
+  env.finish();
+  expect_dropped(env, duplicate);
+  for (int tag : {20, 21, 22, 23, 24}) env.abort_header(tag);
+  env.finish();
+  env.check_statistics();
+
+  std::vector<int> counters;
+  for (int index : {kStatCpl + bgn::kStOkFast, kStatFastIter, kStatFlip01, kStatFlip10, kStatDupTag, kStatAbortIgn})
+    if (expected_count(env, index)) counters.push_back(index);
+  if (counters.size() < 4 || expected_count(env, kStatAbortIgn) != 5)
+    env.fail("the traffic left fewer than four counters above zero or ABORT_IGN not at 5");
+
+  char text[160];
+  for (size_t k = 0; k < counters.size(); ++k) {
+    const int index = counters[k];
+    auto pair = env.apb_back_to_back(true, stat_reg(index), 0x55, false, stat_reg(index));
+    if (pair.first.error || pair.second.error) env.fail("clear or read of a statistics counter refused");
+    if (pair.second.data != 0) {
+      std::snprintf(text, sizeof text, "statistics counter %d reads %u right after its clear, expected 0", index,
+                    pair.second.data);
+      env.fail(text);
+    }
+    forget_count(env, index);
+
+    // Clear the same counter again and read the next one, which keeps its count
+    if (k + 1 == counters.size()) break;
+    const int next = counters[k + 1];
+    pair = env.apb_back_to_back(true, stat_reg(index), 0, false, stat_reg(next));
+    if (pair.second.data != expected_count(env, next)) {
+      std::snprintf(text, sizeof text, "statistics counter %d reads %u right after a clear of counter %d, expected %llu",
+                    next, pair.second.data, index, static_cast<unsigned long long>(expected_count(env, next)));
+      env.fail(text);
+    }
+  }
+  env.check_statistics();
+}
+
 // DRAM ERROR RESPONSES
 static void test_dma_error(Env& env) {
   setup_default(env, false);
@@ -902,6 +975,7 @@ void register_directed(std::vector<TestInfo>& tests) {
   tests.push_back({"qchannel_header", "directed", {"seed_qchannel_close"}, test_qchannel_header});
   tests.push_back({"irq", "directed", {"seed_irq_bits"}, test_irq});
   tests.push_back({"statistics", "directed", {"seed_counters"}, test_statistics});
+  tests.push_back({"clear_then_read", "directed", {"seed_no_idle_cycle"}, test_clear_then_read});
   tests.push_back({"dma_error", "directed", {"seed_bad_responses"}, test_dma_error});
   tests.push_back({"timeout_stages", "directed", {"seed_limit_walk"}, test_timeout_stages});
 }
