@@ -33,7 +33,7 @@ Expected results come from the reference model (``bgn::decode_job`` and ``bgn::e
 - Every DRAM write must fall inside the buffer of an active job whose model outcome writes data, and every byte must equal the model's data. An OK completion needs all D bytes written and every write response returned. Other statuses must leave DRAM untouched, except ABORTED and TIMEOUT after writes started and DMA_ERROR.
 - A burst answered with SLVERR or DECERR makes the job's expected status DMA_ERROR.
 - Completions on one path must leave in the order their headers were accepted. On the soft path this holds among soft jobs and among fallbacks separately, since a fallback joins the soft queue only when its fast decode has failed.
-- Statistics counters are read back at the end of every test and compared with the completions seen (ABORT_IGN within the range that the timing of aborts allows). The main program repeats the check after the test body unless the test ends in reset or with the Q-channel stopped, or sets ``final_statistics`` off because it loses counts on purpose.
+- Statistics counters are read back at the end of every test and compared with the completions seen. ABORT_IGN must be at least the aborts that changed nothing by the completions (every abort of an idle tag, every abort of a job that did not complete ABORTED, and all but one of an ABORTED job's aborts) and at most that count plus the aborts and timeouts whose effect depends on their timing. The main program repeats the check after the test body unless the test ends in reset or with the Q-channel stopped, or sets ``final_statistics`` off because it loses counts on purpose.
 - SOFT_CYCLES is bounded by the token handshake. It must be at least the number of cycles in which ``tok_req`` and ``tok_gnt`` are both high, less two per grant, and at most the cycles in which either is high plus 64 per grant and per soft-path completion (the idle delay and the jobs that end without the token). A write to the counter restarts both bounds. Without the soft engine it must read zero.
 - Every cycle after reset, QACTIVE must be high once a job has been active or a header offered for two cycles, and with only the CPL interrupt enabled ``irq`` must equal ``m_cpl_tvalid`` once that has held two cycles.
 - While reset is low and at E0 and E1 no port may accept or offer a transfer, and ``s_apb_pready`` must also be low at E2.
@@ -185,6 +185,8 @@ encode_abort_taken_in    encode    seed_abort_behind_held_read  18,952 cycles, 3
 encode_timeout_taken_in  encode    seed_limit_behind_held_read  15,571 cycles, 2.4 s  the same with cycle limits of 1 to 281 (step 20) on the second job, each of the 15 stops completing TIMEOUT with no read and no frame
 completion_races         directed  seed_same_cycle              8,119 cycles, 1.1 s   an APB abort of a tag whose completion is queued is ignored; a header offered in the cycle its tag's completion is accepted is dropped as a duplicate; four clean words with write responses up to 1,500 cycles late reach 16 open write bursts; AWREADY held low for 300 cycles
 stop_at_last_beat        directed  seed_last_beat_window        15,082 cycles, 1.3 s  a clean hard frame aborted over APB from 6 edges before its last beat to 10 after (ABORTED on the parser path up to 3 before), and cycle limits from 6 below the frame length to 40 above; every job ends once, and a decodable job follows
+abort_twice              directed  seed_second_abort            13,665 cycles, 1.5 s  a job waiting in the fast-path queue behind a 16-iteration decode is aborted twice, by two headers, header then APB, APB then header and two APB aborts, a few cycles apart, and then by a header and an APB abort with the header accepted from two cycles before the APB abort acts to three after it (one of them in the same cycle); each completes ABORTED and raises ABORT_IGN by exactly 1
+encode_abort_twice       encode    seed_finished_frame          1,229 cycles, 0.1 s   an encode job with its last beat held on the output is aborted twice (two headers, then a header and an APB abort); the frame stays good, the job completes OK_ENCODE and ABORT_IGN rises by exactly 2
 soft_table_floor         soft      seed_table_at_minus_32       11,567 cycles, 9.4 s  die entries 4 and 5 written as -32 read back as -31; two soft words that need iterations and a clean one decode OK_SOFT through them, each with bits at -31
 full_parity_loop_zero    soft      seed_loop_shift_zero         2,495 cycles, 1.1 s   full-parity codes with loop shift d = 0 loaded over APB (Nb 8 with Z = 64, Nb 5 with Z = 45), and one with g = 1 refused with reason 9 (an encode job on it ends CODE_ERROR); on each code two encode jobs, a fast decode, a soft decode and a fallback against the model; every encoded word has H c = 0 in the model and carries its sector and CRC, and decodes in zero iterations when sent back
 soft_stop_loading        soft      seed_soft_frame_cut          10,842 cycles, 5.5 s  a soft frame aborted over APB in plane A and one timed out at a limit of 200 of its 864 beats, both ABORTED or TIMEOUT on the parser path; a clean soft word; a clean soft word written with SLVERR and a fallback written with DECERR, both DMA_ERROR on the soft path
@@ -194,7 +196,7 @@ soft_kill_slot_wait      soft      seed_output_slots_full       10,042 cycles, 6
 write_queue_full         soft      seed_held_write_address      3,803 cycles, 0.6 s   AWREADY held low under a zero-iteration soft word, so its writes hold the DRAM stage; behind it a fast word with data waits in the two-entry write queue with a fast failure (fallback disabled) behind that, so the next fast word with data ends its CRC pass with the queue full (``bgn_dma.v`` line 366). The test waits for that case on the probe ``crc_held_seen``, checks that the held word has not completed 100 cycles later, then releases AWREADY, and every completion is checked against the model
 =======================  ========  ===========================  ====================  ================================================================================
 
-Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8.
+Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8, and abort_twice and encode_abort_twice on two cores of their own (``taskset -c 6,7``).
 
 Power tests
 ~~~~~~~~~~~
@@ -253,7 +255,7 @@ Every assumption stands for a rule of a real neighbour, and the same rule is a c
 run            wrapper                      engine                  depth                             result
 =============  ===========================  ======================  ================================  ========
 tracker-prove  ``bgn_cmd_tracker_fv``       smtbmc, bitwuzla        k-induction, 3                    proved
-tracker-cover  ``bgn_cmd_tracker_fv``       smtbmc, yices           up to 40, all reached by step 5   reached
+tracker-cover  ``bgn_cmd_tracker_fv``       smtbmc, yices           up to 40, all reached by step 6   reached
 pwr-prove      ``bgn_pwr_fv``               abc pdr                 unbounded                         proved
 pwr-cover      ``bgn_pwr_fv``               smtbmc, yices           up to 24, all reached by step 6   reached
 =============  ===========================  ======================  ================================  ========
@@ -313,7 +315,8 @@ property                          meaning
 ``a_kill_kind_held``              the timeout flag does not change while the tag is marked
 ``a_active_count``                the active count equals the number of active tags
 ``a_code_busy``                   a code is busy exactly while an active tag or a header accepted in the cycle uses it
-``a_ignored_count``               the ignored-abort count equals, one cycle late, the aborts that missed and the marks an encoder frame did not honour, 0 to 3 a cycle
+``a_ignored_count``               every abort of a cycle either raises a mark that no timeout raised or is counted, so the count one cycle later plus the marks raised by aborts equals the aborts plus the marks that an encoder frame did not honour (0 to 3 a cycle)
+``a_marked_abort_ignored``        an abort of a tag that is already marked is counted
 ================================  ================================================================================================
 
 Together they give the tracker's half of one completion per accepted tag. A tag stays active from its accept until its completion is sent, so no second job can take it and no completion finds it free. Accept, commit, send, abort and timeout can meet in any combination in one cycle. A mark set by an abort or a timeout stays visible to the stage holding the job until that job's one completion leaves. Two more assertions tie the tracker's queued bits and code words to the shadow, so that the induction closes (``a_queued_matches``, also in the checker, and ``a_code_matches``).

@@ -564,6 +564,131 @@ static void test_stop_at_last_beat(Env& env) {
   env.check_statistics();
 }
 
+// TWO ABORTS OF ONE TAG
+// The first abort that reaches an open tag marks it, and every later abort of the tag changes
+// nothing and is counted in ABORT_IGN, also when an abort header and an APB abort of the open tag
+// meet in one cycle. The target waits in the fast-path queue behind a decode of 16 iterations,
+// so it stays marked and uncompleted while both aborts arrive.
+static uint32_t ignored_aborts(Env& env) { return env.read_reg(stat_reg(kStatAbortIgn)); }
+
+static int queued_target(Env& env) {
+  env.decodable_job(0, env.take_tag(), 4);
+  const int id = env.decodable_job(0, env.take_tag(), 4);
+  env.run_until([&] { return env.sb.job(id).loaded; }, 4000, "the frame of the queued job");
+  env.run(4);
+  return id;
+}
+
+static void expect_one_ignored(Env& env, int id, uint32_t before, const char* what) {
+  env.sb.job(id).must_abort = true;
+  env.wait_job(id);
+  expect_status(env, id, bgn::kStAborted, what);
+  const uint32_t after = ignored_aborts(env);
+  if (after != before + 1) {
+    char text[160];
+    std::snprintf(text, sizeof text, "%s: ABORT_IGN rose by %u, expected 1", what, after - before);
+    env.fail(text);
+  }
+}
+
+static void test_abort_twice(Env& env) {
+  setup_default(env, true);
+  env.set_ctrl(true, false);
+
+  // Two aborts some cycles apart, from every pair of sources
+  static const char* const kOrders[] = {"two abort headers", "abort header then APB abort",
+                                        "APB abort then abort header", "two APB aborts"};
+  for (int order = 0; order < 4; ++order) {
+    const int id = queued_target(env);
+    const int tag = env.sb.job(id).tag;
+    const uint32_t before = ignored_aborts(env);
+    for (int second = 0; second < 2; ++second) {
+      if ((order >> (1 - second)) & 1) {
+        env.apb_abort(tag);
+      } else {
+        env.wait_job(env.abort_header(tag));
+      }
+      env.run(6);
+    }
+    expect_one_ignored(env, id, before, kOrders[order]);
+  }
+
+  // An abort header and an APB abort of the same tag, the header accepted from two cycles before
+  // the APB abort acts to three after it. An APB abort acts as a header accepted in the cycle
+  // after its write completes, so one of the six meets the header in one cycle.
+  bool met = false;
+  env.apb_master.idle_max = 0;
+  for (int offset = 0; offset <= 5; ++offset) {
+    const int id = queued_target(env);
+    const int tag = env.sb.job(id).tag;
+    const uint32_t before = ignored_aborts(env);
+    env.cmd.hold = true;
+    const int header = env.abort_header(tag);
+    env.apb_master.start(true, kRegAbort, tag);
+    uint64_t apb_done = 0;
+    for (int cycle = 0; !apb_done || env.sb.job(header).state == Job::kBuilt; ++cycle) {
+      if (cycle == offset) env.cmd.hold = false;
+      if (cycle > 200) env.fail("the abort header or the APB abort did not finish");
+      env.tick();
+      if (!apb_done && !env.apb_master.busy()) {
+        if (env.apb_master.result().error) env.fail("APB write to ABORT refused");
+        env.sb.on_abort(tag, true);
+        apb_done = env.apb_master.result().done_cycle;
+      }
+    }
+    met = met || env.sb.job(header).accept_cycle == apb_done + 1;
+    env.run(4);
+    expect_one_ignored(env, id, before, "abort header and APB abort close together");
+  }
+  env.apb_master.idle_max = 3;
+  if (!met) env.fail("no abort header was accepted in the cycle in which an APB abort of its tag acts");
+  env.finish();
+  env.check_statistics();
+}
+
+// Two aborts of an encode job whose last beat is already offered. The outcome is fixed, so the
+// frame stays good, the job completes OK_ENCODE and both aborts are counted.
+static void test_encode_abort_twice(Env& env) {
+  need_encoder(env);
+  setup_default(env, false);
+  const auto& code = bgn::default_code();
+  const int frame_beats = (code.n() * 6 + 255) / 256;
+  uint64_t beats_taken = 0;
+  env.monitors.push_back([&] {
+    if (env.top->m_enc_tvalid && env.top->m_enc_tready && ++beats_taken % frame_beats == frame_beats - 1)
+      env.enc.ready_chance = 0.0;
+  });
+  for (int by_apb = 0; by_apb < 2; ++by_apb) {
+    const int id = env.encode_job(0, env.take_tag());
+    const int tag = env.sb.job(id).tag;
+    env.run_until([&] { return env.top->m_enc_tvalid && env.top->m_enc_tlast; }, 4000, "the last encoder beat");
+    const uint32_t before = ignored_aborts(env);
+    env.wait_job(env.abort_header(tag));
+    env.run(10);
+    if (by_apb) {
+      env.apb_abort(tag);
+    } else {
+      env.wait_job(env.abort_header(tag));
+    }
+    env.run(10);
+    if (env.sb.job(id).state == Job::kDone) env.fail("encode job completed before its last beat was taken");
+    env.enc.ready_chance = 1.0;
+    env.wait_job(id);
+    expect_status(env, id, bgn::kStOkEncode, "two aborts with the last beat offered");
+    if (env.sb.job(id).enc_bad) env.fail("frame marked bad by aborts that came after its last beat");
+    const uint32_t after = ignored_aborts(env);
+    if (after != before + 2) {
+      char text[120];
+      std::snprintf(text, sizeof text, "ABORT_IGN rose by %u for two aborts of a finished frame, expected 2",
+                    after - before);
+      env.fail(text);
+    }
+  }
+  env.monitors.clear();
+  env.finish();
+  env.check_statistics();
+}
+
 // SOFT FRAMES CUT AFTER THE HARD PLANE
 // TLAST lands in the first beats of plane A, sent at full rate, so the frame fails while the
 // syndrome unit may still owe its answer for the hard plane and the page release has to wait
@@ -668,6 +793,8 @@ void register_closure(std::vector<TestInfo>& tests) {
   tests.push_back({"encode_timeout_taken_in", "encode", {"seed_limit_behind_held_read"}, test_encode_timeout_taken_in});
   tests.push_back({"completion_races", "directed", {"seed_same_cycle"}, test_completion_races});
   tests.push_back({"stop_at_last_beat", "directed", {"seed_last_beat_window"}, test_stop_at_last_beat});
+  tests.push_back({"abort_twice", "directed", {"seed_second_abort"}, test_abort_twice});
+  tests.push_back({"encode_abort_twice", "encode", {"seed_finished_frame"}, test_encode_abort_twice});
   tests.push_back({"soft_table_floor", "soft", {"seed_table_at_minus_32"}, test_soft_table_floor});
   tests.push_back({"full_parity_loop_zero", "soft", {"seed_loop_shift_zero"}, test_full_parity_loop_zero});
   tests.push_back({"soft_stop_loading", "soft", {"seed_soft_frame_cut"}, test_soft_stop_loading});

@@ -144,6 +144,10 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
 
   if (stopped) {
     if (status == bgn::kStAborted && !job.abort_marked) fail(job, seen + ": ABORTED without an abort");
+
+    // One abort marked an ABORTED job and every other abort of it changed nothing. A TIMEOUT job
+    // was marked by its limit, so each of its aborts changed nothing.
+    abort_ign_min += job.aborts - (status == bgn::kStAborted ? 1 : 0);
     if (status == bgn::kStTimeout) {
       if (!job.cycle_limit) fail(job, seen + ": TIMEOUT with the cycle limit off");
       if (cycle < job.accept_cycle + job.cycle_limit) fail(job, seen + ": TIMEOUT before the limit");
