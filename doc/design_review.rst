@@ -103,3 +103,31 @@ Second review
      - medium
      - Every Z from 32 to 192 is legal. The fast path, the command unit and the output path handle any Z. The soft engine masks the unused lanes of the last group, keeps row 0 of every posterior bank apart so that a wrapping window is read and written in one slot, takes two slot writes for such a window in the soft slots, and tracks three source groups in its scoreboard.
      - Top-level directed test odd_z (make test-top), and soft decodes on Z = 100 and Z = 37 with 4 to 36 columns in soft_odd_codes (make test-top-soft).
+
+Review of the register unit and the tag tracker
+-----------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16
+     - The layout of bgn_reg missed setup by 19.6 ps on a path from ``reg_psel``, behind about 260 ps of hold buffers, through the completion of a table write into the read enable of a client copy of the code table. The access completed on PSEL and PENABLE as well as on the response register, and the row of a table write took its code through a select on PSEL.
+     - medium
+     - An access completes on its response register alone, which an APB4 master raises only in an access phase, and a table write takes its code from the access register. The host copy no longer has a collision buffer, since the bus never reads and writes it in one cycle.
+     - Bound assertion a_response_in_access of bgn_reg and a_no_collision of the host copy in every top-level test. make synth-reg lists the input ports that reach a macro pin, and no APB input reaches a client copy or a write pin. The unit has not been laid out again.
+   * - 17
+     - A counter holding 5 is cleared by a write (setup phase in cycle 0, access in cycle 1), and a read of the same counter with its setup phase in cycle 2 returned 5, because the clear reaches the counter one stage late.
+     - medium
+     - A read of the counter that is being cleared in that stage returns zero.
+     - Top-level directed test clear_then_read (make test-top), with back-to-back transfers of the APB master.
+   * - 18
+     - Two aborts of an encode job whose last beat was already offered raised ABORT_IGN by 1 instead of 2, because an abort of a tag that was already marked counted as a hit.
+     - medium
+     - An abort of a marked tag is ignored and counted, and when an abort header and an APB abort of one open tag meet in one cycle, the header marks it and the APB abort is counted.
+     - Top-level tests abort_twice (make test-top) and encode_abort_twice (make test-top-encode), the checker's a_ignored_count and a_marked_abort_ignored in every top-level test, and the tracker proof (make prove).
