@@ -83,7 +83,7 @@ All other header bits are ignored. A decode frame carries P = ceil(6N / 128) dat
 
 The instance checks each header in this order:
 
-1. An abort header is a command. It marks its target tag if the tag is active and its completion is not yet queued, and is otherwise ignored and counted (IRQ bit ABORT, statistics counter ABORT_IGN). It takes no tag, page or completion of its own.
+1. An abort header is a command. It marks its target tag if the tag is active, not yet marked and its completion is not yet queued. Any abort that changes nothing is ignored and counted (IRQ bit ABORT, statistics counter ABORT_IGN), and that includes an abort of a tag that an earlier abort or its cycle limit has already marked. It takes no tag, page or completion of its own.
 2. Any other header whose tag is active is dropped with its data beats. It gets no completion and is counted (IRQ bit DUP, counter DUP_TAG).
 3. Every other header is accepted and ends in exactly one completion. An opcode other than 1 to 4 completes OPCODE_ERROR. A code that is not VALID when the header is accepted completes CODE_ERROR. A decode frame whose TLAST comes early, or is missing on the expected last beat, completes LENGTH_ERROR, and so does an encode frame with data beats. In each of these cases the beats up to TLAST are consumed and dropped.
 
@@ -187,7 +187,7 @@ Registers
 
 Registers are 32 bits wide at 32-bit aligned byte offsets. An address with bits [1:0] not zero is unmapped. Bits outside a register's fields are ignored on write and read as zero. The following are refused with PSLVERR and change nothing: an unmapped address, a write to a read-only register, a write with PSTRB other than 4'b1111, an illegal value listed below, a code table write while the code is VALID, and clearing VALID of a code in use. Read data of a refused read is zero.
 
-PREADY, PSLVERR and PRDATA are driven from registers, and no APB input reaches them in the same cycle. The slave decides an access at the end of its setup phase: it decodes the address, makes the write checks and takes the read data there. It therefore relies on PADDR, PWRITE, PWDATA and PSTRB holding from the setup phase to the end of the access phase, as APB4 requires. A write takes effect at the edge that completes it. Read data is the register's value in the setup phase. Most accesses complete in their first access cycle. These take wait states:
+PREADY, PSLVERR and PRDATA are driven from registers, and no APB input reaches them in the same cycle. The slave decides an access at the end of its setup phase: it decodes the address, makes the write checks and takes the read data there. It therefore relies on PADDR, PWRITE, PWDATA and PSTRB holding from the setup phase to the end of the access phase, and on every setup phase being followed by an access phase that lasts until PREADY, as APB4 requires. The access completes at the first edge with PREADY high, whatever PSEL and PENABLE show then. A write takes effect at the edge that completes it. Read data is the register's value in the setup phase. Most accesses complete in their first access cycle. These take wait states:
 
 =================================================  =========================================
 access                                             wait states
@@ -218,7 +218,7 @@ offset   name            access  reset        fields
 
 Budgets, control bits, the erased threshold and the LLR tables are sampled when a job is dispatched to its decoder, and the cycle limit when its header is accepted. CTRL.fallback is sampled when a hard job is dispatched to the fast path, and EMS_ITER, CTRL.early-stop-disable and the die table when a job is dispatched to the soft engine. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts as an abort header accepted one cycle after the APB write completes.
 
-Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. A count in the same cycle as the clear is lost. ABORT_IGN counts every ignored abort, also when an abort header, an APB abort and an encode completion that did not honour its mark meet in one cycle. Soft-path completions count in CPL, SOFT_ITER, FLIP01 and FLIP10 when they are accepted on the completion port, as fast-path ones do. SOFT_CYCLES counts every cycle in which the soft engine's clock enable is on, including its idle delay, and stays at zero while no soft or fallback job runs.
+Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. A read whose setup phase follows the clearing write with no idle cycle returns zero, as the register rules above give. A count in the same cycle as the clear is lost. ABORT_IGN counts every ignored abort, also when an abort header, an APB abort and an encode completion that did not honour its mark meet in one cycle. Soft-path completions count in CPL, SOFT_ITER, FLIP01 and FLIP10 when they are accepted on the completion port, as fast-path ones do. SOFT_CYCLES counts every cycle in which the soft engine's clock enable is on, including its idle delay, and stays at zero while no soft or fallback job runs.
 
 =====  ============  ====================================================
 index  name          counts
@@ -324,8 +324,10 @@ abort in the output pass before the first write            completes ABORTED, th
 abort after the first write was issued                     completes ABORTED after the last write response; buffer bytes old or new
 abort of a tag whose completion is already queued          ignored and counted; the queued completion leaves unchanged
 abort of a tag that is not active                          ignored and counted
+abort of a tag that is already marked                      ignored and counted; the job completes once, as the first mark decided
 timeout                                                    as an abort with status TIMEOUT, within 32 cycles after the limit is reached
 completion and abort of the same tag in one cycle          the completion wins; the abort is ignored and counted
+abort header and APB abort of one open tag in one cycle    the header marks the tag; the APB abort is ignored and counted
 abort of an encode job whose last beat is already offered  the frame stays good and completes OK_ENCODE; the abort is ignored and counted
 abort of an encode job around its first ARVALID            no read and no frame only if the header came three or more cycles earlier
 header for a tag whose completion is accepted that cycle   the header is a duplicate and is dropped

@@ -16,7 +16,7 @@ model                         behaviour and checks
 ============================  ===============================================================================
 flash sequencer               Builds command frames from jobs (header fields per the interface specification, planes LSB first, 128 bits a beat). Full rate or with random gaps. Channel errors at a raw bit error rate or at exact bit positions, erased pages, malformed frames, random values in the ignored header bits.
 DRAM buffer                   AXI4 slave over a sparse byte memory. Random AWREADY, WREADY and ARREADY, B and R latency up to a few hundred cycles, SLVERR or DECERR on a chosen burst. Accepts W data ahead of its address. Checks IDs, INCR, 32-byte size, at most 16 beats, no 512-byte crossing, WLAST position, stable payload while waiting, and at most 16 bursts outstanding per direction. With the plusarg ``+axi_stray=<per mille>`` (0 by default) it also sends stray responses, which no compliant slave sends: a B beat while it holds no write burst and one to four R beats while it holds no read burst, a quarter of them SLVERR or DECERR. AWREADY and WREADY (ARREADY for R) stay low until the stray is taken, so that it cannot pass for the response of a later burst.
-APB master                    APB4 transfers with random idle cycles between them. Checks PSLVERR against the expected outcome. The wait states of a register access of the environment must be those of the register specification, except for CODE_CTRL writes: a code load may take at most 512 and clear_race checks the clear.
+APB master                    APB4 transfers with random idle cycles between them, or two back to back with the second setup phase in the cycle after the first completes. Checks PSLVERR against the expected outcome. The wait states of a register access of the environment must be those of the register specification, except for CODE_CTRL writes: a code load may take at most 512 and clear_race checks the clear.
 completion sink               Random or stalled TREADY. Checks that TVALID and TDATA hold while waiting.
 encoder sink                  Random TREADY. Collects frames, checks the TUSER tag is constant within a frame and compares the bitstream with the model's encoder.
 power-budget arbiter          Four-phase token with random grant and release delays, or a withheld grant. Checks that a request is held until granted and raised again only after the grant falls.
@@ -33,7 +33,7 @@ Expected results come from the reference model (``bgn::decode_job`` and ``bgn::e
 - Every DRAM write must fall inside the buffer of an active job whose model outcome writes data, and every byte must equal the model's data. An OK completion needs all D bytes written and every write response returned. Other statuses must leave DRAM untouched, except ABORTED and TIMEOUT after writes started and DMA_ERROR.
 - A burst answered with SLVERR or DECERR makes the job's expected status DMA_ERROR.
 - Completions on one path must leave in the order their headers were accepted. On the soft path this holds among soft jobs and among fallbacks separately, since a fallback joins the soft queue only when its fast decode has failed.
-- Statistics counters are read back at the end of every test and compared with the completions seen (ABORT_IGN within the range that the timing of aborts allows). The main program repeats the check after the test body unless the test ends in reset or with the Q-channel stopped, or sets ``final_statistics`` off because it loses counts on purpose.
+- Statistics counters are read back at the end of every test and compared with the completions seen. ABORT_IGN must be at least the aborts that changed nothing by the completions (every abort of an idle tag, every abort of a job that did not complete ABORTED, and all but one of an ABORTED job's aborts) and at most that count plus the aborts and timeouts whose effect depends on their timing. The main program repeats the check after the test body unless the test ends in reset or with the Q-channel stopped, or sets ``final_statistics`` off because it loses counts on purpose.
 - SOFT_CYCLES is bounded by the token handshake. It must be at least the number of cycles in which ``tok_req`` and ``tok_gnt`` are both high, less two per grant, and at most the cycles in which either is high plus 64 per grant and per soft-path completion (the idle delay and the jobs that end without the token). A write to the counter restarts both bounds. Without the soft engine it must read zero.
 - Every cycle after reset, QACTIVE must be high once a job has been active or a header offered for two cycles, and with only the CPL interrupt enabled ``irq`` must equal ``m_cpl_tvalid`` once that has held two cycles.
 - While reset is low and at E0 and E1 no port may accept or offer a transfer, and ``s_apb_pready`` must also be low at E2.
@@ -121,6 +121,7 @@ reset_mid_traffic      seed_reset_writes             reset with write bursts out
 qchannel_header        seed_qchannel_close           QREQn during a frame closes the port at the header boundary and is denied with a header waiting, QREQn falling as a header is offered is denied, an idle request is accepted
 irq                    seed_irq_bits                 irq level follows the CPL bit and the enables, CPL is not cleared by a write, W1C of DUP and ABORT
 statistics             seed_counters                 every counter after a mix of outcomes, and cleared by a write
+clear_then_read        seed_no_idle_cycle            each counter above zero (CPL OK_FAST, FAST_ITER, FLIP01, FLIP10, DUP_TAG and ABORT_IGN at 5) reads zero in a read whose setup phase follows its clearing write with no idle cycle, and the next counter read the same way right after a clear of the one before keeps its count
 dma_error              seed_bad_responses            SLVERR and DECERR each give DMA_ERROR, the next job is unaffected
 timeout_stages         seed_limit_walk               TIMEOUT in the fast path's output pass (a clean word timed to its first write burst, sent again with the limit two edges later, WREADY 3%), an encode job timed out while it waits behind a slow one and one while reading (read data 10%, latency up to 300)
 =====================  ============================  ===========================================================================================
@@ -161,7 +162,7 @@ These tests load one resource past what the other tests reach and check the exac
 ====================  ==================  ===========================================================================================
 test                  seed                checks
 ====================  ==================  ===========================================================================================
-abort_storm           seed_abort_storm    abort headers for idle tags on every cycle the command port takes one, and APB aborts of idle tags back to back (no idle cycle, 30% with random bits above the tag field), in runs of 900, 300 and 100 headers. Between the runs, four three-column Z = 32 jobs each followed at once by an abort header, two default-code jobs aborted over APB while they load, and two decodable jobs that no abort targets. Every aborted job must complete ABORTED and the others OK_FAST. The test fails unless the testbench's own backlog of ignored aborts beyond one a cycle passes 200, and then requires ABORT_IGN to equal exactly the number of aborts that reached an idle tag, and IRQ_STATUS.ABORT to be set
+abort_storm           seed_abort_storm    abort headers for idle tags on every cycle the command port takes one, and APB aborts of idle tags one after another (one idle cycle or more between transfers, 30% with random bits above the tag field), in runs of 900, 300 and 100 headers. Between the runs, four three-column Z = 32 jobs each followed at once by an abort header, two default-code jobs aborted over APB while they load, and two decodable jobs that no abort targets. Every aborted job must complete ABORTED and the others OK_FAST. The test fails unless the testbench's own backlog of ignored aborts beyond one a cycle passes 200, and then requires ABORT_IGN to equal exactly the number of aborts that reached an idle tag, and IRQ_STATUS.ABORT to be set
 stray_axi_responses   seed_stray_beats    40 jobs on the default code and a six-column Z = 64 code (hard jobs with light errors, hard jobs that fall back, soft jobs on a graded table, encode jobs), every port with random backpressure and latency, and an idle stretch of 200 to 600 cycles after every eighth job. The DRAM model sends stray B and R beats at 20 per mille (``+axi_stray`` sets another rate). Every completion is checked against the model like in every other test, and at the end IRQ_STATUS must read zero, STATUS must show no active tag and 8 free pages, and the statistics must match. The test fails unless at least 20 stray B beats and 20 stray R beats were taken, 10 of them while a job was active
 ====================  ==================  ===========================================================================================
 
@@ -184,6 +185,8 @@ encode_abort_taken_in    encode    seed_abort_behind_held_read  18,952 cycles, 3
 encode_timeout_taken_in  encode    seed_limit_behind_held_read  15,571 cycles, 2.4 s  the same with cycle limits of 1 to 281 (step 20) on the second job, each of the 15 stops completing TIMEOUT with no read and no frame
 completion_races         directed  seed_same_cycle              8,119 cycles, 1.1 s   an APB abort of a tag whose completion is queued is ignored; a header offered in the cycle its tag's completion is accepted is dropped as a duplicate; four clean words with write responses up to 1,500 cycles late reach 16 open write bursts; AWREADY held low for 300 cycles
 stop_at_last_beat        directed  seed_last_beat_window        15,082 cycles, 1.3 s  a clean hard frame aborted over APB from 6 edges before its last beat to 10 after (ABORTED on the parser path up to 3 before), and cycle limits from 6 below the frame length to 40 above; every job ends once, and a decodable job follows
+abort_twice              directed  seed_second_abort            13,665 cycles, 1.5 s  a job waiting in the fast-path queue behind a 16-iteration decode is aborted twice, by two headers, header then APB, APB then header and two APB aborts, a few cycles apart, and then by a header and an APB abort with the header accepted from two cycles before the APB abort acts to three after it (one of them in the same cycle); each completes ABORTED and raises ABORT_IGN by exactly 1
+encode_abort_twice       encode    seed_finished_frame          1,229 cycles, 0.1 s   an encode job with its last beat held on the output is aborted twice (two headers, then a header and an APB abort); the frame stays good, the job completes OK_ENCODE and ABORT_IGN rises by exactly 2
 soft_table_floor         soft      seed_table_at_minus_32       11,567 cycles, 9.4 s  die entries 4 and 5 written as -32 read back as -31; two soft words that need iterations and a clean one decode OK_SOFT through them, each with bits at -31
 full_parity_loop_zero    soft      seed_loop_shift_zero         2,495 cycles, 1.1 s   full-parity codes with loop shift d = 0 loaded over APB (Nb 8 with Z = 64, Nb 5 with Z = 45), and one with g = 1 refused with reason 9 (an encode job on it ends CODE_ERROR); on each code two encode jobs, a fast decode, a soft decode and a fallback against the model; every encoded word has H c = 0 in the model and carries its sector and CRC, and decodes in zero iterations when sent back
 soft_stop_loading        soft      seed_soft_frame_cut          10,842 cycles, 5.5 s  a soft frame aborted over APB in plane A and one timed out at a limit of 200 of its 864 beats, both ABORTED or TIMEOUT on the parser path; a clean soft word; a clean soft word written with SLVERR and a fallback written with DECERR, both DMA_ERROR on the soft path
@@ -193,7 +196,7 @@ soft_kill_slot_wait      soft      seed_output_slots_full       10,042 cycles, 6
 write_queue_full         soft      seed_held_write_address      3,803 cycles, 0.6 s   AWREADY held low under a zero-iteration soft word, so its writes hold the DRAM stage; behind it a fast word with data waits in the two-entry write queue with a fast failure (fallback disabled) behind that, so the next fast word with data ends its CRC pass with the queue full (``bgn_dma.v`` line 366). The test waits for that case on the probe ``crc_held_seen``, checks that the held word has not completed 100 cycles later, then releases AWREADY, and every completion is checked against the model
 =======================  ========  ===========================  ====================  ================================================================================
 
-Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8, and write_queue_full later still.
+Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8, write_queue_full later still, and abort_twice and encode_abort_twice on two cores of their own.
 
 Power tests
 ~~~~~~~~~~~
@@ -252,7 +255,7 @@ Every assumption stands for a rule of a real neighbour, and the same rule is a c
 run            wrapper                      engine                  depth                             result
 =============  ===========================  ======================  ================================  ========
 tracker-prove  ``bgn_cmd_tracker_fv``       smtbmc, bitwuzla        k-induction, 3                    proved
-tracker-cover  ``bgn_cmd_tracker_fv``       smtbmc, yices           up to 40, all reached by step 5   reached
+tracker-cover  ``bgn_cmd_tracker_fv``       smtbmc, yices           up to 40, all reached by step 6   reached
 pwr-prove      ``bgn_pwr_fv``               abc pdr                 unbounded                         proved
 pwr-cover      ``bgn_pwr_fv``               smtbmc, yices           up to 24, all reached by step 6   reached
 =============  ===========================  ======================  ================================  ========
@@ -312,7 +315,8 @@ property                          meaning
 ``a_kill_kind_held``              the timeout flag does not change while the tag is marked
 ``a_active_count``                the active count equals the number of active tags
 ``a_code_busy``                   a code is busy exactly while an active tag or a header accepted in the cycle uses it
-``a_ignored_count``               the ignored-abort count equals, one cycle late, the aborts that missed and the marks an encoder frame did not honour, 0 to 3 a cycle
+``a_ignored_count``               every abort of a cycle either raises a mark that no timeout raised or is counted, so the count one cycle later plus the marks raised by aborts equals the aborts plus the marks that an encoder frame did not honour (0 to 3 a cycle)
+``a_marked_abort_ignored``        an abort of a tag that is already marked is counted
 ================================  ================================================================================================
 
 Together they give the tracker's half of one completion per accepted tag. A tag stays active from its accept until its completion is sent, so no second job can take it and no completion finds it free. Accept, commit, send, abort and timeout can meet in any combination in one cycle. A mark set by an abort or a timeout stays visible to the stage holding the job until that job's one completion leaves. Two more assertions tie the tracker's queued bits and code words to the shadow, so that the induction closes (``a_queued_matches``, also in the checker, and ``a_code_matches``).

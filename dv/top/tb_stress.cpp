@@ -67,7 +67,7 @@ static void test_abort_storm(Env& env) {
   for (int id : plan.hit) env.sb.job(id).must_abort = true;
   for (int id : plan.apb_hit) env.sb.job(id).must_abort = true;
 
-  // APB aborts back to back until the command stream is empty. A default-code job that is
+  // APB aborts one after another until the command stream is empty. A default-code job that is
   // loading takes the next one, and every other one goes to an idle tag, some with the
   // ignored bits above the tag field set.
   const uint64_t start = env.cycle();
