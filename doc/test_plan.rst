@@ -615,24 +615,35 @@ The top-level test on the netlist is ``make gate-top``. It builds the top-level 
 Results
 ~~~~~~~
 
-The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, except bgn_dma, bgn_reg, bgn_cmd and bgn_sch, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. The row of bgn_dma is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL. The rows of bgn_reg and bgn_cmd are from netlists taken before bgn_reg answered APB from registers and before the tracker counted every ignored abort, and neither check has run since. The row of bgn_sch predates the register that delays its copy of the die table.
+The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, except bgn_dma and bgn_sch, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. The row of bgn_dma is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL. The row of bgn_sch predates the register that delays its copy of the die table.
 
 ================  ==========  ============  ==============  ====================================================
 unit              cells       checked       run time        result
 ================  ==========  ============  ==============  ====================================================
 bgn_pwr           142         9             1 s             pass
-bgn_reg           22,158      7             67 s            pass
+bgn_reg           21,945      7             8 s             pass
 bgn_syn           129,961     2             245 s           pass
 bgn_enc           262,692     6             270 s           pass
 bgn_llr           205,040     1             636 s           pass
 bgn_hdd           329,434     7             918 s           pass
-bgn_cmd           124,786     21            144 s           pass, no frame reached the column stream
+bgn_cmd           124,880     21            31 s            pass, no frame reached the column stream
 bgn_dma           518,964     17            not run         earlier RTL passed with an AXI slave model (631 s, 200 cycles, no write burst issued, 5.1 GB)
 bgn_sch           395,678     13            1,605 s         pass (165 cycles, no soft job started, 4.2 GB)
 bgn_cnu_lane      215,729     3             135 s           pass (200 cycles)
 bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cycle before the latency
 bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
 ================  ==========  ============  ==============  ====================================================
+
+bgn_reg and bgn_cmd were synthesized and checked again on this release, after bgn_reg came to complete an APB access from its response register alone and to return zero for a statistics counter read in the cycle after its clear, and after the tag tracker came to count every ignored abort, up to three a cycle. Their earlier checks (67 s and 144 s) had run on netlists from before those changes. Both pass with the same seed and traffic as before, and in bgn_cmd again no random frame reached the column stream (``cmd_col_valid``, ``cmd_hdd_valid`` and ``cmd_sch_valid`` never high). Each command ran alone on two cores, beside a layout and other builds on the rest of the machine. Peak memory is that of the largest process.
+
+=================  ===========  ===========  ==============================================
+command            wall time    peak memory  result
+=================  ===========  ===========  ==============================================
+make synth-reg     19 s         0.3 GB       21,945 cells, 15 macros, slack +1,158.2 ps
+make gate-reg      8 s          0.3 GB       pass, 615 cycles, 0 unknown samples
+make synth-cmd     60 s         0.9 GB       124,880 cells, 144 macros, slack +970.9 ps
+make gate-cmd      31 s         1.3 GB       pass, 615 cycles, 0 unknown samples
+=================  ===========  ===========  ==============================================
 
 The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` is high, where each shows the enable that its gate latched. While ``clk`` is low a gated clock is low whatever its enable. The check was shown to fail on three faults put into copies of the netlists: with the enable pin of the fast path's clock gate tied to X, bgn_pwr reports ``pwr_hdd_clk`` unknown from cycle 7 (322 unknown samples), bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.
 
