@@ -37,7 +37,7 @@ A point stops at the first frame count that holds ``WIDTH_ERRORS`` frame errors 
 
 Every point is appended to ``WIDTH_STORE`` as soon as it finishes, with its decoder, setting, Eb/N0 (or sigma or magnitude), frame budget and a fingerprint of what the tool is built from: its own source, the model sources whose objects it links, every header they include, the model makefile and the compiler. A rerun with the same fingerprint prints a stored point exactly as it was printed when it was decoded and decodes only the points it does not find, so a stopped run is continued by giving the same command again. A point that was cut short is not stored and runs again whole. Any change to those sources gives a new fingerprint, and the points of the old one are then ignored.
 
-With the decoders of the runs below, the whole study at these counts needs about 125,000 thread-seconds on the shared machine, about 17 hours on two cores, estimated from those runs and single-frame timings. About two thirds of it is the log-domain SPA at 4.6 dB, where most settings run the full 5,000 frames at about 6 iterations of 0.4 thread-seconds each. We therefore ran the parts in this order, each with ``WIDTH_THREADS=2`` on two cores that other jobs also used. Times in parentheses are estimates for the parts that were not run.
+With the decoders of the runs below, the whole study at these counts needs about 125,000 thread-seconds on the shared machine, about 17 hours on two cores, estimated from those runs and single-frame timings. About two thirds of it is the log-domain SPA at 4.6 dB, where most settings run the full 5,000 frames at about 6 iterations of 0.4 thread-seconds each. We therefore ran the parts in this order, each with ``WIDTH_THREADS=2`` on two cores that other jobs also used, except the log-domain rows at 4.6 dB, which ran last with ``WIDTH_THREADS=4`` on four cores of their own, after the sum-product decoders were made faster (see below).
 
 ==============================================  ===========================  ===========================================
 run                                             wall time                    state
@@ -46,15 +46,13 @@ run                                             wall time                    sta
 ``WIDTH_SECTIONS=probspa WIDTH_POINTS=4.4``     6 min                        full counts
 ``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.4``      47 min                       full counts
 ``WIDTH_SECTIONS=probspa WIDTH_POINTS=4.6``     22 min                       full counts
-``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.6``      (5 to 6 hours)               not run, rows below from a 15-frame run
+``WIDTH_SECTIONS=logspa WIDTH_POINTS=4.6``      52 min (four threads)        full counts
 ``WIDTH_SECTIONS=ems``                          22 min                       full counts
 ``WIDTH_SECTIONS=hard``                         29 min                       full counts
 ``WIDTH_SECTIONS=nand``                         59 min                       full counts
 ==============================================  ===========================  ===========================================
 
-The rows that were not rerun come from the earlier version of the tool, which drew its frames with other seed rules and ran fixed frame counts.
-
-After the sum-product runs above, the sum-product decoders were made faster for the rows left, with the same arithmetic. The log-domain check node convolves in AVX-512 registers where the processor has them, summing every output in the same order as before and with no fused multiply-add, and divides by the peak there. Combines with the identity of the forward-backward recursion are copies, the quantizer and the Walsh-Hadamard stages vectorize, and exp of a quantized message difference comes from a table of the same exp values. In processor time on one core of the shared machine (3 to 5 frames at 4.6 dB per setting, against the decoders before the change, repeated runs on a loaded core), the log-domain decoder became 1.6 to 2.4 times as fast with float messages or quantized input alone and 2.6 to 2.9 times with quantized input and messages, and the probability-domain decoder 1.9 to 2.4 times. That takes the log-domain rows at 4.6 dB, the one run left, from about 12 hours to 5 to 6 hours on two cores. The EMS sections are unchanged.
+After the sum-product runs above, the sum-product decoders were made faster for the rows left, with the same arithmetic. The log-domain check node convolves in AVX-512 registers where the processor has them, summing every output in the same order as before and with no fused multiply-add, and divides by the peak there. Combines with the identity of the forward-backward recursion are copies, the quantizer and the Walsh-Hadamard stages vectorize, and exp of a quantized message difference comes from a table of the same exp values. In processor time on one core of the shared machine (3 to 5 frames at 4.6 dB per setting, against the decoders before the change, repeated runs on a loaded core), the log-domain decoder became 1.6 to 2.4 times as fast with float messages or quantized input alone and 2.6 to 2.9 times with quantized input and messages, and the probability-domain decoder 1.9 to 2.4 times. That took the log-domain rows at 4.6 dB from an estimated 12 hours to 5 to 6 hours on two cores, and they then ran in 52 minutes on four threads. The EMS sections are unchanged.
 
 The model test ``test_spa_exact`` (``make test-model``) holds the decoders to their arithmetic. It runs both against a plain reference, one loop per rule with every combine done, on a small random code for nine settings of both domains, and compares decisions, iteration counts and every posterior to the last bit. It also compares both convolution kernels with the plain sums on random vectors. The decoders before the change pass the same comparison. On the study's own frames at 4.6 dB, the decoders before and after the change gave the same decisions, symbol errors and iteration counts on every one of 1,100 frames compared: frames 0 to 199 with float, B&C (6,1) cost and the probability-domain float and B&C (16,16), 0 to 59 with B&C (8,1) signed, 0 to 49 with B (10,2) signed, B (6,1) cost, B&C (10,2) signed and the probability-domain B&C (12,12), and 0 to 39 with B (8,2) signed. That comparison was run once, with a tool kept outside the project.
 
@@ -106,28 +104,30 @@ B&C (12,12)  50 / 68       1.3e-02  9.25
 B&C (16,16)  50 / 588      5.0e-03  6.34
 ===========  ============  =======  ==========
 
-At 4.6 dB the float decoders lose about one frame in 1,000, so most log-domain settings need the full 5,000 frames, and the log-domain rows were not rerun. They come from the earlier run with 15 frames per point, far below what such a FER needs, so they support no comparison of FER:
+Log-domain SPA at 4.6 dB (``make widths WIDTH_SECTIONS=logspa WIDTH_POINTS=4.6``). At this point the float decoder loses about one frame in 1,000, so most settings ran the full 5,000 frames:
 
-=================  ============  =======  ==========
-setting            frame errors  SER      iterations
-=================  ============  =======  ==========
-float              0 / 15        0        5.87
-B (8,2) signed     15 / 15       3.4e-01  10.00
-B (8,1) signed     1 / 15        5.4e-05  7.53
-B (10,2) signed    0 / 15        0        5.80
-B&C (8,1) signed   14 / 15       3.0e-03  10.00
-B&C (10,2) signed  0 / 15        0        5.93
-B (6,1) cost       0 / 15        0        5.87
-B&C (6,1) cost     0 / 15        0        6.00
-=================  ============  =======  ==========
+==================  ============  =======  ==========
+setting             frame errors  SER      iterations
+==================  ============  =======  ==========
+float               5 / 5000      7.2e-07  5.92
+B (8,2) signed      50 / 50       3.4e-01  10.00
+B (8,1) signed      50 / 1183     5.2e-05  7.46
+B (10,2) signed     6 / 5000      7.5e-07  5.94
+B&C (8,1) signed    50 / 58       2.2e-03  9.91
+B&C (10,2) signed   5 / 5000      6.8e-07  5.96
+B (6,1) cost        6 / 5000      5.9e-07  5.96
+B (7,1) cost        6 / 5000      5.9e-07  5.96
+B&C (6,1) cost      6 / 5000      9.1e-07  6.02
+B&C (7,1) cost      6 / 5000      9.1e-07  6.02
+==================  ============  =======  ==========
 
-We draw these conclusions from the rows at full counts. With 50 frame errors a FER is known to about 28% either way, so only larger differences are read as real.
+We draw these conclusions from the rows above. With 50 frame errors a FER is known to about 28% either way, so only larger differences are read as real. With 5 or 6 errors in 5,000 frames the FER is known only to within a factor of about two, so a difference of one frame there means nothing.
 
 * The paper's ordering holds on our code. The log domain with ten signed bits at the input and the messages, B&C (10,2), decodes like float (50 errors in 267 frames against 301, the same SER). The probability domain needs 16 bits at the input to come near float at 4.4 dB (245 frames), and with 16-bit messages as well it loses 50 frames in 172 and its SER is 60 times that of float, because every normalized message loses its small entries. With 12 bits it loses most frames.
 * The probability domain shows the quantization floor that the paper describes. At 4.6 dB, where float loses 5 frames in 5,000, 16-bit input probabilities lose one frame in 20 and 16-bit messages one in 12, so 16 bits are not enough near a FER of 1e-3.
 * The signed form ln(P(x) / P(0)) needs more range here than in the paper. On a rate-0.94 code a symbol LLR relative to symbol 0 reaches about 60 nats, so (8,2) (range 32) clips the correct symbol together with its neighbours and decodes worse than the channel (SER 0.32), and (8,1) (range 64) still loses 50 frames in 84 at the input alone. Ten bits are needed in that form.
 * Costs relative to the best entry need no sign and far less range. Six bits at half-nat steps (the step of the die table) stay within the band of float at the input and at the messages, and seven bits give the same rows as six.
-* The log-domain rows at 4.6 dB from the earlier run agree with this ordering but rest on too few frames to show any loss smaller than a frame in two, so the log domain has no figure near its own floor.
+* The log domain shows no quantization floor near a FER of 1e-3. At 4.6 dB ten signed bits and six or seven cost bits, at the input alone or at the input and the messages, lose 5 or 6 frames in 5,000 where float loses 5, while the eight-bit signed settings lose at least one frame in 24 (input) or nearly every frame (input and messages). The probability domain at 16 bits loses one frame in 12 at the same point, so the log domain needs fewer bits and no normalization, as the paper finds, and six cost bits at half-nat steps are enough for our messages.
 
 Cause of the narrow window
 --------------------------

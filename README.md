@@ -68,7 +68,7 @@ Outside CI:
 |---|---|
 | `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk), the three random seeds that CI runs at 35% of their frames again at full length, and the scheduler's random traffic (test-sch-long); run time not measured |
 | `make coverage` | every simulation model rebuilt with line and user coverage, the CI tests, merged line and branch coverage per unit and the cover bins (see the test plan); 40 minutes on two cores (`taskset -c 2,3`) with an empty `build/cov` |
-| `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note). Each finished point is stored in `build/ems/widths_points.tsv` with a fingerprint of the tool's sources, so a stopped run continues where it stopped when it is given again, and a changed model starts afresh. With `WIDTH_THREADS=2` on two cores the increment curves took 76 minutes, the EMS widths 22, the hard-input magnitudes 29 and the NAND scale 59, and the log-domain rows at 4.6 dB, which have not run at full counts, are estimated at 5 to 6 hours |
+| `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note). Each finished point is stored in `build/ems/widths_points.tsv` with a fingerprint of the tool's sources, so a stopped run continues where it stopped when it is given again, and a changed model starts afresh. With `WIDTH_THREADS=2` on two cores the increment curves took 76 minutes, the EMS widths 22, the hard-input magnitudes 29 and the NAND scale 59, and the log-domain rows at 4.6 dB took 52 minutes with `WIDTH_THREADS=4` on four cores |
 | `make fer` | error-rate curves of the bit-exact and float EMS on AWGN and the NAND read model (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
@@ -95,6 +95,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | encoder output, DRAM latency 100 to 240 cycles | 32 bytes a cycle (144 cycles per codeword) | 144.00 cycles per codeword | test-enc |
 | bit-exact EMS versus float EMS at FER 1e-2, AWGN | within 0.1 dB, 5,000 frames per point | bit-exact 4.621 dB, float 4.643 dB, gap -0.022 dB (5,000 frames at 4.60 and 4.65 dB) | fer |
 | bit-exact EMS versus float EMS at FER 1e-2, NAND read model | within 0.1 dB, 5,000 frames per point | bit-exact sigma 0.0755, float 0.0751, gap -0.044 dB (5,000 frames at 0.0760, 0.0750 and 0.0740) | fer |
+| sum-product input and message widths on the default code, AWGN 4.4 and 4.6 dB | (reported only) | log domain: ten signed bits or six cost bits (half-nat steps) at the input and the messages decode like float (5 or 6 frames lost in 5,000 at 4.6 dB, float 5); probability domain: 16-bit messages lose 50 frames in 588 at 4.6 dB (50 frame errors or 5,000 frames per point) | widths (spa) |
 | c2v increment width, bit-exact EMS at FER 1e-2, AWGN | (reported only) | 3 bits 4.584 dB, 4 bits (chosen) 4.621 dB, 5 bits 4.638 dB (5,000 frames per point) | widths (inc) |
 | hard-input EMS across die-table magnitudes, BSC at 0.14% and 0.11% | no worse than float within the 95% band from 8 to 24 | met from 6 to 24; 31 loses (FER 4.9e-1 against 1.1e-1 for float at 0.14%, 50 frame errors or 5,000 frames per point) | widths (hard) |
 | soft NAND decode with the die table scaled by 0.75 and 1.5 | within 0.1 dB of the unscaled table | -0.028 dB and +0.045 dB (50 frame errors or 5,000 frames per point) | widths (nand) |
@@ -140,7 +141,6 @@ Synthesis is before placement and without wire load, and the reset distribution 
 
 - The chosen c2v increment width (4 bits) is 0.037 dB from the best one: at FER 1e-2 on AWGN, 5,000 frames per point on the same frames, 3 bits cross at 4.584 dB, 4 bits at 4.621 dB and 5 bits at 4.638 dB (make widths WIDTH_SECTIONS=inc). The increment cap acts as a scale on the check messages, so one bit more does not decode better. We keep 4 bits because a cap of 7 limits hard-input decoding at large table magnitudes, which was not measured with 3 bits under the present fill rule.
 - Hard-input EMS works for hard LLR magnitudes from 6 to 24 (no worse than float at raw bit error rates of 0.14% and 0.11%, 50 frame errors or 5,000 frames per magnitude, make widths WIDTH_SECTIONS=hard). At 31 its FER is 4.9e-1 against 1.1e-1 for float at 0.14%. The register notes give 6 to 24 as the working range of the hard entries.
-- The width study was run at its full counts (50 frame errors or 5,000 frames per point) for the increment curves, the sum-product rows at 4.4 dB, the probability-domain rows at 4.6 dB, the EMS widths, the hard-input magnitudes and the NAND table scale (make widths, runs inc, probspa at 4.4 dB, logspa at 4.4 dB, probspa at 4.6 dB, ems, hard and nand, 76, 6, 47, 22, 22, 29 and 59 minutes on two threads). The log-domain rows at 4.6 dB (15 frames per point) come from an earlier run of the tool. They need 5 to 6 hours on two cores and are the one section left. make widths keeps every finished point, so a stopped run continues where it stopped.
 - A 7-bit bit LLR decodes markedly better than the chosen 6 bits: 22 of 5,000 frames lost at 4.6 dB against 50 of 2,673 (make widths WIDTH_SECTIONS=ems). Its distance in dB was not measured. The die table, the LLR unit and the demapper stay at 6 bits.
 - The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3, make model-hdd-rates), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
