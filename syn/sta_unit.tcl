@@ -52,6 +52,18 @@ set_output_delay $io_delay -clock clk [all_outputs]
 # black-box lanes, so that a path through a lane port is timed on both sides. A port
 # without a group, or a registered port with logic in front of or behind its flip-flop,
 # fails the run. The counts go to sta_budgets.txt.
+# Least slack of a list of paths, INF for none
+proc worst_slack {paths} {
+  set worst INF
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {$worst eq "INF" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
 proc budget_port {module name direction object where} {
   global bgn_clock_ps bgn_input_delay_min bgn_output_delay_min budget_counts budget_objects
   set group [bgn_lane_port_group $module $name]
@@ -203,14 +215,7 @@ if {[info exists ::env(SYN_INPUT_MACROS)] && $::env(SYN_INPUT_MACROS) ne ""} {
     if {[llength $paths] == 0} {
       continue
     }
-    set worst INF
-    foreach path $paths {
-      set slack [get_property $path slack]
-      if {$worst eq "INF" || $slack < $worst} {
-        set worst $slack
-      }
-    }
-    puts $f "$name [llength $paths] [format %.1f $worst]"
+    puts $f "$name [llength $paths] [format %.1f [worst_slack $paths]]"
   }
   close $f
 }
@@ -222,14 +227,7 @@ if {[info exists ::env(SYN_KEEP)] && [llength $::env(SYN_KEEP)] > 0} {
     set cell [get_cells $inst]
     set leaves [get_cells -quiet $inst/*]
     set ends [find_timing_paths -path_delay max -to $leaves -group_path_count 1 -endpoint_path_count 1]
-    set slack INF
-    foreach end $ends {
-      set s [get_property $end slack]
-      if {$slack eq "INF" || $s < $slack} {
-        set slack $s
-      }
-    }
-    puts $f "$inst [get_property $cell ref_name] [llength $leaves] $slack"
+    puts $f "$inst [get_property $cell ref_name] [llength $leaves] [worst_slack $ends]"
   }
   close $f
 }
