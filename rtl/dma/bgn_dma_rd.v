@@ -64,15 +64,17 @@ module bgn_dma_rd (
   wire trk_in_ready;
   wire ar_fire = ar_valid_q && m_axi_arready;
   wire r_burst_done;
+  reg r_resync_q;
 
   // Bursts issued but not retired, counting the one in the AR register
   wire [OUT_W-1:0] in_flight = outstanding_q + {{(OUT_W - 1) {1'b0}}, ar_valid_q};
-  wire ar_room = (!ar_valid_q || ar_fire) && (in_flight < OUT_MAX) && trk_in_ready;
+  wire ar_room = (!ar_valid_q || ar_fire) && (in_flight < OUT_MAX) && trk_in_ready && !r_resync_q;
 
   // A request is taken only in a cycle in which its first burst loads the AR register, because
   // the encoder may drop a killed job up to the hand-over but never once ARVALID is up. The
   // AR register must be empty rather than firing, which keeps ARREADY off the request port.
-  assign rd_req_ready = !req_active_q && !ar_valid_q && (in_flight < OUT_MAX) && trk_in_ready;
+  assign rd_req_ready = !req_active_q && !ar_valid_q && (in_flight < OUT_MAX) && trk_in_ready &&
+      !r_resync_q;
 
   wire [BEAT_ADDR_W-1:0] split_addr = req_active_q ? req_addr_q : rd_req_addr;
   wire [BEATS_W-1:0] split_left = req_active_q ? req_left_q : rd_req_beats;
@@ -148,10 +150,11 @@ module bgn_dma_rd (
 
   // BEAT COUNT
   // Bursts end on their own beat count, not on RLAST. An R beat counts only when it carries the
-  // read ID and a burst has been accepted on AR, and any other beat is accepted and dropped.
-  // RLAST on another beat marks that beat as an error. A burst cut short by an early RLAST is
-  // filled up with error beats while RREADY stays low, so every request still gets its beats
-  // and the encoder ends the job with a read error instead of waiting for data that never comes.
+  // read ID and a burst has been accepted on AR, and any other beat is accepted and dropped,
+  // even with the data buffer full, so that no later burst can claim it.
+  // RLAST on another beat than the counted last, or missing on it, marks that beat as an error.
+  // A burst cut short by an early RLAST is filled up with error beats while RREADY stays low, so
+  // every request still gets its beats and the encoder ends the job with a read error.
   wire               data_in_ready;
   reg  [BURST_W-1:0] r_beat_q;  // beats of the oldest burst handed on so far
   reg                r_fill_q;  // filling the rest of a burst that ended early
@@ -163,11 +166,13 @@ module bgn_dma_rd (
   wire               r_fill = r_fill_q && data_in_ready;
   wire               r_push = r_take || r_fill;
   wire               r_count_last = (r_beat_q == trk_out_beats - 1'b1);
-  wire               r_early = r_take && m_axi_rlast && !r_count_last;
-  wire               r_bad = r_fill_q || m_axi_rresp[1] || (m_axi_rlast != r_count_last);
+  wire               r_last_wrong = (m_axi_rlast != r_count_last);
+  wire               r_misplaced = r_take && r_last_wrong;
+  wire               r_early = r_misplaced && m_axi_rlast;
+  wire               r_bad = r_fill_q || r_resync_q || m_axi_rresp[1] || r_last_wrong;
 
   assign r_burst_done = r_push && r_count_last;
-  assign m_axi_rready = data_in_ready && !r_fill_q;
+  assign m_axi_rready = !r_fill_q && (data_in_ready || !r_owed);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,6 +190,21 @@ module bgn_dma_rd (
       end else if (r_early) begin
         r_fill_q <= 1'b1;
       end
+    end
+  end
+
+  // RESYNC
+  // After a burst of the wrong length the slave's beats no longer line up with the bursts, so
+  // every beat taken is an error and no AR is raised until nothing is outstanding and no beat
+  // is offered. The rest of the faulty burst then arrives with nothing owed and is dropped
+  // instead of being taken as the data of a new burst.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_resync_q <= 1'b0;
+    end else if (r_misplaced) begin
+      r_resync_q <= 1'b1;
+    end else if (!r_owed && !m_axi_rvalid) begin
+      r_resync_q <= 1'b0;
     end
   end
 
@@ -212,7 +232,6 @@ module bgn_dma_rd (
   assign rd_data_err = data_out[BGN_AXI_DATA_W];
   assign rd_data_last = data_out[BGN_AXI_DATA_W+1];
 
-  assign rd_idle = !req_active_q && !ar_valid_q && (outstanding_q == {OUT_W{1'b0}}) &&
-      !rd_data_valid;
+  assign rd_idle = !req_active_q && !ar_valid_q && !r_owed && !r_resync_q && !rd_data_valid;
 
 endmodule
