@@ -2,7 +2,7 @@
 ENC_TB_DIR  := $(BUILD)/test-enc
 ENC_TB_SEED ?= 5
 ENC_TB_BIN  := $(ENC_TB_DIR)/obj/tb_enc
-ENC_TB_RTL  := $(wildcard rtl/enc/*.v rtl/enc/*.sv rtl/enc/*.f rtl/dma/bgn_dma_rd.v rtl/common/*.v rtl/common/*.sv)
+ENC_TB_RTL  := $(wildcard rtl/enc/*.v rtl/enc/*.sv rtl/enc/*.f rtl/dma/bgn_dma_rd.v rtl/dma/bgn_dma_rd_chk.sv rtl/common/*.v rtl/common/*.sv)
 
 # The model fragment is read after this one, so its library is named here in full
 $(ENC_TB_BIN): dv/enc/tb_enc.cpp dv/enc/tb_enc.v dv/common/tb_unit.h $(BUILD)/model/libbgnmodel.a $(ENC_TB_RTL)

@@ -1,2 +1,2 @@
 rtl/enc/bgn_enc_chk.sv
-rtl/enc/bgn_dma_rd_chk.sv
+rtl/dma/bgn_dma_rd_chk.sv

@@ -17,10 +17,12 @@ module bgn_dma_rd_chk (
     input logic        m_axi_arvalid,
     input logic        m_axi_arready,
     input logic [ 3:0] m_axi_rid,
+    input logic [ 1:0] m_axi_rresp,
     input logic        m_axi_rlast,
     input logic        m_axi_rvalid,
     input logic        m_axi_rready,
     input logic        data_push,
+    input logic        data_err,
     input logic        trk_pop,
     input logic        trk_valid
 );
@@ -53,7 +55,8 @@ module bgn_dma_rd_chk (
 
   // BURSTS IN FLIGHT
   // Lengths of accepted bursts in order. Any R beat may come, but a burst hands on exactly its
-  // length in beats, whatever RLAST says, and a beat with nothing due is dropped.
+  // length in beats, whatever RLAST says, and a beat with nothing due is dropped, even while the
+  // data buffer is full.
   logic [3:0] len_q[OUTSTANDING];
   logic [3:0] wr_q;
   logic [3:0] rd_q;
@@ -101,6 +104,48 @@ module bgn_dma_rd_chk (
   a_rlast_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_fire && data_push && m_axi_rlast && beat_q == len_q[rd_q] |-> trk_pop);
+
+  a_stray_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && due_q == 0 |-> m_axi_rready);
+
+  // RLAST OUT OF PLACE
+  // A burst whose RLAST comes early is filled up with error beats. After any RLAST out of place
+  // every beat taken is an error and no AR is loaded, until no burst is open and no beat is
+  // offered. An address already on AR, or loaded with the misplaced beat, still completes its
+  // handshake.
+  wire  r_take = r_fire && m_axi_rid == 4'd0 && due_q != 0;
+  wire  count_last = beat_q == len_q[rd_q];
+  wire  misplaced = r_take && (m_axi_rlast != count_last);
+  logic fill_q;
+  logic resync_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q   <= 1'b0;
+      resync_q <= 1'b0;
+    end else begin
+      if (trk_pop) fill_q <= 1'b0;
+      else if (misplaced && m_axi_rlast) fill_q <= 1'b1;
+      if (misplaced) resync_q <= 1'b1;
+      else if (open_q == 0 && !m_axi_rvalid) resync_q <= 1'b0;
+    end
+  end
+
+  a_misplaced_error :
+  assert property (@(posedge clk) disable iff (!rst_n) misplaced |-> data_push && data_err);
+
+  a_fill_error :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q && data_push |-> data_err);
+
+  a_fill_no_rready :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q |-> !m_axi_rready);
+
+  a_resync_error :
+  assert property (@(posedge clk) disable iff (!rst_n) resync_q && data_push |-> data_err);
+
+  a_beat_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_take && !resync_q && !misplaced && m_axi_rresp < 2'd2 |-> !data_err);
 
   // ENGINE SIDE
   // The encoder withdraws the request of a job killed before it is taken, so only a request
@@ -157,6 +202,10 @@ module bgn_dma_rd_chk (
   a_ar_requested :
   assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> 10'(m_axi_arlen) + 10'd1 <= asked_q);
 
+  // A new AR is loaded only in a cycle outside a resync
+  a_resync_no_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> !$past(resync_q));
+
   a_req_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> rd_req_beats != 8'd0);
 
@@ -180,10 +229,12 @@ bind bgn_dma_rd bgn_dma_rd_chk u_bgn_dma_rd_chk (
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_rid    (m_axi_rid),
+    .m_axi_rresp  (m_axi_rresp),
     .m_axi_rlast  (m_axi_rlast),
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_rready (m_axi_rready),
     .data_push    (r_push),
+    .data_err     (r_bad),
     .trk_pop      (r_burst_done),
     .trk_valid    (trk_out_valid)
 );
