@@ -66,33 +66,31 @@ module bgn_dma_chk (
   localparam logic [5:0] OPEN_MAX = 6'(OUTSTANDING);
 
   // BURST BOOKKEEPING
-  // Lengths of accepted bursts whose data is still to be sent, and bursts waiting for B
+  // Lengths of accepted bursts whose data is still to be sent, and bursts retired by the engine
   logic [7:0] len_fifo_q[OUTSTANDING + 1];
   logic [4:0] len_wr_q;
   logic [4:0] len_rd_q;
   logic [5:0] len_count_q;
   logic [8:0] w_beat_q;
-  logic [5:0] aw_open_q;  // AW accepted, B not yet received
-  logic [5:0] b_due_q;  // W last sent, B not yet received
+  logic [5:0] aw_open_q;  // AW accepted, burst not yet retired
+  logic [5:0] w_last_count_q;  // WLAST beats sent, modulo 64
+  logic [5:0] retired_q;  // bursts retired, modulo 64
 
   wire aw_fire = m_axi_awvalid && m_axi_awready;
   wire w_fire = m_axi_wvalid && m_axi_wready;
   wire b_fire = m_axi_bvalid && m_axi_bready;
   wire w_last_fire = w_fire && m_axi_wlast;
-
-  // A response counts only for a burst whose last W beat was sent, and only with the write ID
-  wire b_due = b_due_q != '0 && m_axi_bid == WR_ID;
-  wire b_take = b_fire && b_due;
   wire [7:0] w_len = len_fifo_q[len_rd_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      len_wr_q    <= '0;
-      len_rd_q    <= '0;
-      len_count_q <= '0;
-      w_beat_q    <= '0;
-      aw_open_q   <= '0;
-      b_due_q     <= '0;
+      len_wr_q       <= '0;
+      len_rd_q       <= '0;
+      len_count_q    <= '0;
+      w_beat_q       <= '0;
+      aw_open_q      <= '0;
+      w_last_count_q <= '0;
+      retired_q      <= '0;
     end else begin
       if (aw_fire) begin
         len_fifo_q[len_wr_q] <= m_axi_awlen;
@@ -105,8 +103,9 @@ module bgn_dma_chk (
       if (w_fire) begin
         w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 9'd1;
       end
-      aw_open_q <= aw_open_q + 6'(aw_fire) - 6'(b_take);
-      b_due_q   <= b_due_q + 6'(w_last_fire) - 6'(b_take);
+      aw_open_q      <= aw_open_q + 6'(aw_fire) - 6'(burst_pop);
+      w_last_count_q <= w_last_count_q + 6'(w_last_fire);
+      retired_q      <= retired_q + 6'(burst_pop);
     end
   end
 
@@ -170,10 +169,23 @@ module bgn_dma_chk (
   else $error("partial strobe before the last beat of a burst");
 
   // B CHANNEL
-  // Any B beat may come, and only one that answers a written burst may retire it
-  a_b_retires :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_pop == b_take)
-  else $error("B beat retired no burst, or a stray one retired a burst");
+  // Any B beat may come. A burst is retired by a B handshake with the write ID, never ahead of
+  // the WLAST beats sent, and every such handshake retires one while fewer bursts are retired
+  // than have sent WLAST.
+  wire b_ours = b_fire && m_axi_bid == WR_ID;
+  wire b_waiting = w_last_count_q != retired_q;
+
+  a_b_retires_ours :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_pop |-> b_ours)
+  else $error("burst retired without a B handshake of the write ID");
+
+  a_b_retires_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_pop |-> b_waiting)
+  else $error("burst retired before its WLAST beat");
+
+  a_b_retires_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) b_ours && b_waiting |-> burst_pop)
+  else $error("B beat dropped while a burst waits for its response");
 
   a_burst_pop_filled :
   assert property (@(posedge clk) disable iff (!rst_n) burst_pop |-> burst_valid)
