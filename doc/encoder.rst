@@ -23,7 +23,9 @@ Data beats go from the front end into a 64-beat buffer (bgn_ram_1r1w) and leave 
 
 We keep the read engine outside the encoder so that bgn_dma owns every AXI port. It splits each request into INCR bursts of at most 16 beats that never cross 512 bytes, keeps up to 16 bursts in flight and returns the beats in order, each with its error flag and a last flag on the request's final beat. It takes a request only in a cycle in which the request's first burst is loaded into the AR register, so ARVALID for that burst rises in the next cycle (see Abort and timeout). That register must then be empty, not just handing its burst over, so that ARREADY does not reach the request port.
 
-The read engine counts beats rather than trusting RLAST. Its burst tracker holds the length of every burst in flight, and a burst ends when that many beats have entered the data FIFO. An R beat is taken only with RID 0 while a burst is outstanding, and any other beat is accepted and dropped before the FIFO. A beat whose RLAST disagrees with the count is passed on with its error flag set. After an early RLAST the engine lowers RREADY and fills the rest of the burst with zero beats flagged as errors, so the encoder always receives the beats it asked for and ends the job with DMA_ERROR instead of waiting (see the interface specification, section AXI4 responses).
+The read engine counts beats rather than trusting RLAST. Its burst tracker holds the length of every burst in flight, and a burst ends when that many beats have entered the data FIFO. An R beat is taken only with RID 0 while a burst is outstanding, and any other beat is accepted and dropped before the FIFO. RREADY therefore stays high while no burst is outstanding, even with the FIFO full, because a stray beat held there would be taken as the first beat of the next burst. A beat whose RLAST disagrees with the count is passed on with its error flag set. After an early RLAST the engine lowers RREADY and fills the rest of the burst with zero beats flagged as errors, so the encoder always receives the beats it asked for and ends the job with DMA_ERROR instead of waiting.
+
+Either kind of misplaced RLAST also sets the resync flag (``r_resync_q``). A slave that sent a burst too long or too short has shifted every beat after it, so while the flag is set each beat taken is flagged as an error and no new burst is loaded into the AR register. The flag clears in a cycle with no burst outstanding and RVALID low, which lets the rest of a long burst arrive with nothing owed and be dropped. Both the request port and the burst splitter wait on the registered flag, so ARVALID and RREADY stay outputs of registers (see the interface specification, section AXI4 responses).
 
 Front end
 ---------
@@ -128,7 +130,7 @@ At 150 to 250 cycles the 16 bursts in flight only just cover the slowest bursts,
 Verification
 ------------
 
-The unit testbench (dv/enc) runs bgn_enc with bgn_dma_rd against an AXI4 read slave model with random latency, backpressure and injected SLVERR and DECERR responses. Every good frame is compared byte for byte with the reference model's encoder, on the default code and on random legal codes of both parity forms with Z off multiples of 16, including Z below 43. Read errors, kills in the queue and after dispatch, and a reset with bursts in flight are checked for frame length, the bad flag, the completion status and order. The testbench names a job's first read by its address, and a job whose kill mark is set two or more cycles before that read is offered must read nothing and send no frame. The error phase prints how many kills fell on each side. The bound checkers (bgn_enc_chk, bgn_dma_rd_chk) assert the stream and AXI4 read rules, that a killed job never offers its read request and withdraws one only for a kill (a_rd_req_live, a_rd_req_hold), that an accepted request has its first burst on AR in the next cycle (a_req_first_burst) and that no burst reaches beyond the beats of the requests taken (a_ar_requested). On the R side bgn_dma_rd_chk makes no assumption about the slave. It asserts that a beat is taken exactly when it carries RID 0 and beats are owed (a_r_taken, a_beat_due), that each burst hands on exactly ARLEN + 1 beats (a_burst_length), and that the burst tracker is never popped while empty (a_trk_pop_filled). The slave model of the testbench is compliant, so these cases are not driven there.
+The unit testbench (dv/enc) runs bgn_enc with bgn_dma_rd against an AXI4 read slave model with random latency, backpressure and injected SLVERR and DECERR responses. Every good frame is compared byte for byte with the reference model's encoder, on the default code and on random legal codes of both parity forms with Z off multiples of 16, including Z below 43. Read errors, kills in the queue and after dispatch, and a reset with bursts in flight are checked for frame length, the bad flag, the completion status and order. The testbench names a job's first read by its address, and a job whose kill mark is set two or more cycles before that read is offered must read nothing and send no frame. The error phase prints how many kills fell on each side. The bound checkers (bgn_enc_chk, bgn_dma_rd_chk) assert the stream and AXI4 read rules, that a killed job never offers its read request and withdraws one only for a kill (a_rd_req_live, a_rd_req_hold), that an accepted request has its first burst on AR in the next cycle (a_req_first_burst) and that no burst reaches beyond the beats of the requests taken (a_ar_requested). On the R side bgn_dma_rd_chk makes no assumption about the slave. It asserts that a beat is taken exactly when it carries RID 0 and beats are owed (a_r_taken, a_beat_due), that a beat with nothing owed is accepted (a_stray_taken), that each burst hands on exactly ARLEN + 1 beats (a_burst_length), and that the burst tracker is never popped while empty (a_trk_pop_filled). It keeps its own fill and resync state from the beat count and asserts that a beat with RLAST out of place, a fill beat and a beat taken in a resync are flagged as errors (a_misplaced_error, a_fill_error, a_resync_error), that any other beat with an OKAY response is not (a_beat_clean), that RREADY is low during a fill (a_fill_no_rready) and that no new address is loaded for AR in a resync (a_resync_no_ar). The checker is bound wherever bgn_dma_rd is built, in the encoder testbench and in bgn_dma. The slave model of the testbench is compliant, so these cases are not driven there.
 
 Synthesis
 ---------

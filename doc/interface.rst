@@ -117,7 +117,7 @@ code  status          meaning
 5     UNCORRECTABLE   soft decode failed, or a decode converged with a CRC mismatch (crc bit set)
 6     ABORTED         stopped by an abort
 7     TIMEOUT         stopped by the cycle limit
-8     DMA_ERROR       an AXI response was SLVERR or DECERR, or a read burst had RLAST out of place
+8     DMA_ERROR       an AXI response was SLVERR or DECERR, or a read beat was marked as an error
 9     CODE_ERROR      the code was not VALID
 10    LENGTH_ERROR    wrong number of beats
 11    OPCODE_ERROR    unknown opcode
@@ -158,22 +158,26 @@ Nothing is written for any other status, except a job aborted or timed out after
 AXI4 responses
 --------------
 
-Responses are matched to bursts by order, since each direction uses one ID. BREADY is high from E2 on, and RREADY whenever the read data buffer has room, except while a short burst is filled up as described below. A response beat that no burst is waiting for is still accepted, so a faulty slave cannot stall the port, and is then dropped:
+Responses are matched to bursts by order, since each direction uses one ID, and a read burst ends after exactly ARLEN + 1 beats, counted by the read engine. BREADY is high from E2 on. RREADY is high whenever the read data buffer has room or no read burst is outstanding, except while a short burst is filled up as described below. A response beat that no burst is waiting for is therefore always accepted, so a faulty slave cannot stall the port, and is then dropped:
 
-=============================================================  ======================================================================
-beat                                                           outcome
-=============================================================  ======================================================================
-B with BID 1 while a burst has sent WLAST and has no response  response of the oldest such burst
-B with any other BID, or while no burst waits for a response   accepted and dropped, no job state changes
-R with RID 0 while a read burst is outstanding                 next beat of the oldest read burst
-R with any other RID, or while no read burst is outstanding    accepted and dropped, no job state changes
-R with RLAST on another beat than the burst's last             taken as data and marked as a read error
-RLAST before the burst's ARLEN + 1 beats                       the rest of the burst is filled with error beats, RREADY low meanwhile
-=============================================================  ======================================================================
+=====================================================================  ======================================================================
+beat                                                                   outcome
+=====================================================================  ======================================================================
+B with BID 1 while a burst has sent WLAST and has no response          response of the oldest such burst
+B with any other BID, or while no burst waits for a response           accepted and dropped, no job state changes
+R with RID 0 while a read burst is outstanding                         next beat of the oldest read burst
+R with any other RID, or while no read burst is outstanding            accepted and dropped, also with the read data buffer full
+R with RLAST on a beat before beat ARLEN + 1 (early)                   marked as a read error, the rest of the burst is filled with error beats while RREADY is low, resync starts
+R without RLAST on beat ARLEN + 1 of the burst                         marked as a read error, the burst ends, resync starts
+R that the slave sends past beat ARLEN + 1 of a burst                  taken as the next burst's beat if one is outstanding, else dropped
+R taken during a resync                                                marked as a read error
+=====================================================================  ======================================================================
 
-A read burst is outstanding from the cycle after its AR handshake, and a write burst waits for its response from the cycle after its WLAST beat is accepted, so an R or B beat in the cycle of that handshake is dropped. A read burst always ends after ARLEN + 1 beats taken or filled, whatever RLAST says, so every encode job receives exactly the beats it asked for. A read beat marked as an error ends the encode job like an RRESP of SLVERR, with a full frame marked bad and DMA_ERROR. Beats that arrive while a burst is outstanding cannot be told from its data, so a stray R beat then becomes part of the encode job and a stray B beat with BID 1 is taken as the response it stands in for.
+A read burst is outstanding from the cycle after its AR handshake, and a write burst waits for its response from the cycle after its WLAST beat is accepted, so an R or B beat in the cycle of that handshake is dropped. Fill beats count towards the burst, so every encode job receives exactly the beats it asked for. A read beat marked as an error ends the encode job like an RRESP of SLVERR, with a full frame marked bad and DMA_ERROR. Beats that arrive while a burst is outstanding cannot be told from its data, so a stray R beat then becomes part of the encode job and a stray B beat with BID 1 is taken as the response it stands in for.
 
-A dropped beat is not reported. The registers have no status, interrupt or counter for bus protocol errors, and a compliant slave never sends such a beat, so we drop it silently instead of adding a register for a case that only a faulty interconnect produces. An RLAST out of place does reach software, as the DMA_ERROR of the encode job that owns the burst.
+An RLAST out of place shows that the slave's beats no longer line up with the bursts, so the read engine resynchronizes. From the cycle after the misplaced beat until the first cycle in which no read burst is outstanding and RVALID is low, every R beat taken is marked as a read error, and the outstanding bursts still end on their count. No new read address is loaded during the resync. An address loaded in the cycle of the misplaced beat is presented in its first cycle, and that address or one already waiting for ARREADY completes its handshake as AXI4 requires, so its burst is read in the resync. Every encode job with a read burst outstanding at the misplaced beat, or with an AR handshake in the resync, therefore completes DMA_ERROR, and beats that the slave sends while the resync waits with no burst outstanding are dropped.
+
+A dropped beat is not reported. The registers have no status, interrupt or counter for bus protocol errors, and a compliant slave never sends such a beat, so we drop it silently instead of adding a register for a case that only a faulty interconnect produces. An RLAST out of place does reach software, as the DMA_ERROR of the encode jobs whose bursts it reaches.
 
 Encoder stream
 --------------
