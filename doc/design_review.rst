@@ -103,3 +103,28 @@ Second review
      - medium
      - Every Z from 32 to 192 is legal. The fast path, the command unit and the output path handle any Z. The soft engine masks the unused lanes of the last group, keeps row 0 of every posterior bank apart so that a wrapping window is read and written in one slot, takes two slot writes for such a window in the soft slots, and tracks three source groups in its scoreboard.
      - Top-level directed test odd_z (make test-top), and soft decodes on Z = 100 and Z = 37 with 4 to 36 columns in soft_odd_codes (make test-top-soft).
+
+Read engine review
+------------------
+
+A later review of the read engine of bgn_dma under a faulty AXI4 slave found two more faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16
+     - One 6-beat burst per job, bursts A and B outstanding. The slave sends A as 7 beats with RLAST on the seventh only. The sixth beat ends A in error, the seventh starts B early and B is filled with error beats. B's own beats then arrive after C's AR handshake and are taken as C's data, with RLAST on C's counted last beat, so C's job completes OK_ENCODE with the sector of B's job.
+     - high
+     - An RLAST out of place (early, or missing on beat ARLEN + 1) starts a resync. Every beat taken in it is an error, no new read address is loaded, and the outstanding bursts end on their count. It ends in a cycle with no burst outstanding and RVALID low, so the rest of the long burst is dropped. A slave that pauses before B's data still ends the resync too early, and C then reads B's data (see Known issues in the README).
+     - Rule in the interface specification (AXI4 responses). Bound checker bgn_dma_rd_chk (a_misplaced_error, a_resync_error, a_beat_clean, a_resync_no_ar) in make test-enc and every top-level test. A top-level test with a slave that sends bursts too long or too short is not built yet.
+   * - 17
+     - A stray R beat arrives while no read burst is outstanding and the read data buffer is full behind a stalled encoder. RREADY stays low until the next AR handshake, and the beat is then taken as that burst's first beat.
+     - medium
+     - RREADY is high whenever no read burst is outstanding, whatever the buffer holds, and such a beat is never written into it.
+     - Rule in the interface specification (AXI4 responses). Bound checker bgn_dma_rd_chk (a_stray_taken, a_r_taken). A top-level test with a stray R beat behind a full read data buffer is not built yet.

@@ -40,7 +40,7 @@ Bongor-NBLDPC is a non-binary LDPC codec instance for an enterprise SSD controll
 - Soft path: layered EMS with 16 message entries, 16 check-node lanes fed one edge a cycle, scoreboard per (column, group) that hides the layer turnaround, first-touch demapping from the read pages, c2v storage compressed to 4-bit cost increments, syndrome tracking with a stop test at every layer boundary.
 - Fallback: a hard job that fails on the fast path (no convergence, or a CRC mismatch) is decoded again by hard-input EMS; a soft job decodes from its three read planes.
 - Stream syndrome and erased-page detection while the page loads, CRC-32C check before any data reaches DRAM.
-- AXI4 256-bit master with 16 write bursts outstanding, 512-byte boundary rule, error responses reported per job, responses that no burst waits for dropped, read bursts ended on their beat count.
+- AXI4 256-bit master with 16 write bursts outstanding, 512-byte boundary rule, error responses reported per job, responses that no burst waits for dropped, read bursts ended on their beat count, resynchronization of the read channel after an RLAST out of place.
 - Completions with tag, status, path, iteration count and 0-to-1 / 1-to-0 flip counts, level interrupt, statistics.
 - Q-channel quiescence, per-engine clock enables and a four-phase soft-decode token per codeword.
 
@@ -156,7 +156,8 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped halfway through its first pass (1,649 violations at that point, 9.0 GB) when the session's layout time ran out, so it has no routed figures. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because layouts run one at a time and the two small units held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch passed once its Icarus build was given time (27 minutes, 4.2 GB), but no soft job started in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle. bgn_cmd passes only with a model of the responses it takes from other units, and bgn_dma has not run since it learned to drop stray AXI responses (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
-- bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. An RLAST out of place was driven only in benches outside the repository, so the branches that end or fill a short read burst have no test, and make coverage has not run since this change.
+- bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and loads no read address until its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). No test in the repository drives an RLAST out of place yet, so the branches that fill a short read burst and resynchronize have no test, and make coverage has not run since this change.
+- The resync of the read engine does not cover a slave that pauses after a burst that is too long. The extra beat of burst A carries RLAST, so it fills burst B early, and the resync then ends in the first cycle with no burst outstanding and RVALID low, before the slave has sent B's data. That data is taken for the next burst C with RLAST in place, so C's encode job completes OK_ENCODE with B's sector, and each later burst of the same length is read one burst late until the read channel goes idle. This was shown for a pause of a few cycles after A's extra beat on a bench outside the repository. Ending the resync only once the slave has sent one RLAST for every accepted burst would close this case.
 - make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three branch points had no test in that run. Two are reached since by directed tests (drain_wait in make test-sch, write_queue_full in make test-top-soft), and the third, in the tag tracker, went away with its backlog of ignored aborts; make coverage has not run again since (see the test plan, Code coverage).
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
