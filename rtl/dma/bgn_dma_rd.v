@@ -195,9 +195,10 @@ module bgn_dma_rd (
 
   // RESYNC
   // After a burst of the wrong length the slave's beats no longer line up with the bursts, so
-  // every beat taken is an error and no AR is raised until nothing is outstanding and no beat
-  // is offered. The rest of the faulty burst then arrives with nothing owed and is dropped
-  // instead of being taken as the data of a new burst.
+  // every beat taken is an error and no new address is loaded until nothing is outstanding and
+  // no beat is offered. The rest of the faulty burst then arrives with nothing owed and is
+  // dropped. A slave that pauses before that rest ends the resync early, and a new burst can
+  // still take it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_resync_q <= 1'b0;
