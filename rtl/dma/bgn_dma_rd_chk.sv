@@ -9,6 +9,7 @@ module bgn_dma_rd_chk (
     input logic        rd_data_valid,
     input logic        rd_data_ready,
     input logic        rd_data_last,
+    input logic        rd_idle,
     input logic [ 3:0] m_axi_arid,
     input logic [39:0] m_axi_araddr,
     input logic [ 7:0] m_axi_arlen,
@@ -24,7 +25,10 @@ module bgn_dma_rd_chk (
     input logic        data_push,
     input logic        data_err,
     input logic        trk_pop,
-    input logic        trk_valid
+    input logic        trk_valid,
+    input logic        trk_skip,
+    input logic [ 4:0] trk_beats,
+    input logic [ 4:0] rlast_owed
 );
 
   localparam int OUTSTANDING = 16;
@@ -56,13 +60,17 @@ module bgn_dma_rd_chk (
   // BURSTS IN FLIGHT
   // Lengths of accepted bursts in order. Any R beat may come, but a burst hands on exactly its
   // length in beats, whatever RLAST says, and a beat with nothing due is dropped, even while the
-  // data buffer is full.
+  // data buffer is full. Bursts skipped in a resync are never on AR and are left out here.
   logic [3:0] len_q[OUTSTANDING];
   logic [3:0] wr_q;
   logic [3:0] rd_q;
   logic [4:0] open_q;
   logic [3:0] beat_q;
   logic [8:0] due_q;  // beats accepted on AR and not yet handed on
+
+  wire skip_oldest = trk_valid && trk_skip;
+  wire read_push = data_push && !skip_oldest;
+  wire read_pop = trk_pop && !skip_oldest;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,10 +81,10 @@ module bgn_dma_rd_chk (
       due_q  <= '0;
     end else begin
       if (ar_fire) wr_q <= wr_q + 4'd1;
-      if (trk_pop) rd_q <= rd_q + 4'd1;
-      open_q <= open_q + 5'(ar_fire) - 5'(trk_pop);
+      if (read_pop) rd_q <= rd_q + 4'd1;
+      open_q <= open_q + 5'(ar_fire) - 5'(read_pop);
       if (data_push) beat_q <= trk_pop ? 4'd0 : beat_q + 4'd1;
-      due_q <= due_q + (ar_fire ? 9'(m_axi_arlen[3:0]) + 9'd1 : 9'd0) - 9'(data_push);
+      due_q <= due_q + (ar_fire ? 9'(m_axi_arlen[3:0]) + 9'd1 : 9'd0) - 9'(read_push);
     end
   end
 
@@ -92,32 +100,59 @@ module bgn_dma_rd_chk (
 
   a_burst_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_pop |-> data_push && open_q != 0 && beat_q == len_q[rd_q]);
+      read_pop |-> data_push && open_q != 0 && beat_q == len_q[rd_q]);
 
   a_beat_due :
-  assert property (@(posedge clk) disable iff (!rst_n) data_push |-> due_q != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) read_push |-> due_q != 0);
 
   a_r_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_fire |-> data_push == (m_axi_rid == 4'd0 && due_q != 0));
+      r_fire |-> read_push == (m_axi_rid == 4'd0 && due_q != 0));
 
   a_rlast_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_fire && data_push && m_axi_rlast && beat_q == len_q[rd_q] |-> trk_pop);
+      r_fire && read_push && m_axi_rlast && beat_q == len_q[rd_q] |-> trk_pop);
 
   a_stray_taken :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid && due_q == 0 |-> m_axi_rready);
 
+  // OWED RLAST
+  // Bursts accepted on AR against RLAST beats of the read ID, both counted modulo 256. An RLAST
+  // counts only while one is owed, so a stray one changes nothing.
+  logic [7:0] ar_count_q;
+  logic [7:0] rlast_count_q;
+  wire  [7:0] owed = ar_count_q - rlast_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_count_q    <= '0;
+      rlast_count_q <= '0;
+    end else begin
+      ar_count_q <= ar_count_q + 8'(ar_fire);
+      if (r_fire && m_axi_rid == 4'd0 && m_axi_rlast && ar_count_q != rlast_count_q)
+        rlast_count_q <= rlast_count_q + 8'd1;
+    end
+  end
+
+  a_owed_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 8'(rlast_owed) == owed);
+
+  // No more than 16 bursts wait for RLAST, as the slave counts them
+  a_owed_max :
+  assert property (@(posedge clk) disable iff (!rst_n) owed <= 8'(OUTSTANDING));
+
   // RLAST OUT OF PLACE
   // A burst whose RLAST comes early is filled up with error beats. After any RLAST out of place
-  // every beat taken is an error and no AR is loaded, until no burst is open and no beat is
-  // offered. An address already on AR, or loaded with the misplaced beat, still completes its
-  // handshake.
-  wire  r_take = r_fire && m_axi_rid == 4'd0 && due_q != 0;
-  wire  count_last = beat_q == len_q[rd_q];
-  wire  misplaced = r_take && (m_axi_rlast != count_last);
+  // every beat taken is an error and no request is taken, until no burst is open or on AR, no
+  // beat of a request is left to address or skip, no RLAST is owed and no beat is offered. An
+  // address already on AR, or loaded with the misplaced beat, still completes its handshake.
+  wire r_take = r_fire && m_axi_rid == 4'd0 && due_q != 0;
+  wire count_last = beat_q == len_q[rd_q];
+  wire misplaced = r_take && (m_axi_rlast != count_last);
   logic fill_q;
   logic resync_q;
+  logic [9:0] asked_q;  // beats taken in requests, neither put on AR nor skipped
+  wire settled = open_q == 0 && !m_axi_arvalid && asked_q == 0 && owed == 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +162,7 @@ module bgn_dma_rd_chk (
       if (trk_pop) fill_q <= 1'b0;
       else if (misplaced && m_axi_rlast) fill_q <= 1'b1;
       if (misplaced) resync_q <= 1'b1;
-      else if (open_q == 0 && !m_axi_rvalid) resync_q <= 1'b0;
+      else if (settled && !m_axi_rvalid) resync_q <= 1'b0;
     end
   end
 
@@ -146,6 +181,20 @@ module bgn_dma_rd_chk (
   a_beat_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_take && !resync_q && !misplaced && m_axi_rresp < 2'd2 |-> !data_err);
+
+  // Outside a resync every accepted burst that has not ended still owes its RLAST, and no other
+  a_owed_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !resync_q |-> owed == 8'(open_q));
+
+  // The rest of a request in progress at a resync is skipped, behind every burst read
+  a_skip_resync :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_oldest |-> resync_q && open_q == 0);
+
+  a_skip_error :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_oldest && data_push |-> data_err);
+
+  a_idle_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_idle |-> settled && !resync_q);
 
   // ENGINE SIDE
   // The encoder withdraws the request of a job killed before it is taken, so only a request
@@ -183,10 +232,9 @@ module bgn_dma_rd_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid && rd_req_ready |=> m_axi_arvalid && m_axi_araddr == {req_addr_q, 5'd0});
 
-  // Beats taken in requests and not yet put on AR. No burst reaches beyond them.
-  logic [9:0] asked_q;
-  logic       ar_wait_q;
-  wire        ar_new = m_axi_arvalid && !ar_wait_q;
+  // Beats taken in requests and not yet put on AR or skipped. No burst reaches beyond them.
+  logic ar_wait_q;
+  wire  ar_new = m_axi_arvalid && !ar_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,16 +243,20 @@ module bgn_dma_rd_chk (
     end else begin
       ar_wait_q <= m_axi_arvalid && !m_axi_arready;
       asked_q <= asked_q + ((rd_req_valid && rd_req_ready) ? 10'(rd_req_beats) : 10'd0) -
-          (ar_new ? 10'(m_axi_arlen) + 10'd1 : 10'd0);
+          (ar_new ? 10'(m_axi_arlen) + 10'd1 : 10'd0) -
+          ((trk_pop && trk_skip) ? 10'(trk_beats) : 10'd0);
     end
   end
 
   a_ar_requested :
   assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> 10'(m_axi_arlen) + 10'd1 <= asked_q);
 
-  // A new AR is loaded only in a cycle outside a resync
+  // A new AR is loaded and a request taken only in a cycle outside a resync
   a_resync_no_ar :
   assert property (@(posedge clk) disable iff (!rst_n) ar_new |-> !$past(resync_q));
+
+  a_resync_no_req :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && rd_req_ready |-> !resync_q);
 
   a_req_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> rd_req_beats != 8'd0);
@@ -221,6 +273,7 @@ bind bgn_dma_rd bgn_dma_rd_chk u_bgn_dma_rd_chk (
     .rd_data_valid(rd_data_valid),
     .rd_data_ready(rd_data_ready),
     .rd_data_last (rd_data_last),
+    .rd_idle      (rd_idle),
     .m_axi_arid   (m_axi_arid),
     .m_axi_araddr (m_axi_araddr),
     .m_axi_arlen  (m_axi_arlen),
@@ -236,5 +289,8 @@ bind bgn_dma_rd bgn_dma_rd_chk u_bgn_dma_rd_chk (
     .data_push    (r_push),
     .data_err     (r_bad),
     .trk_pop      (r_burst_done),
-    .trk_valid    (trk_out_valid)
+    .trk_valid    (trk_out_valid),
+    .trk_skip     (trk_out_skip),
+    .trk_beats    (trk_out_beats),
+    .rlast_owed   (r_rlast_owed_q)
 );
