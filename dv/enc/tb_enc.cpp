@@ -34,6 +34,9 @@ constexpr int kStOk = kStOkEncode;
 constexpr uint64_t kKindEncode = 3;
 constexpr int kRespOkay = 0, kRespSlvErr = 2, kRespDecErr = 3;
 
+// Bursts that a faulty slave sends with RLAST out of place
+enum Fault { kFaultNone, kFaultLong, kFaultShort, kFaultNoLast, kFaultKinds };
+
 int failures = 0;
 long checks = 0;
 long cycle = 0;
@@ -76,6 +79,8 @@ struct EncJob {
   int code = 0;
   uint64_t addr = 0;              // in 32-byte units
   bool read_error = false;        // some beat of the buffer answers with an error
+  bool must_fail = false;         // owns a burst sent with RLAST out of place
+  bool may_fail = false;          // had a burst accepted while the slave was out of line
   bool kill_queued = false;       // kill the tag while the job waits in the queue
   long kill_after = -1;           // kill this many cycles after dequeue
   bool kill_timeout = false;
@@ -101,6 +106,8 @@ struct Burst {
   int beats;
   long ready_cycle;
   int sent = 0;
+  int send = 0;  // beats the slave sends, ARLEN + 1 unless faulty
+  int fault = kFaultNone;
 };
 
 struct Knobs {
@@ -111,7 +118,11 @@ struct Knobs {
   int cpl_ready_prob = 60;
   int lat_min = 20;
   int lat_max = 200;
-  bool aligned = false;  // buffers start on 512-byte boundaries
+  bool aligned = false;       // buffers start on 512-byte boundaries
+  int fault_prob = 0;         // percent of bursts sent faulty while the slave is in line
+  unsigned fault_kinds = 0;   // bit per Fault
+  int fault_limit = 0;        // faults in the phase, 0 for any number
+  bool kill_timeout = false;  // every kill is a time-out
 };
 
 class Env {
@@ -156,6 +167,10 @@ class Env {
     frame_order_.clear();
     read_order_.clear();
     read_left_ = 0;
+    read_job_ = -1;
+    out_of_line_ = false;
+    pause_until_ = 0;
+    misplaced_cycle_ = -2;
     ar_waiting_ = false;
     queue_.clear();
     specs_.clear();
@@ -181,7 +196,7 @@ class Env {
     const Code& code = codes[job.code];
     job.tag = take_tag();
     job.addr = next_addr_;
-    job.kill_timeout = (rng_() % 2) != 0;
+    job.kill_timeout = (rng_() % 2) != 0 || knobs.kill_timeout;
     const int d = code.data_bytes();
     const int read_beats = (d - 4 + kBeatBytes - 1) / kBeatBytes;
     // A random start inside a 512-byte block exercises the boundary split
@@ -240,13 +255,21 @@ class Env {
   }
 
   long words_written() const { return words_written_; }
+  bool rd_idle() const { return top_->rd_idle; }
   long dropped_count = 0;     // jobs killed before their first read address
   long late_kill_count = 0;   // jobs killed after it
+  long fault_count[kFaultKinds] = {};
+  long overrun_into_burst = 0;   // long bursts whose extra beat came with another burst accepted
+  long load_with_misplaced = 0;  // addresses loaded in the cycle of a misplaced RLAST
+  long skipped_requests = 0;     // requests whose rest was never addressed
 
   void forget_jobs() {
     jobs.clear();
     frame_starts.clear();
     error_beats_.clear();
+    for (auto& count : fault_count) count = 0;
+    overrun_into_burst = load_with_misplaced = skipped_requests = 0;
+    faults_in_phase_ = 0;
   }
 
  private:
@@ -262,6 +285,11 @@ class Env {
   std::deque<int> read_order_;   // dequeued, first read address not yet seen
   int read_left_ = 0;            // beats of the job being read not yet addressed
   uint64_t read_next_ = 0;
+  int read_job_ = -1;            // job being read
+  bool out_of_line_ = false;     // a faulty burst was accepted and the slave has not settled
+  int faults_in_phase_ = 0;
+  long pause_until_ = 0;         // no beat before this cycle
+  long misplaced_cycle_ = -2;    // handshake of the beat with RLAST out of place
   bool ar_waiting_ = false;      // an address was offered and not taken
   std::deque<Burst> bursts_;
   int outstanding_ = 0;
@@ -389,7 +417,8 @@ class Env {
     top_->cmd_enc_cpl_ready = chance(knobs.cpl_ready_prob);
 
     // read data, held until taken
-    if (!r_presented_ && !bursts_.empty() && bursts_.front().ready_cycle <= cycle && chance(knobs.r_prob)) {
+    if (!r_presented_ && !bursts_.empty() && bursts_.front().ready_cycle <= cycle && cycle >= pause_until_ &&
+        chance(knobs.r_prob)) {
       const Burst& burst = bursts_.front();
       const uint64_t beat_addr = burst.addr + burst.sent;
       auto found = mem_.find(beat_addr);
@@ -402,7 +431,7 @@ class Env {
       }
       auto error = error_beats_.find(beat_addr);
       top_->m_axi_rresp = (error != error_beats_.end()) ? error->second : kRespOkay;
-      top_->m_axi_rlast = (burst.sent + 1 == burst.beats);
+      top_->m_axi_rlast = (burst.sent + 1 == burst.send) && burst.fault != kFaultNoLast;
       top_->m_axi_rid = 0;
       top_->m_axi_rvalid = 1;
       r_presented_ = true;
@@ -433,6 +462,9 @@ class Env {
       ++progress_;
     }
 
+    // The slave is back in line once it has sent every beat and nothing is offered on AR or R
+    if (out_of_line_ && bursts_.empty() && !top_->m_axi_arvalid && !top_->m_axi_rvalid) out_of_line_ = false;
+
     // read address, first offered and then taken
     if (top_->m_axi_arvalid && !ar_waiting_) on_read_address();
     ar_waiting_ = top_->m_axi_arvalid && !top_->m_axi_arready;
@@ -449,14 +481,25 @@ class Env {
       ++outstanding_;
       EXPECT(outstanding_ <= kOutstandingMax, "%d bursts outstanding", outstanding_);
       const long latency = knobs.lat_min + static_cast<long>(rng_() % (knobs.lat_max - knobs.lat_min + 1));
-      bursts_.push_back(Burst{addr / 32, beats, cycle + latency});
+      Burst burst{addr / 32, beats, cycle + latency};
+      burst.send = beats;
+      if (knobs.fault_prob > 0) choose_fault(burst);
+      if (out_of_line_ && read_job_ >= 0) jobs[read_job_].may_fail = true;
+      bursts_.push_back(burst);
       ++progress_;
     }
 
     // read data
     if (top_->m_axi_rvalid && top_->m_axi_rready) {
       Burst& burst = bursts_.front();
-      if (++burst.sent == burst.beats) {
+      ++burst.sent;
+      if (burst.fault != kFaultNone && burst.sent == std::min(burst.beats, burst.send)) misplaced_cycle_ = cycle;
+      if (burst.sent == burst.send) {
+        // After the extra beat of a long burst the slave idles before the next burst's beats
+        if (burst.fault == kFaultLong) {
+          pause_until_ = cycle + 20 + static_cast<long>(rng_() % 181);
+          if (bursts_.size() > 1) ++overrun_into_burst;
+        }
         bursts_.pop_front();
         --outstanding_;
       }
@@ -490,10 +533,32 @@ class Env {
         }
   }
 
+  // One faulty burst at a time, so that each fault meets a slave that is in line
+  void choose_fault(Burst& burst) {
+    if (out_of_line_ || (knobs.fault_limit > 0 && faults_in_phase_ >= knobs.fault_limit) || read_job_ < 0) return;
+    if (!chance(knobs.fault_prob)) return;
+    int kinds[kFaultKinds], count = 0;
+    for (int kind = kFaultLong; kind < kFaultKinds; ++kind)
+      if (((knobs.fault_kinds >> kind) & 1) && (kind != kFaultShort || burst.beats > 1)) kinds[count++] = kind;
+    if (count == 0) return;
+    burst.fault = kinds[rng_() % count];
+    burst.send = burst.beats + (burst.fault == kFaultLong) - (burst.fault == kFaultShort);
+    jobs[read_job_].must_fail = true;
+    out_of_line_ = true;
+    ++faults_in_phase_;
+    ++fault_count[burst.fault];
+  }
+
   // Reads follow job order. A job's first burst starts at its buffer address and the rest follow on.
+  // A resync may leave the rest of a job's request unaddressed, and the next job's reads follow.
   void on_read_address() {
     const uint64_t addr = top_->m_axi_araddr / kBeatBytes;
     const int beats = top_->m_axi_arlen + 1;
+    if (cycle == misplaced_cycle_ + 1) ++load_with_misplaced;
+    if (read_left_ > 0 && addr != read_next_ && read_job_ >= 0 && jobs[read_job_].may_fail) {
+      read_left_ = 0;
+      ++skipped_requests;
+    }
     if (read_left_ == 0) {
       while (!read_order_.empty() && drop_due(jobs[read_order_.front()])) mark_dropped(read_order_.front());
       if (read_order_.empty()) {
@@ -501,6 +566,7 @@ class Env {
         return;
       }
       EncJob& job = jobs[read_order_.front()];
+      read_job_ = read_order_.front();
       read_order_.pop_front();
       job.first_read_cycle = cycle;
       read_left_ = job.read_beats;
@@ -540,10 +606,10 @@ class Env {
     job.frame_done = true;
     job.frame_bad = bad;
     job.last_beat_cycle = cycle;
-    if (job.read_error) EXPECT(bad, "tag %d read error not marked bad", tag);
+    if (job.read_error || job.must_fail) EXPECT(bad, "tag %d read error not marked bad", tag);
     if (job.kill_set && job.kill_cycle < job.first_beat_cycle) EXPECT(bad, "tag %d killed but not marked bad", tag);
     if (!bad) {
-      EXPECT(!job.read_error, "tag %d good frame after a read error", tag);
+      EXPECT(!job.read_error && !job.must_fail, "tag %d good frame after a read error", tag);
       int wrong = 0, first_wrong = -1;
       for (size_t k = 0; k < frame_.size(); ++k) {
         const uint8_t want = (k < job.expect.size()) ? job.expect[k] : 0;
@@ -624,7 +690,7 @@ class Env {
       bool ok;
       if (!job.frame_bad)
         ok = status == kStOk && !must_kill;
-      else if (must_kill || !job.read_error)
+      else if (must_kill || !(job.read_error || job.may_fail))
         ok = status == killed_status && may_kill;
       else if (!may_kill)
         ok = status == kStDmaError;
@@ -730,6 +796,58 @@ void phase_held_reads(Env& env, std::mt19937_64& rng, int count) {
   report("kills with reads held off", before);
 }
 
+// The slave sends single bursts one beat long, pausing after the extra beat, or one beat short.
+// No good frame may carry another job's data, and a job outside the faults must complete OK.
+void phase_rlast_faults(Env& env, std::mt19937_64& rng, int count) {
+  const int before = failures;
+  env.forget_jobs();
+  env.knobs = Knobs{};
+  env.knobs.fault_prob = 25;
+  env.knobs.fault_kinds = (1u << kFaultLong) | (1u << kFaultShort);
+  for (int k = 0; k < count; ++k) env.add_job(static_cast<int>(rng() % kCodes), false, false, -1);
+  env.run();
+  int failed = 0;
+  for (const auto& job : env.jobs) failed += job.frame_bad;
+  std::printf("RLAST faults: %ld long bursts and a pause (%ld with a burst behind), %ld short bursts, "
+              "%ld addresses loaded with the misplaced beat, %ld requests cut short, %d of %zu jobs failed\n",
+              env.fault_count[kFaultLong], env.overrun_into_burst, env.fault_count[kFaultShort],
+              env.load_with_misplaced, env.skipped_requests, failed, env.jobs.size());
+  EXPECT(env.overrun_into_burst > 0 && env.fault_count[kFaultShort] > 0 && env.load_with_misplaced > 0 &&
+             env.skipped_requests > 0,
+         "RLAST faults did not reach every case");
+  report("RLAST out of place, slave pauses", before);
+}
+
+// A burst without RLAST holds reads off until reset, and the jobs behind it end by time-out
+void phase_rlast_missing(Env& env, int count) {
+  int before = failures;
+  const long dropped_before = env.dropped_count;
+  env.forget_jobs();
+  env.knobs = Knobs{};
+  env.knobs.fault_prob = 20;
+  env.knobs.fault_kinds = 1u << kFaultNoLast;
+  env.knobs.fault_limit = 1;
+  env.knobs.kill_timeout = true;
+  for (int k = 0; k < count; ++k) env.add_job(0, false, false, 4000);
+  env.run();
+  const long dropped = env.dropped_count;
+  env.run_for(20);
+  std::printf("RLAST missing: %ld jobs timed out before their first read address\n", dropped - dropped_before);
+  EXPECT(env.fault_count[kFaultNoLast] == 1, "no burst sent without RLAST");
+  EXPECT(dropped > dropped_before, "no job waited for the reads held off");
+  EXPECT(!env.rd_idle(), "read engine idle with an RLAST owed");
+  report("RLAST missing, jobs time out", before);
+
+  before = failures;
+  env.reset(3);
+  env.forget_jobs();
+  env.knobs = Knobs{};
+  for (int k = 0; k < count; ++k) env.add_job(0, false, false, -1);
+  env.run();
+  EXPECT(env.dropped_count == dropped, "job dropped after reset");
+  report("reads after a reset with RLAST owed", before);
+}
+
 void phase_reset(Env& env, int count) {
   const int before = failures;
   env.forget_jobs();
@@ -782,6 +900,8 @@ int main(int argc, char** argv) {
   phase_random_codes(env, rng, 6);
   phase_errors(env, rng, 60);
   phase_held_reads(env, rng, 30);
+  phase_rlast_faults(env, rng, 80);
+  phase_rlast_missing(env, 8);
   phase_reset(env, 8);
   phase_idle(env);
 
