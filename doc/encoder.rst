@@ -25,7 +25,9 @@ We keep the read engine outside the encoder so that bgn_dma owns every AXI port.
 
 The read engine counts beats rather than trusting RLAST. Its burst tracker holds the length of every burst in flight, and a burst ends when that many beats have entered the data FIFO. An R beat is taken only with RID 0 while a burst is outstanding, and any other beat is accepted and dropped before the FIFO. RREADY therefore stays high while no burst is outstanding, even with the FIFO full, because a stray beat held there would be taken as the first beat of the next burst. A beat whose RLAST disagrees with the count is passed on with its error flag set. After an early RLAST the engine lowers RREADY and fills the rest of the burst with zero beats flagged as errors, so the encoder always receives the beats it asked for and ends the job with DMA_ERROR instead of waiting.
 
-Either kind of misplaced RLAST also sets the resync flag (``r_resync_q``). A slave that sent a burst too long or too short has shifted every beat after it, so while the flag is set each beat taken is flagged as an error and no new burst is loaded into the AR register. The flag clears in a cycle with no burst outstanding and RVALID low, which lets the rest of a long burst arrive with nothing owed and be dropped. Both the request port and the burst splitter wait on the registered flag, so ARVALID and RREADY stay outputs of registers (see the interface specification, section AXI4 responses).
+Either kind of misplaced RLAST also sets the resync flag (``r_resync_q``). A slave that sent a burst too long or too short has shifted every beat after it, so while the flag is set each beat taken is flagged as an error, no request is taken and no new burst is loaded into the AR register. The rest of a request in progress still goes through the splitter, but its bursts enter the tracker marked as skipped and never reach AR. A skipped burst is filled whole with error beats once it is the oldest, and it does not count as outstanding, so RREADY stays high for any beat that arrives meanwhile. The job therefore gets all its beats without waiting for the slave.
+
+The flag clears only when the slave has sent every RLAST it owes. ``r_rlast_owed_q`` counts AR handshakes up and R handshakes with RID 0 and RLAST down, never below zero, and the flag clears in a cycle in which that count is zero, the tracker is empty, no request is in progress and RVALID is low. The rest of a long burst then arrives with nothing outstanding and is dropped, however long the slave pauses before sending it. A slave that withholds an owed RLAST keeps the flag set until reset, which is why the request in progress is filled rather than read: a job whose bursts could not be issued would never complete, not even by its cycle limit. Outside a resync the count equals ``outstanding_q``, and in a resync only the address already in the AR register can still be accepted, so the count never passes 16. The request port and the splitter wait on registered state only, so ARVALID and RREADY stay outputs of registers (see the interface specification, section AXI4 responses).
 
 Front end
 ---------
@@ -130,7 +132,9 @@ At 150 to 250 cycles the 16 bursts in flight only just cover the slowest bursts,
 Verification
 ------------
 
-The unit testbench (dv/enc) runs bgn_enc with bgn_dma_rd against an AXI4 read slave model with random latency, backpressure and injected SLVERR and DECERR responses. Every good frame is compared byte for byte with the reference model's encoder, on the default code and on random legal codes of both parity forms with Z off multiples of 16, including Z below 43. Read errors, kills in the queue and after dispatch, and a reset with bursts in flight are checked for frame length, the bad flag, the completion status and order. The testbench names a job's first read by its address, and a job whose kill mark is set two or more cycles before that read is offered must read nothing and send no frame. The error phase prints how many kills fell on each side. The bound checkers (bgn_enc_chk, bgn_dma_rd_chk) assert the stream and AXI4 read rules, that a killed job never offers its read request and withdraws one only for a kill (a_rd_req_live, a_rd_req_hold), that an accepted request has its first burst on AR in the next cycle (a_req_first_burst) and that no burst reaches beyond the beats of the requests taken (a_ar_requested). On the R side bgn_dma_rd_chk makes no assumption about the slave. It asserts that a beat is taken exactly when it carries RID 0 and beats are owed (a_r_taken, a_beat_due), that a beat with nothing owed is accepted (a_stray_taken), that each burst hands on exactly ARLEN + 1 beats (a_burst_length), and that the burst tracker is never popped while empty (a_trk_pop_filled). It keeps its own fill and resync state from the beat count and asserts that a beat with RLAST out of place, a fill beat and a beat taken in a resync are flagged as errors (a_misplaced_error, a_fill_error, a_resync_error), that any other beat with an OKAY response is not (a_beat_clean), that RREADY is low during a fill (a_fill_no_rready) and that no new address is loaded for AR in a resync (a_resync_no_ar). The checker is bound wherever bgn_dma_rd is built, in the encoder testbench and in bgn_dma. The slave model of the testbench is compliant, so these cases are not driven there.
+The unit testbench (dv/enc) runs bgn_enc with bgn_dma_rd against an AXI4 read slave model with random latency, backpressure and injected SLVERR and DECERR responses. Every good frame is compared byte for byte with the reference model's encoder, on the default code and on random legal codes of both parity forms with Z off multiples of 16, including Z below 43. Read errors, kills in the queue and after dispatch, and a reset with bursts in flight are checked for frame length, the bad flag, the completion status and order. The testbench names a job's first read by its address, and a job whose kill mark is set two or more cycles before that read is offered must read nothing and send no frame. The error phase prints how many kills fell on each side. The bound checkers (bgn_enc_chk, bgn_dma_rd_chk) assert the stream and AXI4 read rules, that a killed job never offers its read request and withdraws one only for a kill (a_rd_req_live, a_rd_req_hold), that an accepted request has its first burst on AR in the next cycle (a_req_first_burst) and that no burst reaches beyond the beats of the requests taken (a_ar_requested). On the R side bgn_dma_rd_chk makes no assumption about the slave. It asserts that a beat is taken exactly when it carries RID 0 and beats are owed (a_r_taken, a_beat_due), that a beat with nothing owed is accepted (a_stray_taken), that each burst hands on exactly ARLEN + 1 beats (a_burst_length), and that the burst tracker is never popped while empty (a_trk_pop_filled). It keeps its own fill and resync state from the beat count and asserts that a beat with RLAST out of place, a fill beat and a beat taken in a resync are flagged as errors (a_misplaced_error, a_fill_error, a_resync_error), that any other beat with an OKAY response is not (a_beat_clean), that RREADY is low during a fill (a_fill_no_rready), and that no new address is loaded for AR and no request is taken in a resync (a_resync_no_ar, a_resync_no_req). Its resync ends on its own count of owed RLASTs, kept as AR handshakes against RLAST beats of RID 0 in two counters. The checker asserts that the engine's count equals it (a_owed_count), that at most 16 RLASTs are owed (a_owed_max), that outside a resync the count equals the bursts outstanding (a_owed_open), that skipped bursts come only in a resync with nothing outstanding and carry error beats (a_skip_resync, a_skip_error), and that the engine reports idle only with nothing owed, asked or outstanding and no resync (a_idle_settled). The checker is bound wherever bgn_dma_rd is built, in the encoder testbench and in bgn_dma.
+
+Two phases of the testbench drive a faulty slave, one fault at a time. In the first, 80 jobs run while a quarter of the bursts sent with the slave in line are sent one beat long, with RLAST only on the extra beat and a pause of 20 to 200 cycles after it, or one beat short with RLAST on the last beat sent. The job whose burst is faulty must complete DMA_ERROR, and a job may complete DMA_ERROR only if one of its bursts was accepted between the faulty burst's AR handshake and the first cycle in which the slave has sent every beat and nothing is offered on AR or R. Every other job must complete OK, and every good frame must match the model, so a job that completes with another job's data fails. The phase fails unless a long burst met another burst outstanding, a short burst was sent, an address was loaded in the cycle of a misplaced beat and a request was cut short. In the second phase one burst is sent without RLAST. The jobs behind it must be killed by a time-out before their first read address and complete TIMEOUT without a frame, the read engine must stay busy, and after a reset the next jobs must complete OK. On the RTL before the owed RLAST count, the first phase failed with a good frame of wrong bytes and with more than 16 bursts outstanding at the slave.
 
 Synthesis
 ---------

@@ -175,7 +175,13 @@ R taken during a resync                                                marked as
 
 A read burst is outstanding from the cycle after its AR handshake, and a write burst waits for its response from the cycle after its WLAST beat is accepted, so an R or B beat in the cycle of that handshake is dropped. Fill beats count towards the burst, so every encode job receives exactly the beats it asked for. A read beat marked as an error ends the encode job like an RRESP of SLVERR, with a full frame marked bad and DMA_ERROR. Beats that arrive while a burst is outstanding cannot be told from its data, so a stray R beat then becomes part of the encode job and a stray B beat with BID 1 is taken as the response it stands in for.
 
-An RLAST out of place shows that the slave's beats no longer line up with the bursts, so the read engine resynchronizes. From the cycle after the misplaced beat until the first cycle in which no read burst is outstanding and RVALID is low, every R beat taken is marked as a read error, and the outstanding bursts still end on their count. No new read address is loaded during the resync. An address loaded in the cycle of the misplaced beat is presented in its first cycle, and that address or one already waiting for ARREADY completes its handshake as AXI4 requires, so its burst is read in the resync. Every encode job with a read burst outstanding at the misplaced beat, or with an AR handshake in the resync, therefore completes DMA_ERROR, and beats that the slave sends while the resync waits with no burst outstanding are dropped.
+An RLAST out of place shows that the slave's beats no longer line up with the bursts, so the read engine resynchronizes. To know when the slave has finished, it keeps a count of owed RLASTs. Every AR handshake adds one, and every R handshake with RID 0 and RLAST takes one away, whether the beat is taken as data or dropped. An RLAST with none owed is a stray and leaves the count at zero, and an R beat in the cycle of an AR handshake can only pay for an earlier burst. Outside a resync the count equals the number of read bursts outstanding, so at most 16 bursts owe an RLAST at any time.
+
+The resync starts in the cycle after the misplaced beat. While it lasts, every R beat taken is marked as a read error, no read request is taken and no new read address is loaded. The bursts already accepted still end on their count. The rest of a request in progress is not read, and its beats go to the encoder as error beats (zero data) without any AR. The resync ends in the first cycle in which no RLAST is owed, no read burst is outstanding or waiting for ARREADY, no request is in progress and RVALID is low. Until then, a beat that arrives with no burst outstanding is dropped, however long the slave pauses before it, so the rest of a burst sent with more than ARLEN + 1 beats can never become the data of a later burst.
+
+An address loaded in the cycle of the misplaced beat is presented in its first cycle, and that address or one already waiting for ARREADY completes its handshake as AXI4 requires. Its burst owes an RLAST like any other and is read in the resync. Every encode job with a read burst outstanding or on AR at the misplaced beat, or with its request taken or in progress in that cycle, therefore completes DMA_ERROR, unless an abort or its cycle limit stops it first. A request taken after the resync is read normally.
+
+A slave that never sends an owed RLAST holds the resync until reset. No read request is taken in that time, so each encode job that waits for its read ends by its cycle limit with TIMEOUT, or by an abort, with one completion and no frame. With the cycle limit at 0 such a job waits until it is aborted or the instance is reset. During the resync bgn_dma is not idle, so the output-path clock enable stays on, ``qactive`` stays high and a Q-channel request is not accepted.
 
 A dropped beat is not reported. The registers have no status, interrupt or counter for bus protocol errors, and a compliant slave never sends such a beat, so we drop it silently instead of adding a register for a case that only a faulty interconnect produces. An RLAST out of place does reach software, as the DMA_ERROR of the encode jobs whose bursts it reaches.
 
