@@ -700,7 +700,7 @@ Rows M35 to M58 were placed by feature rather than drawn. ``dv/mutants/draw.sh -
 
 Each row runs against the cheapest test that should catch it. A scheduler row names one test of the scheduler testbench through ``SCH_TB_TESTS`` (``test-sch SCH_TB_TESTS=back_to_back``), and the datapath rows run the unit tests of the v2c former, the variable-node update and the syndrome tracker.
 
-A row of the drawn part also moves to a unit testbench where one holds its line, because a unit testbench builds and runs in a fraction of the top model's time. M22 (the read engine's outstanding-burst count) runs against ``test-enc``, whose testbench holds bgn_dma_rd, instead of the top-level single_job_idle. With the fault the encoder testbench fails its throughput check and finds the read engine busy after the last completion.
+A row of the drawn part also moves to a unit testbench where one holds its line, because a unit testbench builds and runs in a fraction of the top model's time. M22 (the read engine's outstanding-burst count) runs against ``test-enc``, whose testbench holds bgn_dma_rd, instead of the top-level single_job_idle. With the fault the read engine's bound checker fails in the first phase of the encoder testbench (a_r_taken at cycle 409), because the beats owed no longer follow the bursts accepted.
 
 The drawn scheduler rows M33 and M34 (the slot writer's wrap lane and its live-lane test) run only ``odd_codes``, whose codes have circulant sizes that are not multiples of 16. Both fail its model compare. M32, a waived survivor, still runs the whole scheduler testbench.
 
