@@ -211,8 +211,8 @@ module bgn_dma_rd (
   // OWED RLAST COUNT
   // Bursts accepted on AR whose RLAST has not arrived, whether or not the beat was taken. An
   // RLAST with none owed is a stray and leaves the count at zero. Outside a resync it equals
-  // outstanding_q, and a resync loads at most the address already in the AR register, so it
-  // never passes OUT_MAX.
+  // outstanding_q, and in a resync only the address already in the AR register can still be
+  // accepted, so it never passes OUT_MAX.
   reg [OUT_W-1:0] r_rlast_owed_q;
   wire r_rlast_paid = r_fire && r_ours && m_axi_rlast && (r_rlast_owed_q != {OUT_W{1'b0}});
 
