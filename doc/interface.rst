@@ -117,7 +117,7 @@ code  status          meaning
 5     UNCORRECTABLE   soft decode failed, or a decode converged with a CRC mismatch (crc bit set)
 6     ABORTED         stopped by an abort
 7     TIMEOUT         stopped by the cycle limit
-8     DMA_ERROR       an AXI response was SLVERR or DECERR, or a read burst had RLAST out of place
+8     DMA_ERROR       an AXI response was SLVERR or DECERR, or a read beat was marked as an error
 9     CODE_ERROR      the code was not VALID
 10    LENGTH_ERROR    wrong number of beats
 11    OPCODE_ERROR    unknown opcode
@@ -158,22 +158,32 @@ Nothing is written for any other status, except a job aborted or timed out after
 AXI4 responses
 --------------
 
-Responses are matched to bursts by order, since each direction uses one ID. BREADY is high from E2 on, and RREADY whenever the read data buffer has room, except while a short burst is filled up as described below. A response beat that no burst is waiting for is still accepted, so a faulty slave cannot stall the port, and is then dropped:
+Responses are matched to bursts by order, since each direction uses one ID, and a read burst ends after exactly ARLEN + 1 beats, counted by the read engine. BREADY is high from E2 on. RREADY is high whenever the read data buffer has room or no read burst is outstanding, except while a short burst is filled up as described below. A response beat that no burst is waiting for is therefore always accepted, so a faulty slave cannot stall the port, and is then dropped:
 
-=============================================================  ======================================================================
-beat                                                           outcome
-=============================================================  ======================================================================
-B with BID 1 while a burst has sent WLAST and has no response  response of the oldest such burst
-B with any other BID, or while no burst waits for a response   accepted and dropped, no job state changes
-R with RID 0 while a read burst is outstanding                 next beat of the oldest read burst
-R with any other RID, or while no read burst is outstanding    accepted and dropped, no job state changes
-R with RLAST on another beat than the burst's last             taken as data and marked as a read error
-RLAST before the burst's ARLEN + 1 beats                       the rest of the burst is filled with error beats, RREADY low meanwhile
-=============================================================  ======================================================================
+=====================================================================  ======================================================================
+beat                                                                   outcome
+=====================================================================  ======================================================================
+B with BID 1 while a burst has sent WLAST and has no response          response of the oldest such burst
+B with any other BID, or while no burst waits for a response           accepted and dropped, no job state changes
+R with RID 0 while a read burst is outstanding                         next beat of the oldest read burst
+R with any other RID, or while no read burst is outstanding            accepted and dropped, also with the read data buffer full
+R with RLAST on a beat before beat ARLEN + 1 (early)                   marked as a read error, the rest of the burst is filled with error beats while RREADY is low, resync starts
+R without RLAST on beat ARLEN + 1 of the burst                         marked as a read error, the burst ends, resync starts
+R that the slave sends past beat ARLEN + 1 of a burst                  taken as the next burst's beat if one is outstanding, else dropped
+R taken during a resync                                                marked as a read error
+=====================================================================  ======================================================================
 
-A read burst is outstanding from the cycle after its AR handshake, and a write burst waits for its response from the cycle after its WLAST beat is accepted, so an R or B beat in the cycle of that handshake is dropped. A read burst always ends after ARLEN + 1 beats taken or filled, whatever RLAST says, so every encode job receives exactly the beats it asked for. A read beat marked as an error ends the encode job like an RRESP of SLVERR, with a full frame marked bad and DMA_ERROR. Beats that arrive while a burst is outstanding cannot be told from its data, so a stray R beat then becomes part of the encode job and a stray B beat with BID 1 is taken as the response it stands in for.
+A read burst is outstanding from the cycle after its AR handshake, and a write burst waits for its response from the cycle after its WLAST beat is accepted, so an R or B beat in the cycle of that handshake is dropped. Fill beats count towards the burst, so every encode job receives exactly the beats it asked for. A read beat marked as an error ends the encode job like an RRESP of SLVERR, with a full frame marked bad and DMA_ERROR. Beats that arrive while a burst is outstanding cannot be told from its data, so a stray R beat then becomes part of the encode job and a stray B beat with BID 1 is taken as the response it stands in for.
 
-A dropped beat is not reported. The registers have no status, interrupt or counter for bus protocol errors, and a compliant slave never sends such a beat, so we drop it silently instead of adding a register for a case that only a faulty interconnect produces. An RLAST out of place does reach software, as the DMA_ERROR of the encode job that owns the burst.
+An RLAST out of place shows that the slave's beats no longer line up with the bursts, so the read engine resynchronizes. To know when the slave has finished, it keeps a count of owed RLASTs. Every AR handshake adds one, and every R handshake with RID 0 and RLAST takes one away, whether the beat is taken as data or dropped. An RLAST with none owed is a stray and leaves the count at zero, and an R beat in the cycle of an AR handshake can only pay for an earlier burst. Outside a resync the count equals the number of read bursts outstanding, so at most 16 bursts owe an RLAST at any time.
+
+The resync starts in the cycle after the misplaced beat. While it lasts, every R beat taken is marked as a read error, no read request is taken and no new read address is loaded. The bursts already accepted still end on their count. The rest of a request in progress is not read, and its beats go to the encoder as error beats (zero data) without any AR. The resync ends in the first cycle in which no RLAST is owed, no read burst is outstanding or waiting for ARREADY, no request is in progress and RVALID is low. Until then, a beat that arrives with no burst outstanding is dropped, however long the slave pauses before it, so the rest of a burst sent with more than ARLEN + 1 beats can never become the data of a later burst.
+
+An address loaded in the cycle of the misplaced beat is presented in its first cycle, and that address or one already waiting for ARREADY completes its handshake as AXI4 requires. Its burst owes an RLAST like any other and is read in the resync. Every encode job with a read burst outstanding or on AR at the misplaced beat, or with its request taken or in progress in that cycle, therefore completes DMA_ERROR, unless an abort or its cycle limit stops it first. A request taken after the resync is read normally.
+
+A slave that never sends an owed RLAST holds the resync until reset. No read request is taken in that time, so each encode job that waits for its read ends by its cycle limit with TIMEOUT, or by an abort, with one completion and no frame. With the cycle limit at 0 such a job waits until it is aborted or the instance is reset. During the resync bgn_dma is not idle, so the output-path clock enable stays on, ``qactive`` stays high and a Q-channel request is not accepted.
+
+A dropped beat is not reported. The registers have no status, interrupt or counter for bus protocol errors, and a compliant slave never sends such a beat, so we drop it silently instead of adding a register for a case that only a faulty interconnect produces. An RLAST out of place does reach software, as the DMA_ERROR of the encode jobs whose bursts it reaches.
 
 Encoder stream
 --------------
