@@ -615,7 +615,7 @@ The top-level test on the netlist is ``make gate-top``. It builds the top-level 
 Results
 ~~~~~~~
 
-The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, except bgn_dma, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis. The row of bgn_dma is from the RTL before it dropped stray responses, when its check still used the slave model, and ``make gate-dma`` with random B and R beats has not run, nor has ``make synth-dma`` on the current RTL.
+The units were synthesized for these runs with ``make synth-<unit>`` on the current RTL, and each check ran alone with seed 1 on the shared machine. The run time is that of the Icarus build and simulation, without the synthesis.
 
 ================  ==========  ============  ==============  ====================================================
 unit              cells       checked       run time        result
@@ -623,34 +623,40 @@ unit              cells       checked       run time        result
 bgn_pwr           142         9             1 s             pass
 bgn_reg           21,945      7             8 s             pass
 bgn_syn           129,961     2             245 s           pass
-bgn_enc           262,692     6             270 s           pass
+bgn_enc           262,626     6             69 s            pass
 bgn_llr           205,040     1             636 s           pass
 bgn_hdd           329,434     7             918 s           pass
 bgn_cmd           124,880     21            31 s            pass, no frame reached the column stream
-bgn_dma           518,964     17            not run         earlier RTL passed with an AXI slave model (631 s, 200 cycles, no write burst issued, 5.1 GB)
-bgn_sch           395,119     13            475 s           pass (165 cycles, no soft job started, 4.2 GB)
+bgn_dma           519,985     17            133 s           pass (315 cycles, no write burst issued, 5.2 GB)
+bgn_sch           395,119     13            475 s           pass (165 cycles, no soft job started, 4.3 GB)
 bgn_cnu_lane      215,729     3             135 s           pass (200 cycles)
 bgn_sch_v2c_lane  12,119      1 (whole)     23 s            pass, unknown one cycle before the latency
 bgn_sch_vnu_lane  28,613      4 (whole)     36 s            pass
 ================  ==========  ============  ==============  ====================================================
 
-Three units were synthesized and checked again on this release after changes to their RTL, with the same seed and traffic as before:
+Five units were synthesized and checked again on this release after changes to their RTL, with the same seed and traffic as before:
 
 * bgn_reg, after it came to answer APB from registers, completing an access on its response register alone, to drive its die table port from a register, and to return zero for a statistics counter read in the cycle after its clear,
 * bgn_cmd, after the tag tracker came to count every ignored abort, up to three a cycle,
-* bgn_sch, after it came to copy the die table into bgn_llr one cycle after dispatch, from that register of bgn_reg (``sch_llr_cfg_load`` is now a flop output, high in 16 cycles of the run).
+* bgn_sch, after it came to copy the die table into bgn_llr one cycle after dispatch, from that register of bgn_reg (``sch_llr_cfg_load`` is now a flop output, high in 16 cycles of the run),
+* bgn_dma, after it came to drop every B or R beat that no burst waits for, to end a read burst on its beat count and to resynchronize its read engine after an RLAST out of place, and with random B and R beats in place of the AXI slave model,
+* bgn_enc, after its dispatch came to drop a job that is killed before its first read address, instead of reading its whole buffer.
 
-Their earlier checks (67 s, 144 s and 1,605 s) had run on netlists from before those changes. All three pass. In bgn_cmd again no random frame reached the column stream (``cmd_col_valid``, ``cmd_hdd_valid`` and ``cmd_sch_valid`` never high), and in bgn_sch again no soft job started (``sch_cnu_in_valid`` and ``sch_tok_req`` never high). Each command ran alone on two cores, beside a layout and other builds on the rest of the machine. Peak memory is that of the largest process. make gate-sch also needs the imported cells (``make synth-pwr`` and the Liberty import), which took 9 s before it.
+Their earlier checks (67 s, 144 s, 1,605 s, 631 s for bgn_dma with the slave model, and 270 s) had run on netlists from before those changes. All five pass. In bgn_cmd again no random frame reached the column stream (``cmd_col_valid``, ``cmd_hdd_valid`` and ``cmd_sch_valid`` never high), and in bgn_sch again no soft job started (``sch_cnu_in_valid`` and ``sch_tok_req`` never high). In bgn_dma the random traffic issued read bursts (``m_axi_arvalid`` high in 41 cycles, ``dma_rd_data_valid`` in 63), but again no write burst (``m_axi_awvalid`` and ``m_axi_wvalid`` never high), so its random B beats all met a write side with nothing outstanding. Each command ran alone on two cores, beside a layout and other builds on the rest of the machine. Peak memory is that of the largest process. make gate-sch also needs the imported cells (``make synth-pwr`` and the Liberty import), which took 9 s before it.
 
 =================  ===========  ===========  ==============================================
 command            wall time    peak memory  result
 =================  ===========  ===========  ==============================================
 make synth-reg     19 s         0.3 GB       21,945 cells, 15 macros, slack +1,158.2 ps
 make gate-reg      8 s          0.3 GB       pass, 615 cycles, 0 unknown samples
-make synth-cmd     60 s         0.9 GB       124,880 cells, 144 macros, slack +970.9 ps
-make gate-cmd      31 s         1.3 GB       pass, 615 cycles, 0 unknown samples
-make synth-sch     285 s        3.1 GB       395,119 cells, 659 macros, slack +935.0 ps
-make gate-sch      475 s        4.2 GB       pass, 165 cycles, 0 unknown samples
+make synth-cmd     60 s         1.0 GB       124,880 cells, 144 macros, slack +970.9 ps
+make gate-cmd      31 s         1.4 GB       pass, 615 cycles, 0 unknown samples
+make synth-sch     285 s        3.2 GB       395,119 cells, 659 macros, slack +935.0 ps
+make gate-sch      475 s        4.3 GB       pass, 165 cycles, 0 unknown samples
+make synth-dma     302 s        3.5 GB       519,985 cells, 84 macros, slack +1,017.8 ps
+make gate-dma      133 s        5.2 GB       pass, 315 cycles, 0 unknown samples
+make synth-enc     268 s        1.7 GB       262,626 cells, 4 macros, slack +1,005.0 ps
+make gate-enc      69 s         2.7 GB       pass, 615 cycles, 0 unknown samples
 =================  ===========  ===========  ==============================================
 
 The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` is high, where each shows the enable that its gate latched. While ``clk`` is low a gated clock is low whatever its enable. The check was shown to fail on three faults put into copies of the netlists: with the enable pin of the fast path's clock gate tied to X, bgn_pwr reports ``pwr_hdd_clk`` unknown from cycle 7 (322 unknown samples), bgn_pwr with the reset pins of its flip-flops tied high reports every control output unknown from the first reset on, and the v2c lane checked one cycle before its latency reports one unknown sample.

@@ -73,7 +73,7 @@ Outside CI:
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners |
-| `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks (bgn_dma's on its earlier RTL) took 79 minutes of Icarus time together, bgn_sch the longest at 27 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
+| `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 45 minutes of Icarus time together in their last runs, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
 | `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS as their own netlists and every other unit and the lanes as RTL. `make gate-top-mixed GATE_MIXED_UNITS="reg pwr"` passes in 9 minutes on four cores (`JOBS=4`), synthesis included, at 5.8 GB, and `GATE_MIXED_UNITS="reg pwr cmd"` in 30 minutes at 6.4 GB. gate-top has not run (see Known issues) |
 
 The synthesis and layout flows read the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
@@ -106,7 +106,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (147,160 cells, bgn_reg and bgn_cmd before their registered APB response and ignored-abort count), every other unit and the lanes as RTL; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
-| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 11 of 12 pass (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch, the three lanes), bgn_dma not run with random B and R beats (it passed with an AXI slave model before it learned to drop stray responses) | gate-<unit> |
+| netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
 | CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 4,459 s (74 minutes) on two cores (`taskset -c 0,1`, two layouts and the width study on the other cores): top model 870 s, then make test 3,495 s and make mutants 3,585 s side by side; 652 s (11 minutes) on eight idle cores: top model 159 s, make test 359 s, make mutants 483 s; both `6 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 100% and reachable branch points 99.1% to 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
@@ -154,7 +154,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg (make pnr UNIT=bgn_reg) missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped for lack of time halfway through its first pass (1,649 violations at that point, 9.0 GB), so it has no routed figures. The RTL has since taken the APB inputs off that path, so that no APB input reaches a client copy of the code table (make synth-reg, sta_input_macros.txt), but the unit has not been laid out again. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because the variable-node lane and bgn_reg held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
-- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch passes (make gate-sch 475 s at 4.2 GB), but no soft job started in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle. bgn_cmd passes only with a model of the responses it takes from other units. bgn_reg, bgn_cmd and bgn_sch were synthesized and checked again after bgn_reg came to complete APB from its response register and to bypass a statistics read after a clear, the tracker to count every ignored abort and bgn_sch to copy the die table from a register of bgn_reg, and all three pass (make gate-reg 8 s, make gate-cmd 31 s, make gate-sch 475 s). bgn_dma has not run since it learned to drop stray AXI responses (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists taken before those changes of bgn_reg and bgn_cmd, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
+- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. No soft job started in bgn_sch in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle, and bgn_dma issued read bursts but no write burst, so its random B beats never met a write burst outstanding. bgn_cmd passes only with a model of the responses it takes from other units. bgn_reg, bgn_cmd, bgn_sch, bgn_dma and bgn_enc were synthesized and checked again on their current RTL (bgn_reg's APB completion from its response register and statistics read bypass, the tracker's count of every ignored abort, bgn_sch's registered copy of the die table, bgn_dma's dropping of stray B and R beats and read resync, and bgn_enc's drop of a job killed before its first read), and all five pass (make gate-dma 133 s at 5.2 GB, the largest, see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists taken before those changes of bgn_reg and bgn_cmd, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. No top-level test drives an RLAST out of place yet, and make coverage has not run since this change.
 - A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. This is the price of never reading while the slave may still send beats of an earlier burst.
 - A stray R beat with RID 0 and RLAST that arrives while a read burst is outstanding cannot be told from a burst cut short. That burst is filled with error beats and the resync ends with no RLAST owed. If the slave then pauses until the next read burst has been accepted before it sends the cut burst's own beats, those beats are taken as the next burst's data with RLAST in place, so an encode job can complete OK_ENCODE with another job's sector. A compliant slave never sends such a beat, and no test drives one (the stray beats of stray_axi_responses come only while the slave holds no read burst).
