@@ -80,6 +80,80 @@ int AxiDram::take_error(std::map<uint64_t, int>& errors, uint64_t address, int b
   return resp;
 }
 
+// A fault key that falls in a burst too short for it moves on to the burst after.
+AxiDram::FaultPlan AxiDram::take_rlast_fault(uint64_t address, int beats) {
+  auto it = rlast_faults_.lower_bound(address);
+  if (it == rlast_faults_.end() || it->first >= address + 32ull * beats) return {RlastFault::kNone, 0};
+  const FaultPlan plan = it->second;
+  rlast_faults_.erase(it);
+  if (plan.fault == RlastFault::kEarly && beats < 2) {
+    rlast_faults_[address + 32ull * beats] = plan;
+    return {RlastFault::kNone, 0};
+  }
+  return plan;
+}
+
+void AxiDram::clear_rlast() {
+  if (rlast_.open()) env_.fail("RLAST watch cleared while its resync is open");
+  rlast_ = RlastWatch();
+}
+
+// The read engine ends a burst after ARLEN + 1 beats. After an early RLAST it fills the rest itself
+// with RREADY low, so the burst is owed until RREADY is high again. The first beat with RLAST out
+// of place fails the job of every burst owed at that edge.
+// From the next edge until one with no burst owed and RVALID low, every beat taken and every AR
+// handshake fails its job too, and an address first offered after the edge following the
+// misplaced beat breaks the rule that no address is loaded in the resync.
+void AxiDram::track_read_engine(const Vbgn_top& top) {
+  const uint64_t now = env_.cycle();
+  const bool resync = rlast_.open();
+  if (resync && now > rlast_.point + 1 && top.m_axi_arvalid && !ar_hold_) rlast_.new_addresses.push_back(now);
+  if (!owed_.empty() && owed_.front().filling && top.m_axi_rready) owed_.pop_front();
+
+  if (top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rid == kAxiReadId) {
+    if (owed_.empty()) {
+      rlast_.dropped += resync;
+    } else {
+      Owed& burst = owed_.front();
+      const bool last = top.m_axi_rlast;
+      const bool misplaced = last != (--burst.left == 0);
+      if (resync) {
+        ++rlast_.beats_after;
+        env_.sb.on_r_error(burst.address);
+      } else if (misplaced && rlast_.point) {
+        ++rlast_.later;
+      } else if (misplaced) {
+        rlast_.point = now;
+        rlast_.outstanding = static_cast<int>(owed_.size());
+        for (const Owed& owed : owed_) env_.sb.on_r_error(owed.address);
+      }
+      if (!burst.left)
+        owed_.pop_front();
+      else if (last)
+        burst.filling = true;
+    }
+  } else if (resync && !top.m_axi_rvalid && owed_.empty()) {
+    rlast_.end = now;
+  }
+
+  if (top.m_axi_arvalid && ar_ready_) {
+    owed_.push_back({top.m_axi_araddr, static_cast<int>(top.m_axi_arlen) + 1, false});
+    if (rlast_.open()) {
+      ++rlast_.handshakes;
+      env_.sb.on_r_error(top.m_axi_araddr);
+    }
+  }
+}
+
+void AxiDram::offer_stray_r(int resp) {
+  if (stray_r_beats_) env_.fail("stray R beat offered while another is pending");
+  stray_r_beats_ = 1;
+  stray_r_resp_ = resp;
+  stray_holds_ar_ = false;
+  stray_r_taken_at = 0;
+  stray_r_outstanding = -1;
+}
+
 static void check_burst(Env& env, const char* channel, int id, int want_id, uint64_t address, int len, int size,
                         int burst) {
   char text[160];
@@ -120,6 +194,10 @@ void AxiDram::accept_w(const WBeat& beat) {
 }
 
 void AxiDram::sample(const Vbgn_top& top) {
+  // A burst is outstanding from the edge after its AR handshake
+  const size_t reads_before = owed_.size();
+  track_read_engine(top);
+
   // AXI stability of master outputs
   if (aw_hold_ && (!top.m_axi_awvalid || top.m_axi_awaddr != aw_snap_.address || top.m_axi_awlen != aw_snap_.len))
     env_.fail("AW dropped or changed before AWREADY");
@@ -192,6 +270,10 @@ void AxiDram::sample(const Vbgn_top& top) {
     burst.sent = 0;
     burst.id = top.m_axi_arid;
     burst.resp = take_error(read_errors_, burst.address, burst.beats);
+    const FaultPlan plan = take_rlast_fault(burst.address, burst.beats);
+    burst.fault = plan.fault;
+    burst.pause = plan.pause;
+    burst.send = burst.beats + (burst.fault == RlastFault::kEarly ? -1 : burst.fault == RlastFault::kExtraBeat ? 1 : 0);
     burst.due = std::max<uint64_t>(env_.cycle() + 1 + env_.uniform(0, config.r_latency_max), last_r_due_);
     last_r_due_ = burst.due;
     env_.sb.on_ar(burst.address, burst.beats);
@@ -201,20 +283,28 @@ void AxiDram::sample(const Vbgn_top& top) {
     }
     r_queue_.push_back(burst);
     ++read_bursts;
-    if (reads_outstanding() > kAxiOutstanding) env_.fail("more than 16 read bursts outstanding");
+    if (owed_.size() > kAxiOutstanding) env_.fail("more than 16 read bursts outstanding");
   }
 
   // Read data
   if (r_valid_ && top.m_axi_rready) {
     ReadBurst& burst = r_queue_.front();
     r_valid_ = false;
-    if (++burst.sent == burst.beats) r_queue_.pop_front();
+    ++read_beats;
+    if (++burst.sent == burst.send) {
+      const uint64_t resume = env_.cycle() + burst.pause;
+      r_queue_.pop_front();
+      if (!r_queue_.empty()) r_queue_.front().due = std::max(r_queue_.front().due, resume);
+    }
   }
   if (stray_r_valid_ && top.m_axi_rready) {
     stray_r_valid_ = false;
     --stray_r_beats_;
     ++stray_r_taken;
+    stray_r_taken_at = env_.cycle();
+    stray_r_outstanding = static_cast<int>(reads_before);
     if (env_.sb.active_count()) ++stray_taken_busy;
+    if (!stray_r_beats_) stray_holds_ar_ = true;
   }
 
   aw_hold_ = top.m_axi_awvalid && !aw_ready_;
@@ -248,7 +338,7 @@ void AxiDram::drive(Vbgn_top& top) {
   start_stray();
   aw_ready_ = !stray_b_ && env_.chance(config.aw_ready);
   w_ready_ = !stray_b_ && env_.chance(config.w_ready);
-  ar_ready_ = !stray_r_beats_ && env_.chance(config.ar_ready);
+  ar_ready_ = !(stray_r_beats_ && stray_holds_ar_) && env_.chance(config.ar_ready);
   top.m_axi_awready = aw_ready_;
   top.m_axi_wready = w_ready_;
   top.m_axi_arready = ar_ready_;
@@ -259,7 +349,10 @@ void AxiDram::drive(Vbgn_top& top) {
   top.m_axi_bid = (b_valid_ || stray_b_shown_) ? kAxiWriteId : (env_.rng() & 15);
   top.m_axi_bresp = b_valid_ ? b_queue_.front().resp : stray_b_shown_ ? stray_b_resp_ : (env_.rng() & 3);
 
-  if (!r_valid_ && !r_queue_.empty() && r_queue_.front().due <= now && !env_.chance(config.r_gap)) r_valid_ = true;
+  // A faulted burst runs without gaps once started, so that its extra beat meets the resync
+  if (!r_valid_ && !stray_r_valid_ && !r_queue_.empty() && r_queue_.front().due <= now &&
+      (r_queue_.front().fault != RlastFault::kNone || !env_.chance(config.r_gap)))
+    r_valid_ = true;
   if (stray_r_beats_ && !r_valid_ && !stray_r_valid_) {
     stray_r_valid_ = true;
     for (auto& word : stray_r_data_) word = static_cast<uint32_t>(env_.rng());
@@ -277,11 +370,14 @@ void AxiDram::drive(Vbgn_top& top) {
     for (int i = 0; i < 8; ++i) {
       uint32_t word = 0;
       for (int b = 0; b < 4; ++b) word |= static_cast<uint32_t>(read_byte(base + 4 * i + b)) << (8 * b);
+
+      // The extra beat carries no data of the buffer, so it cannot pass for the next burst's
+      if (burst.sent >= burst.beats) word = static_cast<uint32_t>(((base + 4 * i) * 0x9E3779B97F4A7C15ull) >> 32);
       top.m_axi_rdata[i] = word;
     }
     top.m_axi_rid = burst.id;
     top.m_axi_rresp = burst.resp;
-    top.m_axi_rlast = burst.sent == burst.beats - 1;
+    top.m_axi_rlast = burst.fault != RlastFault::kMissing && burst.sent == burst.send - 1;
   } else {
     for (int i = 0; i < 8; ++i) top.m_axi_rdata[i] = static_cast<uint32_t>(env_.rng());
     top.m_axi_rid = env_.rng() & 15;
@@ -302,6 +398,9 @@ void AxiDram::reset() {
   stray_b_ = stray_r_valid_ = false;
   stray_b_shown_ = stray_r_shown_ = false;
   stray_r_beats_ = 0;
+  stray_holds_ar_ = true;
+  rlast_ = RlastWatch();
+  owed_.clear();
 }
 
 // APB4 MASTER

@@ -59,6 +59,28 @@ struct AxiConfig {
   int stray_permille = 0;  // chance per cycle of a B or R beat with no burst outstanding
 };
 
+// How a read burst breaks the RLAST rule
+enum class RlastFault {
+  kNone,
+  kEarly,      // one beat short, RLAST on the last beat sent
+  kMissing,    // every beat sent, RLAST low throughout
+  kExtraBeat,  // one more beat than asked for, RLAST only on the extra one
+};
+
+// The first RLAST out of place since the last clear, and the resync after it, as the interface
+// specification defines them on the read engine's own beat count
+struct RlastWatch {
+  uint64_t point = 0;                  // edge at which that beat was taken, 0 for none yet
+  uint64_t end = 0;                    // first edge after it with no burst owed and RVALID low
+  int outstanding = 0;                 // bursts owed at the point, the faulted one included
+  int beats_after = 0;                 // beats taken for a burst in the resync
+  int dropped = 0;                     // beats taken in the resync with no burst owed
+  int handshakes = 0;                  // AR handshakes in the resync
+  int later = 0;                       // misplaced RLAST after the end
+  std::vector<uint64_t> new_addresses; // edges at which a read address was first offered in the resync
+  bool open() const { return point && !end; }
+};
+
 class AxiDram {
  public:
   explicit AxiDram(Env& env) : env_(env) {}
@@ -77,6 +99,18 @@ class AxiDram {
   void inject_write_error(uint64_t address, int resp) { write_errors_[address] = resp; }
   void inject_read_error(uint64_t address, int resp) { read_errors_[address] = resp; }
 
+  // The next burst at or after address that is long enough for the fault gets it, and the slave
+  // then pauses for the given cycles before the burst after it.
+  void inject_rlast_fault(uint64_t address, RlastFault fault, int pause = 0) { rlast_faults_[address] = {fault, pause}; }
+  const RlastWatch& rlast() const { return rlast_; }
+  void clear_rlast();
+
+  // One stray R beat with RLAST, sent once no read beat is due. Unlike the random strays it
+  // leaves ARREADY alone, as an interconnect would.
+  void offer_stray_r(int resp);
+  uint64_t stray_r_taken_at = 0;
+  int stray_r_outstanding = -1;  // read bursts outstanding at the edge that took the stray
+
   int writes_outstanding() const { return static_cast<int>(aw_open_.size() + b_queue_.size()); }
   int reads_outstanding() const { return static_cast<int>(r_queue_.size()); }
   bool quiet() const { return aw_open_.empty() && b_queue_.empty() && r_queue_.empty() && w_early_.empty(); }
@@ -85,6 +119,7 @@ class AxiDram {
   bool stray_r_shown() const { return stray_r_shown_; }
   uint64_t write_bursts = 0;
   uint64_t read_bursts = 0;
+  uint64_t read_beats = 0;  // beats of bursts taken, strays not counted
   uint64_t bytes_written = 0;
   int max_writes_outstanding = 0;
   uint64_t stray_b_taken = 0;
@@ -116,15 +151,32 @@ class AxiDram {
     int id;
     int resp;
     uint64_t due;
+    RlastFault fault;
+    int pause;
+    int send;  // beats the slave sends
+  };
+  struct FaultPlan {
+    RlastFault fault;
+    int pause;
   };
 
   void accept_w(const WBeat& beat);
   int take_error(std::map<uint64_t, int>& errors, uint64_t address, int beats);
+  FaultPlan take_rlast_fault(uint64_t address, int beats);
+  void track_read_engine(const Vbgn_top& top);
 
   Env& env_;
   std::unordered_map<uint64_t, std::vector<uint8_t>> pages_;  // 4 KiB pages
   std::map<uint64_t, int> write_errors_;
   std::map<uint64_t, int> read_errors_;
+  std::map<uint64_t, FaultPlan> rlast_faults_;
+  RlastWatch rlast_;
+  struct Owed {
+    uint64_t address;
+    int left;
+    bool filling;  // ended early, owed until RREADY rises again
+  };
+  std::deque<Owed> owed_;  // bursts the read engine counts beats for
   std::deque<WriteBurst> aw_open_;  // address accepted, data incomplete
   std::deque<WBeat> w_early_;       // data ahead of its address
   std::deque<BResp> b_queue_;
@@ -150,6 +202,7 @@ class AxiDram {
   int stray_r_beats_ = 0;
   int stray_r_resp_ = 0;
   bool stray_r_valid_ = false;
+  bool stray_holds_ar_ = true;
   Word256 stray_r_data_{};
   bool stray_b_shown_ = false;
   bool stray_r_shown_ = false;
