@@ -168,7 +168,8 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
       want_status = job.read_error ? bgn::kStDmaError : bgn::kStOkEncode;
       want_path = bgn::kPathEncode;
       if (!job.enc_frame) fail(job, seen + ": encode completed before its frame");
-      if (job.enc_bad != job.read_error) fail(job, seen + ": frame bad flag does not match the read responses");
+      if (job.enc_bad != job.read_error && status == want_status)
+        fail(job, seen + ": frame bad flag does not match the read responses");
     } else if (job.write_error) {
       want_status = bgn::kStDmaError;
       want_path = job.expect.path;
