@@ -224,10 +224,275 @@ static void test_stray_axi_responses(Env& env) {
   env.check_statistics();
 }
 
+// RLAST FAULTS
+// Sector beat of a fault, counted from the end when negative
+static uint64_t sector_beat(Env& env, int id, int beat) {
+  const Job& job = env.sb.job(id);
+  const int beats = (job.data_bytes - 4 + 31) / 32;
+  return job.buffer + 32ull * (beat < 0 ? beats + beat : beat);
+}
+
+static std::string resync_text(Env& env) {
+  const RlastWatch& watch = env.dram.rlast();
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "RLAST out of place at edge %llu with %d bursts owed, resync to edge %llu, %d beats taken in it "
+                "and %d dropped, %d AR handshakes, %d RLAST out of place after it",
+                static_cast<unsigned long long>(watch.point), watch.outstanding,
+                static_cast<unsigned long long>(watch.end), watch.beats_after, watch.dropped, watch.handshakes,
+                watch.later);
+  return text;
+}
+
+// Once the jobs of a round are done, the fault must have been sent, its resync ended, and no
+// read address first offered in the resync. A late address is kept for the end of the test.
+static void check_resync(Env& env, const std::string& round, std::vector<std::string>& late) {
+  const RlastWatch& watch = env.dram.rlast();
+  if (!watch.point) env.fail(round + ": the RLAST fault was never sent");
+  if (!watch.end) env.fail(round + ": the resync has not ended with every job done");
+  if (!watch.new_addresses.empty()) {
+    char text[120];
+    std::snprintf(text, sizeof text, ": %zu read addresses first offered in the resync, the first at edge %llu",
+                  watch.new_addresses.size(), static_cast<unsigned long long>(watch.new_addresses.front()));
+    late.push_back(round + text + " (" + resync_text(env) + ")");
+  }
+}
+
+// Each fault goes to an encode job alone, at the first, a middle and the last bursts, and two
+// clean jobs follow once it has completed.
+static void rlast_alone(Env& env, RlastFault fault, const char* name) {
+  setup_default(env, false);
+  env.dram.config.ar_ready = 0.8;
+  env.dram.config.r_latency_max = 40;
+  env.dram.config.r_gap = 0.1;
+  env.enc.ready_chance = 0.8;
+  env.cpl.ready_chance = 0.8;
+
+  std::vector<std::string> late;
+  for (int beat : {0, 40, 70, -2}) {
+    const std::string round = std::string(name) + " at sector beat " + std::to_string(beat);
+    env.dram.clear_rlast();
+    const int faulted = env.encode_job(0, env.take_tag());
+    env.dram.inject_rlast_fault(sector_beat(env, faulted, beat), fault);
+    env.wait_job(faulted);
+    if (!env.dram.rlast().point) env.fail(round + ": the RLAST fault was never sent");
+    expect_job_status(env, faulted, bgn::kStDmaError);
+
+    std::vector<int> next;
+    for (int k = 0; k < 2; ++k) next.push_back(env.encode_job(0, env.take_tag()));
+    env.finish();
+    for (int id : next) expect_job_status(env, id, bgn::kStOkEncode);
+    check_resync(env, round, late);
+    env.note(round + ", job " + std::to_string(faulted) + ": " + resync_text(env));
+  }
+  if (!late.empty()) env.fail(late.front());
+}
+
+static void test_rlast_early(Env& env) { rlast_alone(env, RlastFault::kEarly, "RLAST one beat early"); }
+
+static void test_rlast_missing(Env& env) { rlast_alone(env, RlastFault::kMissing, "RLAST missing"); }
+
+// The whole-burst code reads 2,048 bytes into 512-byte aligned buffers, four bursts of 16 beats a
+// job, so a read engine that stayed one burst behind would find RLAST in place on every later beat
+// and hand one job's data to the next.
+static const int kWholeCode = 1;
+
+static void load_whole_burst_code(Env& env) {
+  env.load_code(kWholeCode, random_code(env, 21, 144, false));
+  if (env.code(kWholeCode).data_bytes() - 4 != 2048) env.fail("the whole-burst code does not read 2,048 bytes");
+}
+
+// Encode jobs back to back, one burst of them with an extra beat, and one more job queued as
+// soon as the resync ends. Returns how many of the jobs had a burst owed at the fault.
+static int overrun_round(Env& env, int code, int jobs, int faulted, int beat, int pause,
+                         std::vector<std::string>& late) {
+  const std::string round = "code " + std::to_string(code) + ", extra beat in job " + std::to_string(faulted) +
+                            " of " + std::to_string(jobs) + " at sector beat " + std::to_string(beat) +
+                            (pause ? ", pause " + std::to_string(pause) : "");
+  env.dram.clear_rlast();
+  std::vector<int> ids;
+  for (int k = 0; k < jobs; ++k) {
+    const uint64_t address = env.take_buffer(env.code(code).data_bytes());
+    ids.push_back(env.encode_job(code, env.take_tag(), code == kWholeCode ? address & ~511ull : address));
+  }
+  env.dram.inject_rlast_fault(sector_beat(env, ids[faulted], beat), RlastFault::kExtraBeat, pause);
+
+  env.run_until([&] { return env.dram.rlast().end || (env.cmd.idle() && !env.sb.active_count()); }, 200000,
+                "the end of the resync");
+  const int after = env.encode_job(code, env.take_tag());
+  env.note(round + ": " + resync_text(env) + ", job " + std::to_string(after) + " queued");
+  env.finish();
+  check_resync(env, round, late);
+  expect_job_status(env, ids[faulted], bgn::kStDmaError);
+  expect_job_status(env, after, bgn::kStOkEncode);
+
+  int failed = 0;
+  std::string outcome;
+  for (int id : ids) {
+    const Job& job = env.sb.job(id);
+    failed += job.read_error;
+    outcome += " " + std::to_string(id) + (job.read_error ? " must fail, " : " clean, ") +
+               status_name(job.status_seen) + ";";
+  }
+  env.note(round + ": jobs" + outcome + " job " + std::to_string(after) + " after, " +
+           status_name(env.sb.job(after).status_seen));
+  return failed;
+}
+
+// Three jobs with slow read data, so that several bursts are owed at the fault
+static void test_rlast_overrun(Env& env) {
+  setup_default(env, false);
+  load_whole_burst_code(env);
+  env.dram.config.ar_ready = 1.0;
+  env.dram.config.r_latency_max = 150;
+  env.dram.config.r_gap = 0.05;
+
+  struct Round {
+    int code;
+    int job;
+    int beat;
+  };
+  const Round rounds[] = {{0, 0, 40},           {0, 1, 0},           {0, 1, -1},
+                          {kWholeCode, 0, 16}, {kWholeCode, 1, 63}, {kWholeCode, 2, 5}};
+  std::vector<std::string> late;
+  int most_jobs = 0;
+  for (const Round& r : rounds) most_jobs = std::max(most_jobs, overrun_round(env, r.code, 3, r.job, r.beat, 0, late));
+  if (most_jobs < 2) env.fail("no round had bursts of two jobs owed at the fault");
+  if (!late.empty()) env.fail(late.front());
+}
+
+// The slave pauses after the burst with the extra beat. That beat ends the next burst early, the
+// last one owed, so the resync can end in the pause before that burst's own data has come, and
+// the job queued then reads next.
+static void test_rlast_overrun_pause(Env& env) {
+  setup_default(env, false);
+  load_whole_burst_code(env);
+  env.dram.config.ar_ready = 1.0;
+  env.dram.config.r_latency_max = 40;
+  env.dram.config.r_gap = 0.05;
+
+  std::vector<std::string> late;
+  for (int pause : {20, 80, 200}) overrun_round(env, kWholeCode, 2, 1, 40, pause, late);
+  if (!late.empty()) env.fail(late.front());
+}
+
+// STRAY R BEAT ON A FULL READ BUFFER
+// The read engine holds the beats of bursts it has taken until the encoder uses them, so with the
+// encoder stream held it stops with no burst outstanding and a full buffer only when an encode
+// job reads exactly what the buffer holds. The test measures that with a default-code job, then
+// loads a code that reads that many beats. Once the job's reads are done, a stray R beat is
+// offered with ARREADY left open, and a second job is queued. A beat of the second job taken
+// while the stream is still held shows that the buffer had room, and the next attempt reads one
+// beat more. A job that stalls with beats owed reads one beat less next time.
+static const int kStrayCode = 1;
+static const int kStrayHold = 2000;
+static const int kStallCycles = 300;
+
+static bgn::Code code_reading(Env& env, int beats) {
+  std::vector<std::pair<int, int>> fits;
+  for (int nb = 3; nb <= bgn::kNbMax; ++nb)
+    for (int z = 64; z <= 192; ++z) {
+      const int read = 6 * z * (nb - 2) / 8 - 4;
+      if ((read + 31) / 32 == beats) fits.push_back({nb, z});
+    }
+  if (fits.empty()) env.fail("no code reads " + std::to_string(beats) + " beats");
+  const auto pick = fits[env.uniform(0, static_cast<int>(fits.size()) - 1)];
+  return random_code(env, pick.first, pick.second, false);
+}
+
+// Runs until the reads of the held jobs are done (true) or stall with beats owed (false)
+static bool reads_settle(Env& env) {
+  uint64_t beats = env.dram.read_beats;
+  int still = 0;
+  for (uint64_t start = env.cycle(); env.cycle() - start < 20000;) {
+    env.tick();
+    if (env.dram.read_beats != beats || env.top->m_axi_arvalid || !env.cmd.idle()) {
+      beats = env.dram.read_beats;
+      still = 0;
+    } else if (++still >= kStallCycles) {
+      return env.dram.reads_outstanding() == 0;
+    }
+  }
+  env.fail("the read channel did not settle with the encoder stream held");
+}
+
+static void release_and_drain(Env& env) {
+  env.enc.ready_chance = 1.0;
+  env.finish();
+}
+
+static void test_stray_r_while_stalled(Env& env) {
+  setup_default(env, false);
+  env.dram.config.r_latency_max = 20;
+
+  // Buffer size in read beats
+  env.enc.ready_chance = 0.0;
+  const uint64_t before = env.dram.read_beats;
+  const int probe = env.encode_job(0, env.take_tag());
+  if (reads_settle(env)) env.fail("a default-code job fits the read data buffer, which this test does not stage");
+  const int capacity = static_cast<int>(env.dram.read_beats - before);
+  release_and_drain(env);
+  expect_job_status(env, probe, bgn::kStOkEncode);
+  env.note("the encoder took " + std::to_string(capacity) + " read beats with its stream held");
+
+  int beats = capacity;
+  for (int attempt = 0; attempt < 6; ++attempt) {
+    if (attempt) env.clear_code(kStrayCode);
+    env.load_code(kStrayCode, code_reading(env, beats));
+    env.enc.ready_chance = 0.0;
+    const int first = env.encode_job(kStrayCode, env.take_tag());
+    if (!reads_settle(env)) {
+      env.note(std::to_string(beats) + " beats: the job stalls with beats owed");
+      release_and_drain(env);
+      expect_job_status(env, first, bgn::kStOkEncode);
+      --beats;
+      continue;
+    }
+
+    // Stray beat with nothing outstanding, then a job behind it
+    const uint64_t offered = env.cycle();
+    env.dram.offer_stray_r(0);
+    env.run(200);
+    const uint64_t settled = env.dram.read_beats;
+    const int next = env.encode_job(kStrayCode, env.take_tag());
+    env.run_until([&] { return env.cycle() - offered >= kStrayHold; }, kStrayHold, "the held stretch");
+    const uint64_t taken_held = env.dram.stray_r_taken_at;
+    const bool room = env.dram.read_beats != settled;
+    env.enc.ready_chance = 1.0;
+    env.run_until([&] { return env.dram.stray_r_taken_at != 0; }, 20000, "the stray R beat to be taken");
+    const int after = env.encode_job(kStrayCode, env.take_tag());
+    env.finish();
+
+    char text[240];
+    std::snprintf(text, sizeof text,
+                  "%d beats: buffer %s, stray R beat offered at edge %llu, taken at edge %llu (%s) with %d read "
+                  "bursts outstanding",
+                  beats, room ? "with room" : "full", static_cast<unsigned long long>(offered),
+                  static_cast<unsigned long long>(env.dram.stray_r_taken_at),
+                  taken_held ? "stream held" : "stream released", env.dram.stray_r_outstanding);
+    env.note(text);
+    for (int id : {first, next, after}) expect_job_status(env, id, bgn::kStOkEncode);
+    if (env.dram.stray_r_outstanding) env.fail("the stray R beat was taken while a read burst was outstanding");
+    if (room) {
+      ++beats;
+      continue;
+    }
+    if (!taken_held)
+      env.fail("the stray R beat was not taken in 2,000 cycles with no read burst outstanding and the buffer full");
+    return;
+  }
+  env.fail("no code filled the read data buffer exactly in six attempts");
+}
+
 // REGISTRY
 void register_stress(std::vector<TestInfo>& tests) {
   tests.push_back({"abort_storm", "stress", {"seed_abort_storm"}, test_abort_storm});
   tests.push_back({"stray_axi_responses", "stress", {"seed_stray_beats"}, test_stray_axi_responses});
+  tests.push_back({"rlast_early", "stress", {"seed_short_burst"}, test_rlast_early});
+  tests.push_back({"rlast_missing", "stress", {"seed_open_burst"}, test_rlast_missing});
+  tests.push_back({"rlast_overrun", "stress", {"seed_extra_beat"}, test_rlast_overrun});
+  tests.push_back({"rlast_overrun_pause", "stress", {"seed_pause_after_extra_beat"}, test_rlast_overrun_pause});
+  tests.push_back({"stray_r_while_stalled", "stress", {"seed_stray_on_full_buffer"}, test_stray_r_while_stalled});
 }
 
 }  // namespace tb

@@ -166,3 +166,4 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - make regress (the long random seeds and the scheduler's random traffic) was not run on this release, and its run time is not known.
 - CI time has about a third of its limit to spare on two cores and a fifth on eight. The top-level mutant group build is the longest single step of the eight-core run (947 s, with two compile jobs), so a larger top model lengthens CI there first.
+- The read engine takes a stray R beat only while its data buffer has room and has no resync after an RLAST out of place. Three top-level tests (make test-top-stress, listed in TOP_KNOWN) fail on it. In stray_r_while_stalled a stray beat offered with no burst outstanding and the buffer full waits until the next encode job's burst is outstanding and ends that job DMA_ERROR. In rlast_overrun and rlast_overrun_pause an encode job queued after the resync that the interface specification defines completes DMA_ERROR instead of OK_ENCODE.
