@@ -99,15 +99,15 @@ void AxiDram::clear_rlast() {
 }
 
 // The read engine ends a burst after ARLEN + 1 beats. After an early RLAST it fills the rest itself
-// with RREADY low, so the burst is owed until RREADY is high again. The first beat with RLAST out
-// of place fails the job of every burst owed at that edge.
-// From the next edge until one with no burst owed and RVALID low, every beat taken and every AR
-// handshake fails its job too, and an address first offered after the edge following the
-// misplaced beat breaks the rule that no address is loaded in the resync.
+// with RREADY low, so the burst is owed until RREADY is high again. A beat with RLAST out of place
+// outside a resync opens one and fails the job of every burst owed at that edge. From the next
+// edge until one with no burst owed and RVALID low, every beat taken and every AR handshake fails
+// its job too, and an address first offered after the edge following the misplaced beat breaks
+// the rule that no address is loaded in the resync.
 void AxiDram::track_read_engine(const Vbgn_top& top) {
   const uint64_t now = env_.cycle();
   const bool resync = rlast_.open();
-  if (resync && now > rlast_.point + 1 && top.m_axi_arvalid && !ar_hold_) rlast_.new_addresses.push_back(now);
+  if (resync && now > rlast_.start + 1 && top.m_axi_arvalid && !ar_hold_) rlast_.new_addresses.push_back(now);
   if (!owed_.empty() && owed_.front().filling && top.m_axi_rready) owed_.pop_front();
 
   if (top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rid == kAxiReadId) {
@@ -120,12 +120,24 @@ void AxiDram::track_read_engine(const Vbgn_top& top) {
       if (resync) {
         ++rlast_.beats_after;
         env_.sb.on_r_error(burst.address);
-      } else if (misplaced && rlast_.point) {
-        ++rlast_.later;
       } else if (misplaced) {
-        rlast_.point = now;
-        rlast_.outstanding = static_cast<int>(owed_.size());
+        if (!rlast_.point) {
+          rlast_.point = now;
+          rlast_.outstanding = static_cast<int>(owed_.size());
+        } else if (!rlast_.again) {
+          rlast_.again = now;
+        }
+        rlast_.start = now;
+        rlast_.end = 0;
+        ++rlast_.resyncs;
         for (const Owed& owed : owed_) env_.sb.on_r_error(owed.address);
+      }
+      if (env_.trace && (misplaced || resync)) {
+        char text[120];
+        std::snprintf(text, sizeof text, "R beat%s%s for burst 0x%llx, %d beats left", last ? " with RLAST" : "",
+                      resync ? " in the resync" : " out of place", static_cast<unsigned long long>(burst.address),
+                      burst.left);
+        env_.note(text);
       }
       if (!burst.left)
         owed_.pop_front();
@@ -134,9 +146,20 @@ void AxiDram::track_read_engine(const Vbgn_top& top) {
     }
   } else if (resync && !top.m_axi_rvalid && owed_.empty()) {
     rlast_.end = now;
+    if (!rlast_.first_end) {
+      rlast_.first_end = now;
+      for (const ReadBurst& held : r_queue_) rlast_.held_at_end += held.send - held.sent;
+    }
+    if (env_.trace) env_.note("end of the resync");
   }
 
   if (top.m_axi_arvalid && ar_ready_) {
+    if (env_.trace) {
+      char text[80];
+      std::snprintf(text, sizeof text, "read burst 0x%llx, %d beats", static_cast<unsigned long long>(top.m_axi_araddr),
+                    static_cast<int>(top.m_axi_arlen) + 1);
+      env_.note(text);
+    }
     owed_.push_back({top.m_axi_araddr, static_cast<int>(top.m_axi_arlen) + 1, false});
     if (rlast_.open()) {
       ++rlast_.handshakes;

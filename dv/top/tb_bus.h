@@ -67,18 +67,22 @@ enum class RlastFault {
   kExtraBeat,  // one more beat than asked for, RLAST only on the extra one
 };
 
-// The first RLAST out of place since the last clear, and the resync after it, as the interface
+// RLAST out of place since the last clear, and the resyncs after it, as the interface
 // specification defines them on the read engine's own beat count
 struct RlastWatch {
-  uint64_t point = 0;                  // edge at which that beat was taken, 0 for none yet
-  uint64_t end = 0;                    // first edge after it with no burst owed and RVALID low
+  uint64_t point = 0;                  // edge at which the first such beat was taken, 0 for none yet
+  uint64_t start = 0;                  // edge of the misplaced beat that opened the last resync
+  uint64_t end = 0;                    // first edge after it with no burst owed and RVALID low, 0 while open
+  uint64_t first_end = 0;              // end of the first resync
+  uint64_t again = 0;                  // first misplaced beat after the first resync ended
+  int held_at_end = 0;                 // beats the slave still had to send at the first end
   int outstanding = 0;                 // bursts owed at the point, the faulted one included
-  int beats_after = 0;                 // beats taken for a burst in the resync
-  int dropped = 0;                     // beats taken in the resync with no burst owed
-  int handshakes = 0;                  // AR handshakes in the resync
-  int later = 0;                       // misplaced RLAST after the end
-  std::vector<uint64_t> new_addresses; // edges at which a read address was first offered in the resync
-  bool open() const { return point && !end; }
+  int resyncs = 0;
+  int beats_after = 0;                 // beats taken for a burst in a resync
+  int dropped = 0;                     // beats taken in a resync with no burst owed
+  int handshakes = 0;                  // AR handshakes in a resync
+  std::vector<uint64_t> new_addresses; // edges at which a read address was first offered in a resync
+  bool open() const { return start && !end; }
 };
 
 class AxiDram {
