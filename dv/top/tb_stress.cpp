@@ -234,27 +234,56 @@ static uint64_t sector_beat(Env& env, int id, int beat) {
 
 static std::string resync_text(Env& env) {
   const RlastWatch& watch = env.dram.rlast();
-  char text[200];
+  char text[320];
   std::snprintf(text, sizeof text,
-                "RLAST out of place at edge %llu with %d bursts owed, resync to edge %llu, %d beats taken in it "
-                "and %d dropped, %d AR handshakes, %d RLAST out of place after it",
+                "RLAST out of place at edge %llu with %d bursts owed, resync to edge %llu with %d beats of the slave "
+                "still to come, %d resyncs in all, %d beats taken in them and %d dropped, %d AR handshakes",
                 static_cast<unsigned long long>(watch.point), watch.outstanding,
-                static_cast<unsigned long long>(watch.end), watch.beats_after, watch.dropped, watch.handshakes,
-                watch.later);
+                static_cast<unsigned long long>(watch.first_end), watch.held_at_end, watch.resyncs, watch.beats_after,
+                watch.dropped, watch.handshakes);
   return text;
 }
 
-// Once the jobs of a round are done, the fault must have been sent, its resync ended, and no
-// read address first offered in the resync. A late address is kept for the end of the test.
+// A finding that leaves the scoreboard's checks valid is noted and kept, so that every round runs
+// and the test fails at its end.
+static void keep(Env& env, std::vector<std::string>& late, const std::string& what) {
+  env.note(what);
+  late.push_back(what);
+}
+
+static void fail_kept(Env& env, const std::vector<std::string>& late) {
+  if (late.empty()) return;
+  env.fail(late.front() + (late.size() > 1 ? " (" + std::to_string(late.size()) + " findings, see the notes)" : ""));
+}
+
+static void expect_kept(Env& env, int id, int status, const std::string& round, std::vector<std::string>& late) {
+  const Job& job = env.sb.job(id);
+  if (job.state == Job::kDone && job.status_seen == status) return;
+  keep(env, late,
+       round + ": job " + std::to_string(id) + " ended " +
+           (job.state == Job::kDone ? status_name(job.status_seen) : "without a completion") + ", expected " +
+           status_name(status));
+}
+
+// Once the jobs of a round are done, the fault must have been sent and its resync ended. One
+// resync must have been enough, and no read address may have been first offered in it.
 static void check_resync(Env& env, const std::string& round, std::vector<std::string>& late) {
   const RlastWatch& watch = env.dram.rlast();
   if (!watch.point) env.fail(round + ": the RLAST fault was never sent");
   if (!watch.end) env.fail(round + ": the resync has not ended with every job done");
+  char text[200];
+  if (watch.resyncs > 1) {
+    std::snprintf(text, sizeof text,
+                  ": the resync ended at edge %llu with %d beats of the slave still to come, and RLAST came out of "
+                  "place again at edge %llu",
+                  static_cast<unsigned long long>(watch.first_end), watch.held_at_end,
+                  static_cast<unsigned long long>(watch.again));
+    keep(env, late, round + text);
+  }
   if (!watch.new_addresses.empty()) {
-    char text[120];
-    std::snprintf(text, sizeof text, ": %zu read addresses first offered in the resync, the first at edge %llu",
+    std::snprintf(text, sizeof text, ": %zu read addresses first offered in a resync, the first at edge %llu",
                   watch.new_addresses.size(), static_cast<unsigned long long>(watch.new_addresses.front()));
-    late.push_back(round + text + " (" + resync_text(env) + ")");
+    keep(env, late, round + text);
   }
 }
 
@@ -285,7 +314,7 @@ static void rlast_alone(Env& env, RlastFault fault, const char* name) {
     check_resync(env, round, late);
     env.note(round + ", job " + std::to_string(faulted) + ": " + resync_text(env));
   }
-  if (!late.empty()) env.fail(late.front());
+  fail_kept(env, late);
 }
 
 static void test_rlast_early(Env& env) { rlast_alone(env, RlastFault::kEarly, "RLAST one beat early"); }
@@ -317,14 +346,15 @@ static int overrun_round(Env& env, int code, int jobs, int faulted, int beat, in
   }
   env.dram.inject_rlast_fault(sector_beat(env, ids[faulted], beat), RlastFault::kExtraBeat, pause);
 
-  env.run_until([&] { return env.dram.rlast().end || (env.cmd.idle() && !env.sb.active_count()); }, 200000,
+  env.run_until([&] { return env.dram.rlast().first_end || (env.cmd.idle() && !env.sb.active_count()); }, 200000,
                 "the end of the resync");
   const int after = env.encode_job(code, env.take_tag());
-  env.note(round + ": " + resync_text(env) + ", job " + std::to_string(after) + " queued");
+  env.note(round + ": job " + std::to_string(after) + " queued at the end of the resync");
   env.finish();
+  env.note(round + ": " + resync_text(env));
   check_resync(env, round, late);
   expect_job_status(env, ids[faulted], bgn::kStDmaError);
-  expect_job_status(env, after, bgn::kStOkEncode);
+  expect_kept(env, after, bgn::kStOkEncode, round, late);
 
   int failed = 0;
   std::string outcome;
@@ -358,7 +388,7 @@ static void test_rlast_overrun(Env& env) {
   int most_jobs = 0;
   for (const Round& r : rounds) most_jobs = std::max(most_jobs, overrun_round(env, r.code, 3, r.job, r.beat, 0, late));
   if (most_jobs < 2) env.fail("no round had bursts of two jobs owed at the fault");
-  if (!late.empty()) env.fail(late.front());
+  fail_kept(env, late);
 }
 
 // The slave pauses after the burst with the extra beat. That beat ends the next burst early, the
@@ -373,7 +403,7 @@ static void test_rlast_overrun_pause(Env& env) {
 
   std::vector<std::string> late;
   for (int pause : {20, 80, 200}) overrun_round(env, kWholeCode, 2, 1, 40, pause, late);
-  if (!late.empty()) env.fail(late.front());
+  fail_kept(env, late);
 }
 
 // STRAY R BEAT ON A FULL READ BUFFER
