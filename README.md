@@ -156,8 +156,8 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped halfway through its first pass (1,649 violations at that point, 9.0 GB) when the session's layout time ran out, so it has no routed figures. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because layouts run one at a time and the two small units held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch passed once its Icarus build was given time (27 minutes, 4.2 GB), but no soft job started in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle. bgn_cmd passes only with a model of the responses it takes from other units, and bgn_dma has not run since it learned to drop stray AXI responses (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
-- bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and loads no read address until its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). No test in the repository drives an RLAST out of place yet, so the branches that fill a short read burst and resynchronize have no test, and make coverage has not run since this change.
-- The resync of the read engine does not cover a slave that pauses after a burst that is too long. The extra beat of burst A carries RLAST, so it fills burst B early, and the resync then ends in the first cycle with no burst outstanding and RVALID low, before the slave has sent B's data. That data is taken for the next burst C with RLAST in place, so C's encode job completes OK_ENCODE with B's sector, and each later burst of the same length is read one burst late until the read channel goes idle. This was shown for a pause of a few cycles after A's extra beat on a bench outside the repository. Ending the resync only once the slave has sent one RLAST for every accepted burst would close this case.
+- bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and loads no read address until its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive an RLAST out of place and a stray R beat on a full read buffer. make coverage has not run since this change.
+- The resync of the read engine ends too early when the slave still has beats to send after a burst that was too long but leaves RVALID low for a cycle. The extra beat of burst A carries RLAST, so it fills burst B early, and the resync ends in the first cycle with no burst outstanding and RVALID low, before the slave has sent B's data. That data is taken for the next burst C. With RLAST in place, C's encode job completes OK_ENCODE with B's sector, and each later burst of the same length is read one burst late until the read channel goes idle, as a bench outside the repository showed for a pause of a few cycles after A's extra beat. Otherwise RLAST comes out of place again, and a job that had no burst owed at the fault completes DMA_ERROR. The top-level tests rlast_overrun and rlast_overrun_pause (make test-top-stress, listed in TOP_KNOWN) fail the second way: the job queued when the first resync ends completes DMA_ERROR in three of the six rounds of rlast_overrun, where the slave makes no pause beyond its read latency and gaps, and for each of the three pauses of rlast_overrun_pause. Ending the resync only once the slave has sent one RLAST for every accepted burst would close this case.
 - make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three branch points had no test in that run. Two are reached since by directed tests (drain_wait in make test-sch, write_queue_full in make test-top-soft), and the third, in the tag tracker, went away with its backlog of ignored aborts; make coverage has not run again since (see the test plan, Code coverage).
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
@@ -167,4 +167,3 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - make regress (the long random seeds and the scheduler's random traffic) was not run on this release, and its run time is not known.
 - CI time has about a third of its limit to spare on two cores and a fifth on eight. The top-level mutant group build is the longest single step of the eight-core run (947 s, with two compile jobs), so a larger top model lengthens CI there first.
-- The read engine takes a stray R beat only while its data buffer has room and has no resync after an RLAST out of place. Three top-level tests (make test-top-stress, listed in TOP_KNOWN) fail on it. In stray_r_while_stalled a stray beat offered with no burst outstanding and the buffer full waits until the next encode job's burst is outstanding and ends that job DMA_ERROR. In rlast_overrun and rlast_overrun_pause an encode job queued after the resync that the interface specification defines completes DMA_ERROR instead of OK_ENCODE.
