@@ -105,7 +105,9 @@ class AxiDram {
 
   // The next burst at or after address that is long enough for the fault gets it, and the slave
   // then pauses for the given cycles before the burst after it.
-  void inject_rlast_fault(uint64_t address, RlastFault fault, int pause = 0) { rlast_faults_[address] = {fault, pause}; }
+  void inject_rlast_fault(uint64_t address, RlastFault fault, int pause = 0) {
+    rlast_faults_[address] = {fault, pause};
+  }
   const RlastWatch& rlast() const { return rlast_; }
   void clear_rlast();
 

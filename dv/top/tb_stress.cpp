@@ -246,20 +246,22 @@ static std::string resync_text(Env& env) {
 
 // A finding that leaves the scoreboard's checks valid is noted and kept, so that every round runs
 // and the test fails at its end.
-static void keep(Env& env, std::vector<std::string>& late, const std::string& what) {
+static void keep(Env& env, std::vector<std::string>& findings, const std::string& what) {
   env.note(what);
-  late.push_back(what);
+  findings.push_back(what);
 }
 
-static void fail_kept(Env& env, const std::vector<std::string>& late) {
-  if (late.empty()) return;
-  env.fail(late.front() + (late.size() > 1 ? " (" + std::to_string(late.size()) + " findings, see the notes)" : ""));
+static void fail_kept(Env& env, const std::vector<std::string>& findings) {
+  if (findings.empty()) return;
+  const std::string more = " (" + std::to_string(findings.size()) + " findings, see the notes)";
+  env.fail(findings.front() + (findings.size() > 1 ? more : ""));
 }
 
-static void expect_kept(Env& env, int id, int status, const std::string& round, std::vector<std::string>& late) {
+static void expect_kept(Env& env, int id, int status, const std::string& round,
+                        std::vector<std::string>& findings) {
   const Job& job = env.sb.job(id);
   if (job.state == Job::kDone && job.status_seen == status) return;
-  keep(env, late,
+  keep(env, findings,
        round + ": job " + std::to_string(id) + " ended " +
            (job.state == Job::kDone ? status_name(job.status_seen) : "without a completion") + ", expected " +
            status_name(status));
@@ -267,7 +269,7 @@ static void expect_kept(Env& env, int id, int status, const std::string& round, 
 
 // Once the jobs of a round are done, the fault must have been sent and its resync ended. One
 // resync must have been enough, and no read address may have been first offered in it.
-static void check_resync(Env& env, const std::string& round, std::vector<std::string>& late) {
+static void check_resync(Env& env, const std::string& round, std::vector<std::string>& findings) {
   const RlastWatch& watch = env.dram.rlast();
   if (!watch.point) env.fail(round + ": the RLAST fault was never sent");
   if (!watch.end) env.fail(round + ": the resync has not ended with every job done");
@@ -278,12 +280,12 @@ static void check_resync(Env& env, const std::string& round, std::vector<std::st
                   "place again at edge %llu",
                   static_cast<unsigned long long>(watch.first_end), watch.held_at_end,
                   static_cast<unsigned long long>(watch.again));
-    keep(env, late, round + text);
+    keep(env, findings, round + text);
   }
   if (!watch.new_addresses.empty()) {
     std::snprintf(text, sizeof text, ": %zu read addresses first offered in a resync, the first at edge %llu",
                   watch.new_addresses.size(), static_cast<unsigned long long>(watch.new_addresses.front()));
-    keep(env, late, round + text);
+    keep(env, findings, round + text);
   }
 }
 
@@ -297,7 +299,7 @@ static void rlast_alone(Env& env, RlastFault fault, const char* name) {
   env.enc.ready_chance = 0.8;
   env.cpl.ready_chance = 0.8;
 
-  std::vector<std::string> late;
+  std::vector<std::string> findings;
   for (int beat : {0, 40, 70, -2}) {
     const std::string round = std::string(name) + " at sector beat " + std::to_string(beat);
     env.dram.clear_rlast();
@@ -311,10 +313,10 @@ static void rlast_alone(Env& env, RlastFault fault, const char* name) {
     for (int k = 0; k < 2; ++k) next.push_back(env.encode_job(0, env.take_tag()));
     env.finish();
     for (int id : next) expect_job_status(env, id, bgn::kStOkEncode);
-    check_resync(env, round, late);
+    check_resync(env, round, findings);
     env.note(round + ", job " + std::to_string(faulted) + ": " + resync_text(env));
   }
-  fail_kept(env, late);
+  fail_kept(env, findings);
 }
 
 static void test_rlast_early(Env& env) { rlast_alone(env, RlastFault::kEarly, "RLAST one beat early"); }
@@ -334,7 +336,7 @@ static void load_whole_burst_code(Env& env) {
 // Encode jobs back to back, one burst of them with an extra beat, and one more job queued as
 // soon as the resync ends. Returns how many of the jobs had a burst owed at the fault.
 static int overrun_round(Env& env, int code, int jobs, int faulted, int beat, int pause,
-                         std::vector<std::string>& late) {
+                         std::vector<std::string>& findings) {
   const std::string round = "code " + std::to_string(code) + ", extra beat in job " + std::to_string(faulted) +
                             " of " + std::to_string(jobs) + " at sector beat " + std::to_string(beat) +
                             (pause ? ", pause " + std::to_string(pause) : "");
@@ -352,9 +354,9 @@ static int overrun_round(Env& env, int code, int jobs, int faulted, int beat, in
   env.note(round + ": job " + std::to_string(after) + " queued at the end of the resync");
   env.finish();
   env.note(round + ": " + resync_text(env));
-  check_resync(env, round, late);
+  check_resync(env, round, findings);
   expect_job_status(env, ids[faulted], bgn::kStDmaError);
-  expect_kept(env, after, bgn::kStOkEncode, round, late);
+  expect_kept(env, after, bgn::kStOkEncode, round, findings);
 
   int failed = 0;
   std::string outcome;
@@ -384,11 +386,12 @@ static void test_rlast_overrun(Env& env) {
   };
   const Round rounds[] = {{0, 0, 40},           {0, 1, 0},           {0, 1, -1},
                           {kWholeCode, 0, 16}, {kWholeCode, 1, 63}, {kWholeCode, 2, 5}};
-  std::vector<std::string> late;
+  std::vector<std::string> findings;
   int most_jobs = 0;
-  for (const Round& r : rounds) most_jobs = std::max(most_jobs, overrun_round(env, r.code, 3, r.job, r.beat, 0, late));
+  for (const Round& r : rounds)
+    most_jobs = std::max(most_jobs, overrun_round(env, r.code, 3, r.job, r.beat, 0, findings));
   if (most_jobs < 2) env.fail("no round had bursts of two jobs owed at the fault");
-  fail_kept(env, late);
+  fail_kept(env, findings);
 }
 
 // The slave pauses after the burst with the extra beat. That beat ends the next burst early, the
@@ -401,9 +404,9 @@ static void test_rlast_overrun_pause(Env& env) {
   env.dram.config.r_latency_max = 40;
   env.dram.config.r_gap = 0.05;
 
-  std::vector<std::string> late;
-  for (int pause : {20, 80, 200}) overrun_round(env, kWholeCode, 2, 1, 40, pause, late);
-  fail_kept(env, late);
+  std::vector<std::string> findings;
+  for (int pause : {20, 80, 200}) overrun_round(env, kWholeCode, 2, 1, 40, pause, findings);
+  fail_kept(env, findings);
 }
 
 // STRAY R BEAT ON A FULL READ BUFFER
