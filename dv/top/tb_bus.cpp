@@ -100,17 +100,33 @@ void AxiDram::clear_rlast() {
 
 // The read engine ends a burst after ARLEN + 1 beats. After an early RLAST it fills the rest itself
 // with RREADY low, so the burst is owed until RREADY is high again. A beat with RLAST out of place
-// outside a resync opens one and fails the job of every burst owed at that edge. From the next
-// edge until one with no burst owed and RVALID low, every beat taken and every AR handshake fails
-// its job too, and an address first offered after the edge following the misplaced beat breaks
-// the rule that no address is loaded in the resync.
+// outside a resync opens one. It fails every encode job whose read has been offered and has not
+// ended, and in the resync every job offered on AR and every beat taken fails its job too.
+// The resync lasts until the slave has paid every owed RLAST, no burst is owed or on AR and RVALID
+// is low. The engine also waits for the rest of a request in progress, which the ports do not
+// show, so the end kept here is the earliest one. No read address may be first offered from the
+// second edge after the misplaced beat until then.
 void AxiDram::track_read_engine(const Vbgn_top& top) {
   const uint64_t now = env_.cycle();
   const bool resync = rlast_.open();
-  if (resync && now > rlast_.start + 1 && top.m_axi_arvalid && !ar_hold_) rlast_.new_addresses.push_back(now);
-  if (!owed_.empty() && owed_.front().filling && top.m_axi_rready) owed_.pop_front();
+  const bool offered = top.m_axi_arvalid && !ar_hold_;
+  if (offered) env_.sb.on_ar_offer(top.m_axi_araddr, now);
+  if (resync && offered && now > rlast_.start + 1) rlast_.new_addresses.push_back(now);
+  if (resync && top.m_axi_arvalid) env_.sb.on_r_error(top.m_axi_araddr);
+  if (!owed_.empty() && owed_.front().filling && top.m_axi_rready) {
+    env_.sb.on_read_burst_end(owed_.front().address, owed_.front().beats);
+    owed_.pop_front();
+  }
 
-  if (top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rid == kAxiReadId) {
+  // Owed RLASTs, an R beat in the cycle of an AR handshake paying only for an earlier burst
+  const bool r_taken = top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rid == kAxiReadId;
+  const bool ar_taken = top.m_axi_arvalid && ar_ready_;
+  const int owed_before = rlast_owed_;
+  if (r_taken && top.m_axi_rlast && rlast_owed_) --rlast_owed_;
+  if (ar_taken) ++rlast_owed_;
+  if (rlast_owed_ > kAxiOutstanding) env_.fail("more than 16 read bursts owe an RLAST");
+
+  if (r_taken) {
     if (owed_.empty()) {
       rlast_.dropped += resync;
     } else {
@@ -121,16 +137,18 @@ void AxiDram::track_read_engine(const Vbgn_top& top) {
         ++rlast_.beats_after;
         env_.sb.on_r_error(burst.address);
       } else if (misplaced) {
+        const int reached = env_.sb.on_rlast_fault();
         if (!rlast_.point) {
           rlast_.point = now;
           rlast_.outstanding = static_cast<int>(owed_.size());
+          rlast_.reached = reached;
+          rlast_.owed_at_point = owed_before;
         } else if (!rlast_.again) {
           rlast_.again = now;
         }
         rlast_.start = now;
         rlast_.end = 0;
         ++rlast_.resyncs;
-        for (const Owed& owed : owed_) env_.sb.on_r_error(owed.address);
       }
       if (env_.trace && (misplaced || resync)) {
         char text[120];
@@ -139,32 +157,29 @@ void AxiDram::track_read_engine(const Vbgn_top& top) {
                       burst.left);
         env_.note(text);
       }
-      if (!burst.left)
+      if (!burst.left) {
+        env_.sb.on_read_burst_end(burst.address, burst.beats);
         owed_.pop_front();
-      else if (last)
+      } else if (last) {
         burst.filling = true;
+      }
     }
-  } else if (resync && !top.m_axi_rvalid && owed_.empty()) {
+  } else if (resync && !owed_before && owed_.empty() && !top.m_axi_arvalid && !top.m_axi_rvalid) {
     rlast_.end = now;
-    if (!rlast_.first_end) {
-      rlast_.first_end = now;
-      for (const ReadBurst& held : r_queue_) rlast_.held_at_end += held.send - held.sent;
-    }
+    if (!rlast_.first_end) rlast_.first_end = now;
     if (env_.trace) env_.note("end of the resync");
   }
 
-  if (top.m_axi_arvalid && ar_ready_) {
+  if (ar_taken) {
     if (env_.trace) {
       char text[80];
       std::snprintf(text, sizeof text, "read burst 0x%llx, %d beats", static_cast<unsigned long long>(top.m_axi_araddr),
                     static_cast<int>(top.m_axi_arlen) + 1);
       env_.note(text);
     }
-    owed_.push_back({top.m_axi_araddr, static_cast<int>(top.m_axi_arlen) + 1, false});
-    if (rlast_.open()) {
-      ++rlast_.handshakes;
-      env_.sb.on_r_error(top.m_axi_araddr);
-    }
+    const int beats = static_cast<int>(top.m_axi_arlen) + 1;
+    owed_.push_back({top.m_axi_araddr, beats, beats, false});
+    if (rlast_.open()) ++rlast_.handshakes;
   }
 }
 
@@ -424,6 +439,7 @@ void AxiDram::reset() {
   stray_holds_ar_ = true;
   rlast_ = RlastWatch();
   owed_.clear();
+  rlast_owed_ = 0;
 }
 
 // APB4 MASTER

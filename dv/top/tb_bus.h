@@ -68,15 +68,16 @@ enum class RlastFault {
 };
 
 // RLAST out of place since the last clear, and the resyncs after it, as the interface
-// specification defines them on the read engine's own beat count
+// specification defines them on the read engine's own beat count and its count of owed RLASTs
 struct RlastWatch {
   uint64_t point = 0;                  // edge at which the first such beat was taken, 0 for none yet
   uint64_t start = 0;                  // edge of the misplaced beat that opened the last resync
-  uint64_t end = 0;                    // first edge after it with no burst owed and RVALID low, 0 while open
+  uint64_t end = 0;                    // earliest edge at which the last resync can have ended, 0 while open
   uint64_t first_end = 0;              // end of the first resync
   uint64_t again = 0;                  // first misplaced beat after the first resync ended
-  int held_at_end = 0;                 // beats the slave still had to send at the first end
   int outstanding = 0;                 // bursts owed at the point, the faulted one included
+  int reached = 0;                     // encode jobs whose reads the first fault reached
+  int owed_at_point = 0;               // RLASTs owed at the point
   int resyncs = 0;
   int beats_after = 0;                 // beats taken for a burst in a resync
   int dropped = 0;                     // beats taken in a resync with no burst owed
@@ -110,6 +111,7 @@ class AxiDram {
   }
   const RlastWatch& rlast() const { return rlast_; }
   void clear_rlast();
+  int rlast_owed() const { return rlast_owed_; }
 
   // One stray R beat with RLAST, sent once no read beat is due. Unlike the random strays it
   // leaves ARREADY alone, as an interconnect would.
@@ -179,10 +181,12 @@ class AxiDram {
   RlastWatch rlast_;
   struct Owed {
     uint64_t address;
+    int beats;
     int left;
     bool filling;  // ended early, owed until RREADY rises again
   };
   std::deque<Owed> owed_;  // bursts the read engine counts beats for
+  int rlast_owed_ = 0;     // AR handshakes less RLAST beats of RID 0, never below zero
   std::deque<WriteBurst> aw_open_;  // address accepted, data incomplete
   std::deque<WBeat> w_early_;       // data ahead of its address
   std::deque<BResp> b_queue_;

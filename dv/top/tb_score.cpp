@@ -308,9 +308,34 @@ void Scoreboard::on_ar(uint64_t address, int beats) {
   if (end > job.buffer + (job.data_bytes - 4 + 31) / 32 * 32) fail(job, std::string(text) + ": runs past the sector");
 }
 
+void Scoreboard::on_ar_offer(uint64_t address, uint64_t cycle) {
+  const int id = job_at(address, true);
+  if (id >= 0 && !jobs_[id].read_offered) jobs_[id].read_offered = cycle;
+}
+
 void Scoreboard::on_r_error(uint64_t address) {
   const int id = job_at(address, true);
   if (id >= 0) jobs_[id].read_error = true;
+}
+
+void Scoreboard::on_read_burst_end(uint64_t address, int beats) {
+  const int id = job_at(address, true);
+  if (id >= 0) jobs_[id].read_beats_ended += beats;
+}
+
+// An RLAST out of place reaches every encode job with a burst outstanding or on AR, or with its
+// request taken or in progress. From the ports that is every job whose read has been offered and
+// whose bursts have not all ended.
+int Scoreboard::on_rlast_fault() {
+  int reached = 0;
+  for (int id : active_) {
+    if (id < 0) continue;
+    Job& job = jobs_[id];
+    if (job.op != 3 || !job.read_offered || job.read_beats_ended >= (job.data_bytes - 4 + 31) / 32) continue;
+    job.read_error = true;
+    ++reached;
+  }
+  return reached;
 }
 
 // ENCODER STREAM

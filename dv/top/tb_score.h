@@ -47,6 +47,8 @@ struct Job {
   int bursts_open = 0;
   int bursts_issued = 0;
   int reads_issued = 0;
+  uint64_t read_offered = 0;    // edge at which ARVALID first rose for the job's first burst
+  int read_beats_ended = 0;     // beats of bursts that the read engine has ended
   bool loaded = false;          // last beat of the frame accepted
   int bytes_written = 0;
   std::vector<uint8_t> written;
@@ -82,8 +84,11 @@ class Scoreboard {
   void on_aw(uint64_t address, int beats);
   void on_write_byte(uint64_t address, uint8_t value);
   void on_b(uint64_t address, int beats, int resp);
+  void on_ar_offer(uint64_t address, uint64_t cycle);
   void on_ar(uint64_t address, int beats);
   void on_r_error(uint64_t address);
+  void on_read_burst_end(uint64_t address, int beats);
+  int on_rlast_fault();  // returns the encode jobs it reaches
   void on_enc_frame(int tag, const std::vector<Word256>& beats, bool bad);
   void on_reset();
 

@@ -234,13 +234,15 @@ static uint64_t sector_beat(Env& env, int id, int beat) {
 
 static std::string resync_text(Env& env) {
   const RlastWatch& watch = env.dram.rlast();
-  char text[320];
+  char end[64] = "still open";
+  if (watch.first_end)
+    std::snprintf(end, sizeof end, "to edge %llu at the earliest", static_cast<unsigned long long>(watch.first_end));
+  char text[360];
   std::snprintf(text, sizeof text,
-                "RLAST out of place at edge %llu with %d bursts owed, resync to edge %llu with %d beats of the slave "
-                "still to come, %d resyncs in all, %d beats taken in them and %d dropped, %d AR handshakes",
-                static_cast<unsigned long long>(watch.point), watch.outstanding,
-                static_cast<unsigned long long>(watch.first_end), watch.held_at_end, watch.resyncs, watch.beats_after,
-                watch.dropped, watch.handshakes);
+                "RLAST out of place at edge %llu with %d bursts and %d RLASTs owed, %d encode jobs reached, resync %s, "
+                "%d resyncs in all, %d beats taken in them and %d dropped, %d AR handshakes, %d RLASTs owed now",
+                static_cast<unsigned long long>(watch.point), watch.outstanding, watch.owed_at_point, watch.reached,
+                end, watch.resyncs, watch.beats_after, watch.dropped, watch.handshakes, env.dram.rlast_owed());
   return text;
 }
 
@@ -275,10 +277,8 @@ static void check_resync(Env& env, const std::string& round, std::vector<std::st
   if (!watch.end) env.fail(round + ": the resync has not ended with every job done");
   char text[200];
   if (watch.resyncs > 1) {
-    std::snprintf(text, sizeof text,
-                  ": the resync ended at edge %llu with %d beats of the slave still to come, and RLAST came out of "
-                  "place again at edge %llu",
-                  static_cast<unsigned long long>(watch.first_end), watch.held_at_end,
+    std::snprintf(text, sizeof text, ": the resync ended at edge %llu at the earliest, and RLAST came out of place "
+                  "again at edge %llu", static_cast<unsigned long long>(watch.first_end),
                   static_cast<unsigned long long>(watch.again));
     keep(env, findings, round + text);
   }
@@ -289,22 +289,27 @@ static void check_resync(Env& env, const std::string& round, std::vector<std::st
   }
 }
 
-// Each fault goes to an encode job alone, at the first, a middle and the last bursts, and two
-// clean jobs follow once it has completed.
-static void rlast_alone(Env& env, RlastFault fault, const char* name) {
+static void rlast_setup(Env& env) {
   setup_default(env, false);
   env.dram.config.ar_ready = 0.8;
   env.dram.config.r_latency_max = 40;
   env.dram.config.r_gap = 0.1;
   env.enc.ready_chance = 0.8;
   env.cpl.ready_chance = 0.8;
+}
 
+static const int kFaultBeats[] = {0, 40, 70, -2};
+
+// An early RLAST goes to an encode job alone, at the first, a middle and the last bursts, and two
+// clean jobs follow once it has completed.
+static void test_rlast_early(Env& env) {
+  rlast_setup(env);
   std::vector<std::string> findings;
-  for (int beat : {0, 40, 70, -2}) {
-    const std::string round = std::string(name) + " at sector beat " + std::to_string(beat);
+  for (int beat : kFaultBeats) {
+    const std::string round = "RLAST one beat early at sector beat " + std::to_string(beat);
     env.dram.clear_rlast();
     const int faulted = env.encode_job(0, env.take_tag());
-    env.dram.inject_rlast_fault(sector_beat(env, faulted, beat), fault);
+    env.dram.inject_rlast_fault(sector_beat(env, faulted, beat), RlastFault::kEarly);
     env.wait_job(faulted);
     if (!env.dram.rlast().point) env.fail(round + ": the RLAST fault was never sent");
     expect_job_status(env, faulted, bgn::kStDmaError);
@@ -319,9 +324,73 @@ static void rlast_alone(Env& env, RlastFault fault, const char* name) {
   fail_kept(env, findings);
 }
 
-static void test_rlast_early(Env& env) { rlast_alone(env, RlastFault::kEarly, "RLAST one beat early"); }
+// A burst without RLAST leaves one RLAST owed for good, so the resync holds until reset. The two
+// jobs queued behind the faulted one must end by their cycle limit without reading or sending a
+// frame, and the instance must stay active and refuse a Q-channel request with no tag active. After
+// a reset two clean jobs must complete OK_ENCODE.
+static const uint32_t kHeldLimit = 3000;
+static const int kHeldWatch = 300;
 
-static void test_rlast_missing(Env& env) { rlast_alone(env, RlastFault::kMissing, "RLAST missing"); }
+static void test_rlast_missing(Env& env) {
+  rlast_setup(env);
+  std::vector<std::string> findings;
+  for (int beat : kFaultBeats) {
+    const std::string round = "RLAST missing at sector beat " + std::to_string(beat);
+    const int faulted = env.encode_job(0, env.take_tag());
+    env.dram.inject_rlast_fault(sector_beat(env, faulted, beat), RlastFault::kMissing);
+    env.wait_job(faulted);
+    if (!env.dram.rlast().point) env.fail(round + ": the RLAST fault was never sent");
+    expect_job_status(env, faulted, bgn::kStDmaError);
+
+    // Jobs behind the held resync
+    env.set_cycle_limit(kHeldLimit);
+    std::vector<int> held;
+    for (int k = 0; k < 2; ++k) {
+      held.push_back(env.encode_job(0, env.take_tag()));
+      env.sb.job(held.back()).must_timeout = true;
+    }
+    for (int id : held) env.wait_job(id, 2 * kHeldLimit);
+    env.set_cycle_limit(0);
+    for (int id : held) {
+      expect_job_status(env, id, bgn::kStTimeout);
+      const Job& job = env.sb.job(id);
+      if (job.read_offered || job.enc_frame)
+        keep(env, findings,
+             round + ": job " + std::to_string(id) + " offered a read or sent a frame in the held resync");
+    }
+    if (!env.dram.rlast().open()) keep(env, findings, round + ": the resync ended with an RLAST still owed");
+    if (!env.dram.rlast().new_addresses.empty())
+      keep(env, findings, round + ": a read address was first offered in the held resync");
+
+    // Nothing active, read engine busy
+    int quiet = 0;
+    for (int k = 0; k < kHeldWatch; ++k) {
+      env.tick();
+      quiet += !env.top->qactive;
+    }
+    if (quiet) keep(env, findings, round + ": QACTIVE low for " + std::to_string(quiet) + " cycles in the held resync");
+    env.qchannel.request_stop();
+    env.run(kHeldWatch);
+    if (env.qchannel.accepted() || env.qchannel.denied())
+      keep(env, findings, round + ": a Q-channel request was " + (env.qchannel.accepted() ? "accepted" : "denied") +
+                              " in the held resync");
+    env.note(round + ", job " + std::to_string(faulted) + ": " + resync_text(env));
+
+    // Reset with QREQn raised again, then clean jobs
+    env.assert_reset();
+    env.qchannel.request_run();
+    env.run(4);
+    env.release_reset();
+    env.run(2);
+    rlast_setup(env);
+    std::vector<int> next;
+    for (int k = 0; k < 2; ++k) next.push_back(env.encode_job(0, env.take_tag()));
+    env.finish();
+    for (int id : next) expect_job_status(env, id, bgn::kStOkEncode);
+    if (env.dram.rlast().point) env.fail(round + ": RLAST out of place after the reset");
+  }
+  fail_kept(env, findings);
+}
 
 // The whole-burst code reads 2,048 bytes into 512-byte aligned buffers, four bursts of 16 beats a
 // job, so a read engine that stayed one burst behind would find RLAST in place on every later beat
@@ -334,7 +403,7 @@ static void load_whole_burst_code(Env& env) {
 }
 
 // Encode jobs back to back, one burst of them with an extra beat, and one more job queued as
-// soon as the resync ends. Returns how many of the jobs had a burst owed at the fault.
+// soon as the resync can have ended. Returns how many of the jobs the fault reached.
 static int overrun_round(Env& env, int code, int jobs, int faulted, int beat, int pause,
                          std::vector<std::string>& findings) {
   const std::string round = "code " + std::to_string(code) + ", extra beat in job " + std::to_string(faulted) +
@@ -363,7 +432,7 @@ static int overrun_round(Env& env, int code, int jobs, int faulted, int beat, in
   for (int id : ids) {
     const Job& job = env.sb.job(id);
     failed += job.read_error;
-    outcome += " " + std::to_string(id) + (job.read_error ? " must fail, " : " clean, ") +
+    outcome += " " + std::to_string(id) + (job.read_error ? " reached, " : " clean, ") +
                status_name(job.status_seen) + ";";
   }
   env.note(round + ": jobs" + outcome + " job " + std::to_string(after) + " after, " +
@@ -395,8 +464,8 @@ static void test_rlast_overrun(Env& env) {
 }
 
 // The slave pauses after the burst with the extra beat. That beat ends the next burst early, the
-// last one owed, so the resync can end in the pause before that burst's own data has come, and
-// the job queued then reads next.
+// last one outstanding, and that burst's own data comes only after the pause. A resync that ended
+// in the pause would hand it to the job queued then.
 static void test_rlast_overrun_pause(Env& env) {
   setup_default(env, false);
   load_whole_burst_code(env);

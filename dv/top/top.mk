@@ -35,7 +35,7 @@ TOP_SHORT    := random_traffic:seed_busy_ports random_reset:seed_reset_storm ran
 # These test:seed entries fail on the current RTL for the reasons given in the README (Known
 # issues). Their failure is printed and does not fail the target. A pass fails it instead, so
 # that an entry leaves the list together with its fix.
-TOP_KNOWN    ?= rlast_overrun:seed_extra_beat rlast_overrun_pause:seed_pause_after_extra_beat
+TOP_KNOWN    ?=
 
 # Runs every test:seed pair that the command $(1) prints, one process each, TOP_PAR at a time,
 # with the plusargs $(3), and fails on any failure or on an empty list.
