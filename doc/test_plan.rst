@@ -15,7 +15,7 @@ Bus models
 model                         behaviour and checks
 ============================  ===============================================================================
 flash sequencer               Builds command frames from jobs (header fields per the interface specification, planes LSB first, 128 bits a beat). Full rate or with random gaps. Channel errors at a raw bit error rate or at exact bit positions, erased pages, malformed frames, random values in the ignored header bits.
-DRAM buffer                   AXI4 slave over a sparse byte memory. Random AWREADY, WREADY and ARREADY, B and R latency up to a few hundred cycles, SLVERR or DECERR on a chosen burst. Accepts W data ahead of its address. Checks IDs, INCR, 32-byte size, at most 16 beats, no 512-byte crossing, WLAST position, stable payload while waiting, and at most 16 bursts outstanding per direction. With the plusarg ``+axi_stray=<per mille>`` (0 by default) it also sends stray responses, which no compliant slave sends: a B beat while it holds no write burst and one to four R beats while it holds no read burst, a quarter of them SLVERR or DECERR. AWREADY and WREADY (ARREADY for R) stay low until the stray is taken, so that it cannot pass for the response of a later burst. For the RLAST tests it sends a chosen read burst one beat short with RLAST on its last beat, with RLAST low throughout, or with one beat more whose RLAST alone is set, sends such a burst without gaps and can then pause before the next one, and offers a single stray R beat that leaves ARREADY alone. From the port it keeps the read engine's beat count as the interface specification defines it (a burst ends after ARLEN + 1 beats, or after an early RLAST once RREADY is high again), and with it every RLAST out of place and the resync that follows.
+DRAM buffer                   AXI4 slave over a sparse byte memory. Random AWREADY, WREADY and ARREADY, B and R latency up to a few hundred cycles, SLVERR or DECERR on a chosen burst. Accepts W data ahead of its address. Checks IDs, INCR, 32-byte size, at most 16 beats, no 512-byte crossing, WLAST position, stable payload while waiting, and at most 16 bursts outstanding per direction. With the plusarg ``+axi_stray=<per mille>`` (0 by default) it also sends stray responses, which no compliant slave sends: a B beat while it holds no write burst and one to four R beats while it holds no read burst, a quarter of them SLVERR or DECERR. AWREADY and WREADY (ARREADY for R) stay low until the stray is taken, so that it cannot pass for the response of a later burst. For the RLAST tests it sends a chosen read burst one beat short with RLAST on its last beat, with RLAST low throughout, or with one beat more whose RLAST alone is set, sends such a burst without gaps and can then pause before the next one, and offers a single stray R beat that leaves ARREADY alone. From the ports it keeps the read engine's beat count and its count of owed RLASTs as the interface specification defines them (a burst ends after ARLEN + 1 beats, or after an early RLAST once RREADY is high again, and every AR handshake owes an RLAST of RID 0), and with them every RLAST out of place and the resync that follows. The ports do not show whether the rest of a request is still being filled, so the model keeps the earliest cycle at which a resync can end: no RLAST owed, no burst owed, ARVALID and RVALID low. It fails the test if more than 16 RLASTs are owed.
 APB master                    APB4 transfers with random idle cycles between them. Checks PSLVERR against the expected outcome. The wait states of a register access of the environment must be those of the register specification, except for CODE_CTRL writes: a code load may take at most 512 and clear_race checks the clear.
 completion sink               Random or stalled TREADY. Checks that TVALID and TDATA hold while waiting.
 encoder sink                  Random TREADY. Collects frames, checks the TUSER tag is constant within a frame and compares the bitstream with the model's encoder.
@@ -32,7 +32,7 @@ Expected results come from the reference model (``bgn::decode_job`` and ``bgn::e
 - Each completion must belong to an active tag and is compared field by field (status, path, CRC flag, iterations, both flip counts, reserved bits zero) with the model. ABORTED is allowed only after an abort reached the active tag, and TIMEOUT only with a cycle limit and no earlier than the limit.
 - Every DRAM write must fall inside the buffer of an active job whose model outcome writes data, and every byte must equal the model's data. An OK completion needs all D bytes written and every write response returned. Other statuses must leave DRAM untouched, except ABORTED and TIMEOUT after writes started and DMA_ERROR.
 - A burst answered with SLVERR or DECERR makes the job's expected status DMA_ERROR.
-- So does an RLAST out of place for every encode job with a read burst owed at that beat, and a resync for every job whose beats it takes or whose AR handshake falls in it. Every frame that is not marked bad must equal the model's codeword for the job's own sector.
+- So does an RLAST out of place for every encode job whose first read address has been offered and whose bursts have not all ended at that beat, which covers a burst outstanding or on AR and a request taken or in progress. In the resync that follows, every job with an address on AR fails as well. A job whose first read address is offered after the resync is read normally and must complete OK_ENCODE. Every frame that is not marked bad must equal the model's codeword for the job's own sector.
 - Completions on one path must leave in the order their headers were accepted. On the soft path this holds among soft jobs and among fallbacks separately, since a fallback joins the soft queue only when its fast decode has failed.
 - Statistics counters are read back at the end of every test and compared with the completions seen (ABORT_IGN within the range that the timing of aborts allows). The main program repeats the check after the test body unless the test ends in reset or with the Q-channel stopped, or sets ``final_statistics`` off because it loses counts on purpose.
 - SOFT_CYCLES is bounded by the token handshake. It must be at least the number of cycles in which ``tok_req`` and ``tok_gnt`` are both high, less two per grant, and at most the cycles in which either is high plus 64 per grant and per soft-path completion (the idle delay and the jobs that end without the token). A write to the counter restarts both bounds. Without the soft engine it must read zero.
@@ -87,13 +87,13 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
    * - ``make test-top-stress``
      - stress
      - the stress tests below: an abort storm from both sources against the exact ABORT_IGN count, stray AXI responses in mixed traffic, read bursts with RLAST early, missing and one beat late, and a stray R beat on a full read buffer
-     - built, rlast_overrun and rlast_overrun_pause fail on the current RTL (known issues)
+     - built
 
 The bound assertion that no one-port macro of the soft engine sees two accesses in a cycle and that its write buffer never overflows belongs to the scheduler's checker, and the soft group runs with it bound.
 
 Every group above is in ``make test``. The long random seeds named in ``TOP_REGRESS`` run only in ``make regress`` (see CI and regression below).
 
-The test:seed entries of ``TOP_KNOWN`` in ``dv/top/top.mk`` are known failures. A failure of one is printed as ``KNOWN ISSUE`` and does not fail its target, and a pass does fail it, so that the entry is removed together with its fix. It holds rlast_overrun:seed_extra_beat and rlast_overrun_pause:seed_pause_after_extra_beat, for the reason given in the README (Known issues).
+The test:seed entries of ``TOP_KNOWN`` in ``dv/top/top.mk`` are known failures. A failure of one is printed as ``KNOWN ISSUE`` and does not fail its target, and a pass does fail it, so that the entry is removed together with its fix. The list is empty.
 
 Directed tests
 ~~~~~~~~~~~~~~
@@ -165,8 +165,8 @@ test                    seed                          checks
 abort_storm             seed_abort_storm              abort headers for idle tags on every cycle the command port takes one, and APB aborts of idle tags back to back (no idle cycle, 30% with random bits above the tag field), in runs of 900, 300 and 100 headers. Between the runs, four three-column Z = 32 jobs each followed at once by an abort header, two default-code jobs aborted over APB while they load, and two decodable jobs that no abort targets. Every aborted job must complete ABORTED and the others OK_FAST. The test fails unless the testbench's own backlog of ignored aborts beyond one a cycle passes 200, and then requires ABORT_IGN to equal exactly the number of aborts that reached an idle tag, and IRQ_STATUS.ABORT to be set
 stray_axi_responses     seed_stray_beats              40 jobs on the default code and a six-column Z = 64 code (hard jobs with light errors, hard jobs that fall back, soft jobs on a graded table, encode jobs), every port with random backpressure and latency, and an idle stretch of 200 to 600 cycles after every eighth job. The DRAM model sends stray B and R beats at 20 per mille (``+axi_stray`` sets another rate). Every completion is checked against the model like in every other test, and at the end IRQ_STATUS must read zero, STATUS must show no active tag and 8 free pages, and the statistics must match. The test fails unless at least 20 stray B beats and 20 stray R beats were taken, 10 of them while a job was active
 rlast_early             seed_short_burst              an encode job on the default code whose burst at sector beat 0, 40, 70 or the last but one comes one beat short with RLAST on its last beat sent, with ARREADY at 80%, R latency up to 40 cycles, R gaps and backpressure on the encoder and completion streams. The job must complete DMA_ERROR with a full frame marked bad, and two encode jobs started after its completion OK_ENCODE with the model's codewords. One resync must be enough, and no read address may be first offered in it
-rlast_missing           seed_open_burst               the same with RLAST low on every beat of the burst
-rlast_overrun           seed_extra_beat               three encode jobs back to back at R latency up to 150 cycles, one burst sent with an extra beat that alone carries RLAST, and the later bursts' beats after it. Six rounds: on the default code in the first job at sector beat 40 and in the second job's first and last bursts, and on a code of 21 columns with Z = 144, which reads 2,048 bytes into a 512-byte aligned buffer as four bursts of 16 beats, in the first, second and third job. Besides the scoreboard's rules, each round must need one resync and offer no read address in it, the faulted job must complete DMA_ERROR, and an encode job queued when the resync ends must complete OK_ENCODE. One round at least must have bursts of two jobs owed at the fault
+rlast_missing           seed_open_burst               the same fault points with RLAST low on every beat of the burst, which leaves one RLAST owed for good. The faulted job must complete DMA_ERROR. Two encode jobs queued behind it with a cycle limit of 3,000 must complete TIMEOUT without offering a read address or sending a frame, the resync must stay open, QACTIVE must stay high for 300 cycles with no tag active, and a Q-channel request must be neither accepted nor denied in the next 300. After a reset two encode jobs must complete OK_ENCODE
+rlast_overrun           seed_extra_beat               three encode jobs back to back at R latency up to 150 cycles, one burst sent with an extra beat that alone carries RLAST, and the later bursts' beats after it. Six rounds: on the default code in the first job at sector beat 40 and in the second job's first and last bursts, and on a code of 21 columns with Z = 144, which reads 2,048 bytes into a 512-byte aligned buffer as four bursts of 16 beats, in the first, second and third job. Besides the scoreboard's rules, each round must need one resync and offer no read address in it, the faulted job must complete DMA_ERROR, and an encode job queued at the earliest end of the resync must complete OK_ENCODE. One round at least must reach two jobs with the fault
 rlast_overrun_pause     seed_pause_after_extra_beat   two jobs on the 21-column code, an extra beat on the second job's third burst, and the slave idle for 20, 80 or 200 cycles after it. The checks of rlast_overrun
 stray_r_while_stalled   seed_stray_on_full_buffer     with the encoder stream held, a default-code job shows how many read beats the encoder takes before it stalls with beats owed. A code that reads that many beats is loaded, and one job on it runs until its reads have ended. A stray R beat (RID 0, RLAST, OKAY) is then offered with ARREADY left open, and a second job is queued. A beat of the second job taken while the stream is held shows that the buffer had room, and the attempt is repeated one beat longer (one shorter after a stall with beats owed, six attempts at most). The stray beat must be taken while the stream is held and while no read burst is outstanding, and the three jobs of the attempt must complete OK_ENCODE with the model's codewords
 ======================  ============================  ===========================================================================================
@@ -176,11 +176,12 @@ Results (``make test-top-named TOP_TESTS=abort_storm`` and ``TOP_TESTS=stray_axi
 - abort_storm sends 1,944 abort headers and 948 APB aborts in 2,844 cycles. 2,886 of them reach an idle tag, 647 cycles carry two, and the testbench's backlog beyond one a cycle peaks at 487. It passes since the tracker passes the count of each cycle to ABORT_IGN, which reads exactly 2,886. With the earlier 6-bit backlog it read 2,423. The run takes 4,844 cycles.
 - stray_axi_responses takes 1,063 stray B beats and 2,770 stray R beats in 56,479 cycles, 3,676 of them while a job is active, and all 40 completions match the model. On the RTL before bgn_dma dropped such beats it stopped at cycle 646, at the first stray B beat, on the bound assertion a_b_issued of bgn_dma.
 
-Results of the RLAST tests and stray_r_while_stalled (``make test-top-stress``, on the RTL with the read engine's resync):
+Results of the RLAST tests and stray_r_while_stalled (``make test-top-stress``, on the RTL with the owed RLAST count):
 
-- rlast_early and rlast_missing pass in 3,404 and 3,376 cycles. The faulted job had 9, 7, 5 and 1 bursts owed at the misplaced beat in its four rounds, and each resync ended once those bursts had ended. Both passed on the RTL before the resync as well.
-- rlast_overrun fails in three of its six rounds (the default code with the fault in the first job and in the second job's first burst, and the 21-column code with the fault in the first job). The first resync ended at a cycle with no burst owed and RVALID low while the slave's next burst waited for its latency, with 48, 47 and 15 beats of the slave still to come. Those beats were taken for the bursts issued next, RLAST came out of place again 4, 15 and 39 cycles later, and the job queued at the end of the first resync completed DMA_ERROR. The other three rounds needed one resync, and their job queued at its end completed OK_ENCODE. Every completion matched the status that the specification's beat count gives, and every frame not marked bad matched the model. The run takes 5,251 cycles. On the RTL before the resync the test stopped in its first round at cycle 1,474, where the job queued after the resync completed DMA_ERROR.
-- rlast_overrun_pause fails for every pause. The resync ended 17 cycles after the misplaced beat, with the 16 beats of the last burst still to come, RLAST came out of place again when they arrived (11, 69 and 195 cycles later), and the job queued at the end of the resync completed DMA_ERROR. No job completed OK_ENCODE with another sector in these runs.
+- rlast_early passes in 3,404 cycles. The faulted job had 9, 7, 5 and 1 bursts owed at the early RLAST in its four rounds, it was the only job reached, and the resync could end 132, 115, 62 and 2 cycles after the misplaced beat.
+- rlast_missing passes in 19,552 cycles. In each of its four rounds the faulted job completed DMA_ERROR, one RLAST stayed owed, the two jobs behind it completed TIMEOUT without a read address or a frame, QACTIVE stayed high and the Q-channel request went unanswered, and after the reset both jobs completed OK_ENCODE. This form of the test has not run on the RTL before the owed RLAST count, whose resync ended once the bursts had ended.
+- rlast_overrun passes in 5,406 cycles. Every round needed one resync and offered no read address in it. The fault reached 2, 2, 2, 3, 2 and 1 jobs, with 16, 16, 10, 11, 5 and 4 bursts owed, 48, 32, 16, 16, 16 and 16 beats of the slave were dropped after the bursts had ended, and each job queued at the earliest end of the resync completed OK_ENCODE. In the earlier form of the test, on the RTL before the owed RLAST count, three rounds failed, because the resync ended while 48, 47 and 15 beats of the slave were still to come.
+- rlast_overrun_pause passes in 2,231 cycles. For pauses of 20, 80 and 200 cycles the resync could end only 38, 99 and 218 cycles after the misplaced beat, once the 16 beats of the last burst had come and been dropped, and the job queued then completed OK_ENCODE. On the RTL before the owed RLAST count the resync ended 17 cycles after the misplaced beat for every pause.
 - stray_r_while_stalled passes in 4,242 cycles. The encoder takes 72 read beats with its stream held, and a code that reads 72 beats filled the buffer at the first attempt. The stray beat offered at edge 1,795 was taken at edge 1,796 with no burst outstanding. On the RTL before the fix it was taken only after the stream was released, at edge 3,799 with 6 read bursts outstanding, as the first beat of the second job's burst, and that job completed DMA_ERROR.
 
 Cover closure tests
