@@ -122,9 +122,9 @@ A later review of the read engine of bgn_dma under a faulty AXI4 slave found two
      - One 6-beat burst per job, bursts A and B outstanding. The slave sends A as 7 beats with RLAST on the seventh only. The sixth beat ends A in error, the seventh starts B early and B is filled with error beats. B's own beats then arrive after C's AR handshake and are taken as C's data, with RLAST on C's counted last beat, so C's job completes OK_ENCODE with the sector of B's job.
      - high
      - An RLAST out of place (early, or missing on beat ARLEN + 1) starts a resync. Every beat taken in it is an error, no request is taken, the outstanding bursts end on their count, and the rest of a request in progress is filled with error beats without being read. The engine counts the RLASTs it is owed (AR handshakes less RLAST beats of RID 0, never below zero), and the resync ends only when that count is zero, nothing is outstanding or on AR and RVALID is low. B's own beats are then dropped however long the slave pauses before them. A slave that never sends an owed RLAST holds reads off until reset, and the encode jobs waiting to read end by their cycle limit.
-     - Rule in the interface specification (AXI4 responses). Encoder unit test (make test-enc) with bursts one beat long followed by a pause of 20 to 200 cycles, bursts one beat short, addresses loaded in the cycle of the misplaced beat, and a burst without RLAST followed by time-outs and a reset. Bound checker bgn_dma_rd_chk (a_misplaced_error, a_resync_error, a_beat_clean, a_resync_no_ar, a_resync_no_req, a_owed_count, a_owed_open) in make test-enc and every top-level test. No top-level test drives an RLAST out of place yet.
+     - Rule in the interface specification (AXI4 responses). Encoder unit test (make test-enc) with bursts one beat long followed by a pause of 20 to 200 cycles, bursts one beat short, addresses loaded in the cycle of the misplaced beat, and a burst without RLAST followed by time-outs and a reset. Bound checker bgn_dma_rd_chk (a_misplaced_error, a_resync_error, a_beat_clean, a_resync_no_ar, a_resync_no_req, a_owed_count, a_owed_open) in make test-enc and every top-level test. Top-level tests rlast_early, rlast_missing, rlast_overrun and rlast_overrun_pause (make test-top-stress), with bursts one beat short, without RLAST and one beat long, the last followed by pauses of 20, 80 and 200 cycles.
    * - 17
      - A stray R beat arrives while no read burst is outstanding and the read data buffer is full behind a stalled encoder. RREADY stays low until the next AR handshake, and the beat is then taken as that burst's first beat.
      - medium
      - RREADY is high whenever no read burst is outstanding, whatever the buffer holds, and such a beat is never written into it. This holds too while a resync fills a skipped burst, which is never outstanding, and the RLAST of such a beat still counts against the RLASTs owed.
-     - Rule in the interface specification (AXI4 responses). Bound checker bgn_dma_rd_chk (a_stray_taken, a_r_taken, a_owed_count). The extra beats of long bursts in make test-enc are dropped when no burst is outstanding, but the testbench does not record whether the buffer was full then. A top-level test with a stray R beat behind a full read data buffer is not built yet.
+     - Rule in the interface specification (AXI4 responses). Bound checker bgn_dma_rd_chk (a_stray_taken, a_r_taken, a_owed_count). The extra beats of long bursts in make test-enc are dropped when no burst is outstanding, but the testbench does not record whether the buffer was full then. Top-level test stray_r_while_stalled (make test-top-stress), which offers the beat behind a full buffer with the encoder stream held.

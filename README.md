@@ -156,10 +156,9 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped halfway through its first pass (1,649 violations at that point, 9.0 GB) when the session's layout time ran out, so it has no routed figures. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because layouts run one at a time and the two small units held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. bgn_sch passed once its Icarus build was given time (27 minutes, 4.2 GB), but no soft job started in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle. bgn_cmd passes only with a model of the responses it takes from other units, and bgn_dma has not run since it learned to drop stray AXI responses (see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
-- bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive an RLAST out of place and a stray R beat on a full read buffer. make coverage has not run since this change.
-- A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. This is the price of never reading while the slave may still send beats of an earlier burst.
+- bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive bursts one beat short, without RLAST and one beat long (with pauses of up to 200 cycles after the extra beat), and a stray R beat on a full read buffer, and all five pass. make coverage has not run since this change.
+- A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. The top-level test rlast_missing shows this for a burst without RLAST, and a reset then lets the next jobs read. This is the price of never reading while the slave may still send beats of an earlier burst.
 - A stray R beat with RID 0 and RLAST that arrives while a read burst is outstanding cannot be told from a burst cut short. That burst is filled with error beats and the resync ends with no RLAST owed. If the slave then pauses until the next read burst has been accepted before it sends the cut burst's own beats, those beats are taken as the next burst's data with RLAST in place, so an encode job can complete OK_ENCODE with another job's sector. A compliant slave never sends such a beat, and no test drives one (the stray beats of stray_axi_responses come only while the slave holds no read burst).
-- The top-level tests rlast_overrun and rlast_overrun_pause (make test-top-stress) are listed in TOP_KNOWN. They failed on the read engine before the owed RLAST count, whose resync ended while the slave still had beats of a long burst to send, and the job queued at its end completed DMA_ERROR. They have not run since the count was added.
 - make coverage is outside CI. On two cores (`taskset -c 2,3`, with other work on the remaining cores) it took 40 minutes with an empty `build/cov` (models 858 s, tests 1,521 s), more than the half hour that CI aims at, and beside the 67 minutes that the CI phases take on two cores it would pass the 100 minutes allowed there. Every reachable line is hit, every unit meets 90% of its reachable branch points, and 130 of 132 cover bins are hit. The two bins left can never be hit (B backpressure, W data before its address). Three branch points had no test in that run. Two are reached since by directed tests (drain_wait in make test-sch, write_queue_full in make test-top-soft), and the third, in the tag tracker, went away with its backlog of ignored aborts; make coverage has not run again since (see the test plan, Code coverage).
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
