@@ -80,6 +80,118 @@ int AxiDram::take_error(std::map<uint64_t, int>& errors, uint64_t address, int b
   return resp;
 }
 
+// A fault key that falls in a burst too short for it moves on to the burst after.
+AxiDram::FaultPlan AxiDram::take_rlast_fault(uint64_t address, int beats) {
+  auto it = rlast_faults_.lower_bound(address);
+  if (it == rlast_faults_.end() || it->first >= address + 32ull * beats) return {RlastFault::kNone, 0};
+  const FaultPlan plan = it->second;
+  rlast_faults_.erase(it);
+  if (plan.fault == RlastFault::kEarly && beats < 2) {
+    rlast_faults_[address + 32ull * beats] = plan;
+    return {RlastFault::kNone, 0};
+  }
+  return plan;
+}
+
+void AxiDram::clear_rlast() {
+  if (rlast_.open()) env_.fail("RLAST watch cleared while its resync is open");
+  rlast_ = RlastWatch();
+}
+
+// The read engine ends a burst after ARLEN + 1 beats. After an early RLAST it fills the rest itself
+// with RREADY low, so the burst is owed until RREADY is high again. A beat with RLAST out of place
+// outside a resync opens one. It fails every encode job whose read has been offered and has not
+// ended, and in the resync every job offered on AR and every beat taken fails its job too.
+// The resync lasts until the slave has paid every owed RLAST, no burst is owed or on AR and RVALID
+// is low. The engine also waits for the rest of a request in progress, which the ports do not
+// show, so the end kept here is the earliest one. No read address may be first offered from the
+// second edge after the misplaced beat until then.
+void AxiDram::track_read_engine(const Vbgn_top& top) {
+  const uint64_t now = env_.cycle();
+  const bool resync = rlast_.open();
+  const bool offered = top.m_axi_arvalid && !ar_hold_;
+  if (offered) env_.sb.on_ar_offer(top.m_axi_araddr, now);
+  if (resync && offered && now > rlast_.start + 1) rlast_.new_addresses.push_back(now);
+  if (resync && top.m_axi_arvalid) env_.sb.on_r_error(top.m_axi_araddr);
+  if (!owed_.empty() && owed_.front().filling && top.m_axi_rready) {
+    env_.sb.on_read_burst_end(owed_.front().address, owed_.front().beats);
+    owed_.pop_front();
+  }
+
+  // Owed RLASTs, an R beat in the cycle of an AR handshake paying only for an earlier burst
+  const bool r_taken = top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rid == kAxiReadId;
+  const bool ar_taken = top.m_axi_arvalid && ar_ready_;
+  const int owed_before = rlast_owed_;
+  if (r_taken && top.m_axi_rlast && rlast_owed_) --rlast_owed_;
+  if (ar_taken) ++rlast_owed_;
+  if (rlast_owed_ > kAxiOutstanding) env_.fail("more than 16 read bursts owe an RLAST");
+
+  if (r_taken) {
+    if (owed_.empty()) {
+      rlast_.dropped += resync;
+    } else {
+      Owed& burst = owed_.front();
+      const bool last = top.m_axi_rlast;
+      const bool misplaced = last != (--burst.left == 0);
+      if (resync) {
+        ++rlast_.beats_after;
+        env_.sb.on_r_error(burst.address);
+      } else if (misplaced) {
+        const int reached = env_.sb.on_rlast_fault();
+        if (!rlast_.point) {
+          rlast_.point = now;
+          rlast_.outstanding = static_cast<int>(owed_.size());
+          rlast_.reached = reached;
+          rlast_.owed_at_point = owed_before;
+        } else if (!rlast_.again) {
+          rlast_.again = now;
+        }
+        rlast_.start = now;
+        rlast_.end = 0;
+        ++rlast_.resyncs;
+      }
+      if (env_.trace && (misplaced || resync)) {
+        char text[120];
+        std::snprintf(text, sizeof text, "R beat%s%s for burst 0x%llx, %d beats left", last ? " with RLAST" : "",
+                      resync ? " in the resync" : " out of place", static_cast<unsigned long long>(burst.address),
+                      burst.left);
+        env_.note(text);
+      }
+      if (!burst.left) {
+        env_.sb.on_read_burst_end(burst.address, burst.beats);
+        owed_.pop_front();
+      } else if (last) {
+        burst.filling = true;
+      }
+    }
+  } else if (resync && !owed_before && owed_.empty() && !top.m_axi_arvalid && !top.m_axi_rvalid) {
+    rlast_.end = now;
+    if (!rlast_.first_end) rlast_.first_end = now;
+    if (env_.trace) env_.note("end of the resync");
+  }
+
+  if (ar_taken) {
+    if (env_.trace) {
+      char text[80];
+      std::snprintf(text, sizeof text, "read burst 0x%llx, %d beats", static_cast<unsigned long long>(top.m_axi_araddr),
+                    static_cast<int>(top.m_axi_arlen) + 1);
+      env_.note(text);
+    }
+    const int beats = static_cast<int>(top.m_axi_arlen) + 1;
+    owed_.push_back({top.m_axi_araddr, beats, beats, false});
+    if (rlast_.open()) ++rlast_.handshakes;
+  }
+}
+
+void AxiDram::offer_stray_r(int resp) {
+  if (stray_r_beats_) env_.fail("stray R beat offered while another is pending");
+  stray_r_beats_ = 1;
+  stray_r_resp_ = resp;
+  stray_holds_ar_ = false;
+  stray_r_taken_at = 0;
+  stray_r_outstanding = -1;
+}
+
 static void check_burst(Env& env, const char* channel, int id, int want_id, uint64_t address, int len, int size,
                         int burst) {
   char text[160];
@@ -120,6 +232,10 @@ void AxiDram::accept_w(const WBeat& beat) {
 }
 
 void AxiDram::sample(const Vbgn_top& top) {
+  // A burst is outstanding from the edge after its AR handshake
+  const size_t reads_before = owed_.size();
+  track_read_engine(top);
+
   // AXI stability of master outputs
   if (aw_hold_ && (!top.m_axi_awvalid || top.m_axi_awaddr != aw_snap_.address || top.m_axi_awlen != aw_snap_.len))
     env_.fail("AW dropped or changed before AWREADY");
@@ -192,6 +308,10 @@ void AxiDram::sample(const Vbgn_top& top) {
     burst.sent = 0;
     burst.id = top.m_axi_arid;
     burst.resp = take_error(read_errors_, burst.address, burst.beats);
+    const FaultPlan plan = take_rlast_fault(burst.address, burst.beats);
+    burst.fault = plan.fault;
+    burst.pause = plan.pause;
+    burst.send = burst.beats + (burst.fault == RlastFault::kEarly ? -1 : burst.fault == RlastFault::kExtraBeat ? 1 : 0);
     burst.due = std::max<uint64_t>(env_.cycle() + 1 + env_.uniform(0, config.r_latency_max), last_r_due_);
     last_r_due_ = burst.due;
     env_.sb.on_ar(burst.address, burst.beats);
@@ -201,20 +321,28 @@ void AxiDram::sample(const Vbgn_top& top) {
     }
     r_queue_.push_back(burst);
     ++read_bursts;
-    if (reads_outstanding() > kAxiOutstanding) env_.fail("more than 16 read bursts outstanding");
+    if (owed_.size() > kAxiOutstanding) env_.fail("more than 16 read bursts outstanding");
   }
 
   // Read data
   if (r_valid_ && top.m_axi_rready) {
     ReadBurst& burst = r_queue_.front();
     r_valid_ = false;
-    if (++burst.sent == burst.beats) r_queue_.pop_front();
+    ++read_beats;
+    if (++burst.sent == burst.send) {
+      const uint64_t resume = env_.cycle() + burst.pause;
+      r_queue_.pop_front();
+      if (!r_queue_.empty()) r_queue_.front().due = std::max(r_queue_.front().due, resume);
+    }
   }
   if (stray_r_valid_ && top.m_axi_rready) {
     stray_r_valid_ = false;
     --stray_r_beats_;
     ++stray_r_taken;
+    stray_r_taken_at = env_.cycle();
+    stray_r_outstanding = static_cast<int>(reads_before);
     if (env_.sb.active_count()) ++stray_taken_busy;
+    if (!stray_r_beats_) stray_holds_ar_ = true;
   }
 
   aw_hold_ = top.m_axi_awvalid && !aw_ready_;
@@ -248,7 +376,7 @@ void AxiDram::drive(Vbgn_top& top) {
   start_stray();
   aw_ready_ = !stray_b_ && env_.chance(config.aw_ready);
   w_ready_ = !stray_b_ && env_.chance(config.w_ready);
-  ar_ready_ = !stray_r_beats_ && env_.chance(config.ar_ready);
+  ar_ready_ = !(stray_r_beats_ && stray_holds_ar_) && env_.chance(config.ar_ready);
   top.m_axi_awready = aw_ready_;
   top.m_axi_wready = w_ready_;
   top.m_axi_arready = ar_ready_;
@@ -259,7 +387,10 @@ void AxiDram::drive(Vbgn_top& top) {
   top.m_axi_bid = (b_valid_ || stray_b_shown_) ? kAxiWriteId : (env_.rng() & 15);
   top.m_axi_bresp = b_valid_ ? b_queue_.front().resp : stray_b_shown_ ? stray_b_resp_ : (env_.rng() & 3);
 
-  if (!r_valid_ && !r_queue_.empty() && r_queue_.front().due <= now && !env_.chance(config.r_gap)) r_valid_ = true;
+  // A faulted burst runs without gaps once started, so that its extra beat meets the resync
+  if (!r_valid_ && !stray_r_valid_ && !r_queue_.empty() && r_queue_.front().due <= now &&
+      (r_queue_.front().fault != RlastFault::kNone || !env_.chance(config.r_gap)))
+    r_valid_ = true;
   if (stray_r_beats_ && !r_valid_ && !stray_r_valid_) {
     stray_r_valid_ = true;
     for (auto& word : stray_r_data_) word = static_cast<uint32_t>(env_.rng());
@@ -277,11 +408,14 @@ void AxiDram::drive(Vbgn_top& top) {
     for (int i = 0; i < 8; ++i) {
       uint32_t word = 0;
       for (int b = 0; b < 4; ++b) word |= static_cast<uint32_t>(read_byte(base + 4 * i + b)) << (8 * b);
+
+      // The extra beat carries no data of the buffer, so it cannot pass for the next burst's
+      if (burst.sent >= burst.beats) word = static_cast<uint32_t>(((base + 4 * i) * 0x9E3779B97F4A7C15ull) >> 32);
       top.m_axi_rdata[i] = word;
     }
     top.m_axi_rid = burst.id;
     top.m_axi_rresp = burst.resp;
-    top.m_axi_rlast = burst.sent == burst.beats - 1;
+    top.m_axi_rlast = burst.fault != RlastFault::kMissing && burst.sent == burst.send - 1;
   } else {
     for (int i = 0; i < 8; ++i) top.m_axi_rdata[i] = static_cast<uint32_t>(env_.rng());
     top.m_axi_rid = env_.rng() & 15;
@@ -302,6 +436,10 @@ void AxiDram::reset() {
   stray_b_ = stray_r_valid_ = false;
   stray_b_shown_ = stray_r_shown_ = false;
   stray_r_beats_ = 0;
+  stray_holds_ar_ = true;
+  rlast_ = RlastWatch();
+  owed_.clear();
+  rlast_owed_ = 0;
 }
 
 // APB4 MASTER

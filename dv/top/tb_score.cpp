@@ -172,7 +172,8 @@ void Scoreboard::on_completion(uint64_t word, uint64_t cycle) {
       want_status = job.read_error ? bgn::kStDmaError : bgn::kStOkEncode;
       want_path = bgn::kPathEncode;
       if (!job.enc_frame) fail(job, seen + ": encode completed before its frame");
-      if (job.enc_bad != job.read_error) fail(job, seen + ": frame bad flag does not match the read responses");
+      if (job.enc_bad != job.read_error && status == want_status)
+        fail(job, seen + ": frame bad flag does not match the read responses");
     } else if (job.write_error) {
       want_status = bgn::kStDmaError;
       want_path = job.expect.path;
@@ -311,9 +312,34 @@ void Scoreboard::on_ar(uint64_t address, int beats) {
   if (end > job.buffer + (job.data_bytes - 4 + 31) / 32 * 32) fail(job, std::string(text) + ": runs past the sector");
 }
 
+void Scoreboard::on_ar_offer(uint64_t address, uint64_t cycle) {
+  const int id = job_at(address, true);
+  if (id >= 0 && !jobs_[id].read_offered) jobs_[id].read_offered = cycle;
+}
+
 void Scoreboard::on_r_error(uint64_t address) {
   const int id = job_at(address, true);
   if (id >= 0) jobs_[id].read_error = true;
+}
+
+void Scoreboard::on_read_burst_end(uint64_t address, int beats) {
+  const int id = job_at(address, true);
+  if (id >= 0) jobs_[id].read_beats_ended += beats;
+}
+
+// An RLAST out of place reaches every encode job with a burst outstanding or on AR, or with its
+// request taken or in progress. From the ports that is every job whose read has been offered and
+// whose bursts have not all ended.
+int Scoreboard::on_rlast_fault() {
+  int reached = 0;
+  for (int id : active_) {
+    if (id < 0) continue;
+    Job& job = jobs_[id];
+    if (job.op != 3 || !job.read_offered || job.read_beats_ended >= (job.data_bytes - 4 + 31) / 32) continue;
+    job.read_error = true;
+    ++reached;
+  }
+  return reached;
 }
 
 // ENCODER STREAM
