@@ -76,7 +76,9 @@ GATE_TOP_SRCS    := $(filter-out dv/top/tb_power.cpp dv/top/tb_soft.cpp,$(sort $
                     dv/gate/tb_gate_groups.cpp
 GATE_TOP_LANES   := $(foreach lane,$(LANE_MODULES),$(BUILD)/lane-$(lane)/$(lane).sv)
 GATE_TOP_MODELS  := dv/gate/gate_icg.v $(GATE_MACROS)
-GATE_MIXED_RTL    = $(filter-out $(LANE_SRCS) $(foreach unit,$(GATE_MIXED_UNITS),rtl/$(unit)/%), \
+# Only the file of each unit's top module gives way to its netlist, because other units share some
+# of its modules (bgn_dma takes the population count of bgn_hdd), and the netlist is flat.
+GATE_MIXED_RTL    = $(filter-out $(LANE_SRCS) $(foreach unit,$(GATE_MIXED_UNITS),rtl/$(unit)/$(SYN_TOP_$(unit)).v), \
                       $(call flist_files,rtl/bgn_top.f))
 GATE_MIXED_NETLISTS = $(foreach unit,$(GATE_MIXED_UNITS),$(BUILD)/synth-$(unit)/netlist.v)
 # Each set of units builds in a folder of its own, so that a model of another set is never reused
