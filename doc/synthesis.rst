@@ -58,14 +58,14 @@ A fragment syn/<unit>.mk sets SYN_TOP_<unit> and SYN_FILELISTS_<unit> (root-rela
 Results
 -------
 
-The figures below come from the run named in the first column on the current RTL, except that synth-cmd and synth-reg ran before the tracker's per-cycle count of ignored aborts reached bgn_cmd and the statistics of bgn_reg. A run takes several minutes for a large unit, so we run them outside CI.
+The figures below come from the run named in the first column on the current RTL, except synth-llr and synth-col_acc, whose RTL has not changed since their runs. A run takes several minutes for a large unit, so we run them outside CI.
 
 ================  ============  ========  ============  ======================  ========
 make target       top           cells     area (um2)    worst setup slack (ps)  run time
 ================  ============  ========  ============  ======================  ========
 synth-llr         bgn_llr       205,040   25,306        +802.1                  1,604 s
 synth-col_acc     bgn_col_acc   118,937   14,078        +1,682.0                239 s
-synth-cmd         bgn_cmd       124,786   14,193        +970.9                  1,320 s
+synth-cmd         bgn_cmd       124,880   14,189        +970.9                  60 s
 synth-reg         bgn_reg       21,945    2,851         +1,158.2                29 s
 ================  ============  ========  ============  ======================  ========
 
@@ -73,7 +73,7 @@ Every unit in the table meets 400 MHz at the slow corner without changes. bgn_ll
 
 The area column leaves out the RAM macros. bgn_cmd holds 144 fakeregfile_64x64 macros (33,023 um2), 18 for each of the eight read pages, and bgn_reg holds 15 fakeregfile_128x64 macros (4,128 um2) for the five copies of the code table.
 
-Before the page register and without it, the worst path of bgn_cmd started at ``hdd_pg_rd_addr``, found the page and column, and ran through the collision compare of the macro wrapper into the write address of a page macro (+272.9 ps in 232 s, 197,500 cells). With the register and without the buffer on the page RAMs, the unit has 124,786 cells and its worst path is a flip-flop with 146 loads that holds its value through its own enable select, where the unbuffered load takes 1,260 ps. The run time of 1,320 s reflects the load of the machine. Note that ABC does not see the load of a macro pin, so a net that drives many macro pins stays unbuffered until placement. The worst path of bgn_reg is now a register-to-register path. Before the client copies lost their collision buffers it ran from the status of a completion in the statistics event stage through the saturating add of its counter (+1,216.0 ps, 23,319 cells).
+Before the page register and without it, the worst path of bgn_cmd started at ``hdd_pg_rd_addr``, found the page and column, and ran through the collision compare of the macro wrapper into the write address of a page macro (+272.9 ps in 232 s, 197,500 cells). With the register and without the buffer on the page RAMs, the unit has 124,880 cells and its worst path is a flip-flop with 146 loads that holds its value through its own enable select, where the unbuffered load takes 1,260 ps. Note that ABC does not see the load of a macro pin, so a net that drives many macro pins stays unbuffered until placement. The worst path of bgn_reg is now a register-to-register path. Before the client copies lost their collision buffers it ran from the status of a completion in the statistics event stage through the saturating add of its counter (+1,216.0 ps, 23,319 cells).
 
 Whole instance
 --------------

@@ -99,8 +99,8 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | c2v increment width, bit-exact EMS at FER 1e-2, AWGN | (reported only) | 3 bits 4.584 dB, 4 bits (chosen) 4.621 dB, 5 bits 4.638 dB (5,000 frames per point) | widths (inc) |
 | hard-input EMS across die-table magnitudes, BSC at 0.14% and 0.11% | no worse than float within the 95% band from 8 to 24 | met from 6 to 24; 31 loses (FER 4.9e-1 against 1.1e-1 for float at 0.14%, 50 frame errors or 5,000 frames per point) | widths (hard) |
 | soft NAND decode with the die table scaled by 0.75 and 1.5 | within 0.1 dB of the unscaled table | -0.028 dB and +0.045 dB (50 frame errors or 5,000 frames per point) | widths (nand) |
-| bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 396,272 cells, 659 macros, slack +885.3 ps | synth-sch |
-| bgn_cmd | 400 MHz, slow corner | 124,786 cells, slack +970.9 ps (before the per-cycle count of ignored aborts) | synth-cmd |
+| bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 395,119 cells, 659 macros, slack +935.0 ps | synth-sch |
+| bgn_cmd | 400 MHz, slow corner | 124,880 cells, slack +970.9 ps | synth-cmd |
 | bgn_reg | 400 MHz, slow corner | 21,945 cells, slack +1,158.2 ps | synth-reg |
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +200.7 ps | synth-cnu |
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
