@@ -63,13 +63,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 PNR_UTIL_bgn_pwr = 5
 PNR_UTIL_bgn_reg = 35
-PNR_UTIL_bgn_cmd = 35
+PNR_UTIL_bgn_cmd = 30
 PNR_UTIL_bgn_sch = 35
 PNR_UTIL_bgn_hdd = 40
 PNR_UTIL_bgn_dma = 40
 PNR_UTIL_bgn_cnu_lane = 45
 PNR_UTIL_bgn_sch_vnu_lane = 40
 export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),50)
+
+# DETAILED PLACEMENT
+# Among bgn_cmd's 144 page macros, detailed placement found no legal site within its default reach
+# (500 sites, 100 rows) for 1,919 buffers of the placement repair, so bgn_cmd gets a wider reach
+# and a lower utilization.
+PNR_DPL_ARGS_bgn_cmd = -max_displacement {3000 600}
+export DETAIL_PLACEMENT_ARGS = $(PNR_DPL_ARGS_$(UNIT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
