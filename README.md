@@ -107,7 +107,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (147,160 cells, bgn_reg and bgn_cmd before their registered APB response and ignored-abort count), every other unit and the lanes as RTL; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
-| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 4,459 s (74 minutes) on two cores (`taskset -c 0,1`, two layouts and the width study on the other cores): top model 870 s, then make test 3,495 s and make mutants 3,585 s side by side; 652 s (11 minutes) on eight idle cores: top model 159 s, make test 359 s, make mutants 483 s; both `6 passed, 0 failed` | .ci/run |
+| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 1,705 s (28 minutes) on two cores (`taskset -c 6,7`, a placement and gate-level runs on other cores): top model 367 s, then make test 1,241 s and make mutants 1,335 s side by side; 652 s (11 minutes) on eight idle cores, on the tree before the bgn_reg, tracker and bgn_dma fixes and the RLAST tests: top model 159 s, make test 359 s, make mutants 483 s; both `6 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines 100% and reachable branch points 99.1% to 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
 | cover bins of the test plan, CI tests | every cover point hit | 130 of 132 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit | coverage |
@@ -166,4 +166,4 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) and kill_sweep (a scheduler test that kills a job every few cycles) run only for their mutant rows, not in CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - make regress (the long random seeds and the scheduler's random traffic) was not run on this release, and its run time is not known.
-- CI time has about a quarter of its limit to spare on two cores, where the run shared the machine with a layout and the width study, and about two thirds on eight idle cores. The top-level mutant group build is the longest single step of the eight-core run (426 s, with two compile jobs), so a larger top model lengthens CI there first.
+- CI time has about seven tenths of its limit to spare on two cores and about two thirds on eight idle cores. On a busier machine it took much longer: 4,459 s on two cores beside two layouts and the width study, on the tree before this release's last fixes. The top-level mutant group build is the longest single step (800 s on two cores, 426 s on eight, with two compile jobs), so a larger top model lengthens CI there first.
