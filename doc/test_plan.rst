@@ -471,7 +471,7 @@ Two top-level tests were written for bins that no CI test aims at: ``timeout_sta
 Code coverage
 -------------
 
-``make coverage`` rebuilds every simulation model under ``build/cov`` with Verilator line coverage (``--coverage-line``, which also gives the branch points of every if, else and case item) and user coverage (``--coverage-user``), runs the simulation targets of ``make test`` there (all but ``test-model`` and ``test-galois``, which simulate no RTL), merges the data files with ``verilator_coverage`` and prints the figures with ``dv/cov/cov_report.py``. It stays outside CI. Every model writes its data from a final block that ``dv/cov/cov_dump.sv`` binds to each testbench top, into a file named after the model, test and seed.
+``make coverage`` rebuilds every simulation model under ``build/cov`` with Verilator line coverage (``--coverage-line``, which also gives the branch points of every if, else and case item) and user coverage (``--coverage-user``), runs the simulation targets of ``make test`` there (all but ``test-model`` and ``test-galois``, which simulate no RTL), merges the data files with ``verilator_coverage`` and prints the figures with ``dv/cov/cov_report.py``. It runs in CI as a phase of its own. Every model writes its data from a final block that ``dv/cov/cov_dump.sv`` binds to each testbench top, into a file named after the model, test and seed.
 
 The top model registers about 27,000 coverage points. Verilator puts their setup into one function, and that file alone took most of an hour to compile at -O1. Coverage builds therefore split the generated functions and files (``--output-split 4000 --output-split-cfuncs 1000``). The cold files, which hold construction and the coverage setup, are compiled at -O0 as in every build, and the evaluation code at -O1. The lane libraries are built with coverage too, so the check-node, v2c and variable-node lanes count in the top model and in the scheduler testbench. The top and scheduler models are built first, because make would otherwise start the small unit builds ahead of them, and the test targets then run ``COV_PAR`` at a time (3 by default) with ``COV_SIM_PAR`` simulations each (2 by default).
 
@@ -482,21 +482,21 @@ The report fails when a test or seed of ``make test`` has no data file, when a l
 Results
 ~~~~~~~
 
-``make coverage JOBS=2 COV_PAR=2 COV_SIM_PAR=1`` was run on two cores of the shared machine (``taskset -c 2,3``, load 4 to 10 from other work on the other cores). Its folder ``build/cov`` was empty, so the lane libraries and every model were built in the run, while the compiler cache already held the objects of the plain top model. At most two compile jobs or two simulations ran at a time. All 88 runs passed and wrote their data files, the three random seeds of ``make test`` at 35% of their frames as in CI. The top and scheduler models took 858 s to build, with the lane libraries, and the test targets 1,521 s, so the whole target took 2,381 s (40 minutes). Its largest process was the Verilator run of the top model at 1.1 GB. The resident sizes of all its processes, summed in samples taken every 30 s, reached 4.9 GB while the models were built, a sum that counts shared pages once per process.
+``make coverage JOBS=2 -j2`` was run on two cores (``taskset -c 2,3``) while a placement and a CI run used the other cores. Its folder ``build/cov`` was empty, so the lane libraries and every model were built in the run, while the compiler cache already held the objects of the plain models. All 100 data files were written and every run passed, the three random seeds of ``make test`` at 35% of their frames as in CI. The top and scheduler models took 364 s to build, with the lane libraries, and the test targets 716 s, so the whole target took 18 min 2 s. Its largest process took 1.1 GB. Since this run, coverage is a phase of CI (see CI and regression).
 
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 unit     lines hit    line %  unreachable  reachable %  branches     branch %   unreachable  reachable %
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
-cmd      334 of 334   100.0   0            100.0        111 of 112   99.1       0            99.1
+cmd      335 of 335   100.0   0            100.0        110 of 110   100.0      0            100.0
 cnu      210 of 210   100.0   0            100.0        84 of 84     100.0      0            100.0
 common   89 of 128    69.5    39           100.0        48 of 56     85.7       8            100.0
-dma      320 of 320   100.0   0            100.0        147 of 148   99.3       0            99.3
+dma      350 of 350   100.0   0            100.0        162 of 162   100.0      0            100.0
 enc      486 of 488   99.6    2            100.0        223 of 224   99.6       1            100.0
 hdd      347 of 349   99.4    2            100.0        128 of 128   100.0      0            100.0
 llr      91 of 139    65.5    48           100.0        14 of 24     58.3       10           100.0
 pwr      48 of 48     100.0   0            100.0        18 of 18     100.0      0            100.0
-reg      359 of 359   100.0   0            100.0        117 of 118   99.2       1            100.0
-sch      727 of 742   98.0    15           100.0        255 of 260   98.1       4            99.6
+reg      389 of 389   100.0   0            100.0        119 of 120   99.2       1            100.0
+sch      732 of 747   98.0    15           100.0        258 of 262   98.5       4            100.0
 syn      90 of 90     100.0   0            100.0        28 of 28     100.0      0            100.0
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 
@@ -525,20 +525,12 @@ rtl/reg/bgn_reg_stats.v        102                                         satur
 Open lines
 ~~~~~~~~~~
 
-The run left this branch point without a test. Every reachable line is hit.
+The run left no reachable line or branch point without a test. The open lines of the run before it (the tracker's backlog of ignored aborts, since removed, and the two branch points below) are all gone.
 
-=============================  ==========================================  =====================================================================================
-file                           lines                                       reason and stimulus
-=============================  ==========================================  =====================================================================================
-rtl/cmd/bgn_cmd_tracker.v      186                                         branch point: more than 63 ignored aborts in excess of one a cycle. It went away with the backlog, because the tracker now passes the count of each cycle (0 to 3) to ABORT_IGN
-=============================  ==========================================  =====================================================================================
+Branch points closed by directed tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The results above were measured while the tracker still held ignored aborts in a 6-bit backlog.
-
-Branch points closed after this run
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Two branch points that the run above left open are now reached by directed tests. Each test reads its case from a probe and fails when the case does not occur, and every decode in it is checked against the model as in the other tests of its testbench. ``make coverage`` has not been run again since, so the figures above still count both as missed.
+Two branch points that the run before the one above left open are reached by directed tests, and the run above hits both. Each test reads its case from a probe and fails when the case does not occur, and every decode in it is checked against the model as in the other tests of its testbench.
 
 =====================  ====  =========================================  ==================================================================================
 file                   line  test                                       case
@@ -699,7 +691,7 @@ In the first run, synth-reg took 51 s (22,232 cells), synth-pwr 9 s (142 cells) 
 CI and regression
 -----------------
 
-CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses and builds the top model first, with ``make lint``, ``make elab`` and ``make prove`` beside it. Once the top model is built, ``make test`` and ``make mutants`` run side by side, because every phase is bound by processor time and the mutant copies take the lane and reference model libraries from the main build. The run ends with a line ``N passed, N failed`` over the six phases (the top model counts as one), and a phase that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test uses half the cores and the mutant copies three quarters, but never fewer than two make jobs each, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
+CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses and builds the top model first, with ``make lint``, ``make elab`` and ``make prove`` beside it. Once the top model is built, ``make test``, ``make mutants`` and ``make coverage`` run side by side, because every phase is bound by processor time and the mutant copies take the lane and reference model libraries from the main build. Coverage builds its own models under ``build/cov``. The run ends with a line ``N passed, N failed`` over the seven phases (the top model counts as one), and a phase that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test and coverage use half the cores each and the mutant copies three quarters, but never fewer than two make jobs each, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
 
 The run must finish in under 100 minutes on two cores and under 30 minutes on eight.
 
