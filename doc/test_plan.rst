@@ -679,14 +679,18 @@ The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` 
 
 The runs below used four cores (JOBS=4) beside a layout on the other four. Wall time counts the synthesis of the listed units and every other step that the make run found out of date, the Verilated build included. Peak memory is given for the largest process and for the run as a whole, sampled every 5 seconds.
 
-=====================================================  ==========  ====================  ===========  ==================  ======================================
-command                                                cells       result                wall time    Verilated build     peak memory
-=====================================================  ==========  ====================  ===========  ==================  ======================================
-make gate-top-mixed GATE_MIXED_UNITS="reg pwr"         22,374      pass                  534 s        364 s               2.1 GB (one compile), 5.8 GB in all
-make gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd"     147,160     pass                  1,785 s      1,613 s             3.1 GB (Verilator), 6.4 GB in all
-=====================================================  ==========  ====================  ===========  ==================  ======================================
+==========================================================  =======  ====================  =========  ===============  ===================================
+command                                                     cells    result                wall time  Verilated build  peak memory
+==========================================================  =======  ====================  =========  ===============  ===================================
+make gate-top-mixed GATE_MIXED_UNITS="reg pwr"              22,374   pass                  534 s      364 s            2.1 GB (one compile), 5.8 GB in all
+make gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd"          147,160  pass                  1,785 s    1,613 s          3.1 GB (Verilator), 6.4 GB in all
+make gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd"          146,967  pass (current RTL)    672 s      not timed        3.1 GB (largest process)
+make gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd syn hdd"  606,000  stopped in the build  2,912 s    not finished     5.4 GB (Verilator front end)
+==========================================================  =======  ====================  =========  ===============  ===================================
 
 In the first run, synth-reg took 51 s (22,232 cells), synth-pwr 9 s (142 cells) and the cell import 16 s. The front end of Verilator peaked at 1.7 GB, and the largest of the four C++ compile jobs at 2.0 GB. The test itself took 0.5 s. In the second run, synth-cmd took 170 s (124,786 cells, 0.9 GB) and was run on its own first, so its time is added to the 1,615 s of the make run. The front end of Verilator took about 20 minutes of the build, about 15 of them in one step at a steady 1.5 GB, and then rose to 3.1 GB. Its memory grew by about 12 KB per added cell, less than the 19 KB per cell estimated from bgn_reg, but its time grows faster than the cell count, so a larger set is bounded by time as well as memory. An earlier attempt with GATE_MIXED_UNITS = "reg pwr syn" (about 152,000 cells) was stopped for memory before its Verilated build.
+
+The last two rows ran on two cores (``JOBS=2``, ``taskset -c 4,5``) with a placement and other runs on the other cores, and their wall time includes the synthesis of the listed units. With bgn_reg, bgn_pwr and bgn_cmd on the current RTL the test passed again, in 672 s. The run that added bgn_syn and bgn_hdd (about 606,000 cells of netlist) first failed to build, because the mixed build left out every file of a netlisted unit, among them the population count that bgn_dma also instantiates. It now leaves out only the file of each unit's top module. The second try was stopped after 2,912 s, still in Verilator's front end at 5.4 GB, to free its cores for a CI measurement. bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have therefore still not carried a top-level test as gates.
 
 CI and regression
 -----------------

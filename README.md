@@ -74,7 +74,7 @@ Outside CI:
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners |
 | `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 45 minutes of Icarus time together in their last runs, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
-| `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS as their own netlists and every other unit and the lanes as RTL. `make gate-top-mixed GATE_MIXED_UNITS="reg pwr"` passes in 9 minutes on four cores (`JOBS=4`), synthesis included, at 5.8 GB, and `GATE_MIXED_UNITS="reg pwr cmd"` in 30 minutes at 6.4 GB. gate-top has not run (see Known issues) |
+| `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS as their own netlists and every other unit and the lanes as RTL. `make gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd"` passes in 11 minutes on two cores (`JOBS=2`), synthesis included, with 3.1 GB in its largest process. gate-top has not run (see Known issues) |
 
 The synthesis and layout flows read the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
 
@@ -105,7 +105,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +200.7 ps | synth-cnu |
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
-| top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (147,160 cells, bgn_reg and bgn_cmd before their registered APB response and ignored-abort count), every other unit and the lanes as RTL; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
+| top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (146,967 cells), every other unit and the lanes as RTL; a run with bgn_syn and bgn_hdd added was stopped in Verilator's front end after 48 minutes; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
 | CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 1,705 s (28 minutes) on two cores (`taskset -c 6,7`, a placement and gate-level runs on other cores): top model 367 s, then make test 1,241 s and make mutants 1,335 s side by side; 652 s (11 minutes) on eight idle cores, on the tree before the bgn_reg, tracker and bgn_dma fixes and the RLAST tests: top model 159 s, make test 359 s, make mutants 483 s; both `6 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
