@@ -209,15 +209,19 @@ Layout results
 
 The figures below were produced by make pnr and printed by make pnr-report. Cells count the standard cells of the layout, tap cells and the buffers of the repair steps included. Area is the instance area (cells and macros) in um2. The slack is the worst over every path group, recovery and removal included. The register-to-register column leaves out the paths that start or end at a port. Each row holds for the commit it names only.
 
-================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
-unit              commit   stage   cells   area     util  WC setup  WC hold  BC setup  BC hold  WC register  DRC
-                                           (um2)    (%)   (ps)      (ps)     (ps)      (ps)     to register
-================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
-bgn_pwr           036906c  routed  425     34.2     8.7   +831.9    +8.2     +1,060.3  +1.3     +2,128.8     0
-bgn_sch_v2c_lane  3184959  routed  15,282  1,850.0  53.3  +29.2     +52.8    +156.9    +16.4    +595.2       0
-================  =======  ======  ======  =======  ====  ========  =======  ========  =======  ===========  ===
+================  =======  ======  =======  ========  ====  ========  =======  ========  =======  ===========  ========
+unit              commit   stage   cells    area      util  WC setup  WC hold  BC setup  BC hold  WC register  DRC
+                                            (um2)     (%)   (ps)      (ps)     (ps)      (ps)     to register
+================  =======  ======  =======  ========  ====  ========  =======  ========  =======  ===========  ========
+bgn_pwr           036906c  routed  425      34.2      8.7   +831.9    +8.2     +1,060.3  +1.3     +2,128.8     0
+bgn_sch_v2c_lane  3184959  routed  15,282   1,850.0   53.3  +29.2     +52.8    +156.9    +16.4    +595.2       0
+bgn_cnu_lane      a25830e  placed  264,791  35,145.1  44.8  +92.8     +72.1    +439.0    -1.5     +92.8        unrouted
+bgn_syn           a25830e  placed  133,678  15,419.8  49.7  -48.4     +0.0     -24.7     +0.0     +780.6       unrouted
+================  =======  ======  =======  ========  ====  ========  =======  ========  =======  ===========  ========
 
-Neither unit has a macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 5 to 18. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs. The first run of the variable-node lane was terminated before its routing step wrote that figure, so its entry is the largest resident size seen with ps. The runs below the first three ran on this release, two at a time: the variable-node lane on cores 4 to 7, and the three bgn_reg runs one after another on cores 2 and 3 (the first two stopped by the flow in global routing, the third terminated in detailed routing). They are described under Units not taken through the flow.
+The last two rows are placed units (``PNR_TARGET=place_repair_timing``): their timing is taken with an ideal clock and wires estimated from placement, after the flow's design repair and its timing repair on the placed design, which also repairs hold. They are described under Placed units below.
+
+The two routed units have no macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 5 to 18. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs. The first run of the variable-node lane was terminated before its routing step wrote that figure, so its entry is the largest resident size seen with ps. The runs below the first three ran on this release, two at a time: the variable-node lane on cores 4 to 7, and the three bgn_reg runs one after another on cores 2 and 3 (the first two stopped by the flow in global routing, the third terminated in detailed routing). They are described under Units not taken through the flow.
 
 ================  =========  =========================  ===================
 unit              NUM_CORES  wall time                  peak memory
@@ -229,6 +233,10 @@ bgn_sch_vnu_lane  4          terminated at 4 h 0 min    11.3 GB
 bgn_reg           2          stopped at 49 min 40 s     1.1 GB
 bgn_reg           2          stopped at 45 min 35 s     1.1 GB
 bgn_reg           2          terminated at 1 h 45 min   at least 9.0 GB
+bgn_cnu_lane      2          1 h 20 min                 3.6 GB
+bgn_cmd           2          stopped at 32 min          2.8 GB
+bgn_syn           2          25 min                     1.9 GB
+bgn_cmd           2          terminated at 1 h 3 min    at least 3.0 GB
 ================  =========  =========================  ===================
 
 bgn_pwr is routed, DRC clean and has no negative slack at either corner (make pnr UNIT=bgn_pwr). Its enable paths now end at the clock gates inside the unit, and the gates' enable checks are part of the setup figures. An earlier run with the gates in place but without the clock-output entries of syn/port_budgets.tcl showed -94.5 ps, which was the clock edge at the gated clock outputs timed as data against the 1,250 ps output delay. Before the gates moved, the unit failed by 234.9 ps on its port-to-port enable paths.
@@ -241,6 +249,15 @@ bgn_sch_vnu_lane was started with make pnr UNIT=bgn_sch_vnu_lane on commit 31849
 
 The hold repair padded the lane inputs heavily in these runs. Every input had a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the first pass of detailed routing left 22,053 violations in the variable-node lane, against 7,885 in the v2c lane. The minimum delays now split a hold budget of 100 ps between the two sides (see Constraints). In the second run of the variable-node lane (make pnr UNIT=bgn_sch_vnu_lane on commit 4c1c602, with 40% utilization), the hold repair inserted 953 buffers instead of 4,493, the lane held 30,627 cells at 41% after global routing, and the flow's timing after global routing met setup (+234.4 ps worst) and hold with no violation. Its first pass of detailed routing still left 21,306 violations, mostly end-of-line keep-out and shorts on M2, which later passes reduced to one (see below).
 
+Placed units
+------------
+
+The units too large to route here stop after placement with ``PNR_TARGET=place_repair_timing``. On this release they ran one after another with NUM_CORES=2 on two cores of their own (``taskset -c 0,1``), beside other work on the remaining six, in the order bgn_cnu_lane, bgn_cmd, bgn_syn and bgn_cmd again. Wall time and peak memory are those of /usr/bin/time -v around the make run, less the 19 minutes 31 s for which the second bgn_cmd run was held stopped to keep the machine free for a CI measurement.
+
+* bgn_cnu_lane (make pnr UNIT=bgn_cnu_lane PNR_TARGET=place_repair_timing) meets setup at both corners. Its worst setup path (+92.8 ps at the slow corner) runs from the sequencer's read pointer into the message register of a merge slot. One registered output, ``cnu_out_v2c[85]``, misses its 100 ps hold share by 1.5 ps at the fast corner behind one hold buffer. That check has an ideal clock, and the clock tree will add its insertion delay to the launch, so we expect it to pass after CTS, but the run does not show it.
+* bgn_syn (make pnr UNIT=bgn_syn PNR_TARGET=place_repair_timing) misses setup by 48.4 ps at the slow corner and 24.7 ps at the fast corner, on paths from the input ``cmd_col_code`` to the output ``syn_col_code`` (and likewise ``cmd_col_idx`` to ``syn_col_idx``) through two buffers. bgn_syn passes the column's code and index on to the descriptor lookup of bgn_reg without a register, and with 1,250 ps before the unit and 1,250 ps after it, a wire through the unit has no time at all. Register to register it has +780.6 ps. The fix we expect is to connect the command unit's column code and index to bgn_reg in bgn_top and take the two outputs off bgn_syn. It was not made in this release.
+* bgn_cmd's first run (commit a25830e, 35% utilization) stopped in detailed placement, which found no legal site within its default reach (500 sites and 100 rows) for 1,919 buffers of the placement repair among the 144 page macros. The design then held 172,573 cells at a standard-cell utilization of 16.8%, so the failure was one of reach, not of room. syn/pnr/config.mk now gives bgn_cmd a reach of 3,000 sites and 600 rows and 30% utilization. Its second run (commit 3807b0f) held 178,480 cells at a standard-cell utilization of 13.9% after the placement repair. The flow reads that reach in microns, so detailed placement searched up to 55,555 sites and 2,222 rows, and it had run for 26 minutes without a result when the run was stopped from outside at the end of this release's layout time. bgn_cmd therefore has no placed figures. A reach given in microns of about 30 by 6 is the next thing to try.
+
 Units not taken through the flow
 --------------------------------
 
@@ -248,7 +265,7 @@ A 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB, so layouts 
 
 * bgn_sch_vnu_lane (28,613 cells in synthesis) was started after the v2c lane and was terminated from outside the run in its third pass of detailed routing, 2 h 24 min after its start, with 12,030 routing violations left. For about 25 minutes of that time its processes had been held stopped. Detailed routing alone had run for 1 h 55 min, and its resident memory had reached 10.8 GB, about twice the peak of the v2c lane. Its second run, with the hold budget and 40% utilization, is described above. That run (commit 4c1c602, NUM_CORES=4 on cores 4 to 7) was stopped from outside after 4 h 0 min, in its 19th pass of detailed routing, which had started 3 h 34 min before. The passes had taken the violations from 21,306 to 11,250, 10,185 and 2,376, then to 13, 2 and 1, and the last four passes had not removed that one. Its peak memory was 11.3 GB. It has no routed figures, and make pnr-report fails on it.
 * bgn_reg (about 22,400 cells and 15 macros) was run three times on two cores (NUM_CORES=2, taskset -c 2,3) beside the variable-node lane. The first run (commit 4c1c602) placed 29,747 cells and met hold after CTS, but missed setup by -496.1 ps on 94 endpoints, every one a combinational path from an input to an output: ``reg_pready``, ``reg_pslverr`` and ``reg_prdata`` from the APB inputs and ``cmd_code_busy``, and the die table output from ``llr_die``. With the driver's 1,250 ps before the unit and the receiver's 1,250 ps after it, such a path has no time at all. The timing repair after global routing then worked on those paths, and the incremental route inside it overflowed one gcell by one track (GRT-0232), which stops the flow (49 min 40 s, 1.1 GB). The second run, with the layer adjustment cut from 25% to 20% (syn/pnr/fastroute.tcl), stopped in the same way (45 min 35 s, 1.1 GB). bgn_reg now answers APB from registers and registers its die table port (see the interface specification, Registers), and its third run (commit 7c83ad6) skips the repair after global routing. It met setup and hold after CTS. After global routing, with no repair, two paths miss setup by 19.6 ps. They start at ``reg_psel``, pass about 260 ps of hold buffers that the repair put on that input, run through the APB write decode and end at the read enable of a code-table macro of a client copy. Its detailed routing on two threads had run 32 minutes and was halfway through its first pass, with 1,649 violations and 9.0 GB, when it was stopped from outside the run, 1 h 45 min after its start, so it has no routed figures and make pnr-report fails on it. Since that run, bgn_reg completes an APB access on its response register alone and takes the code of a table write from its access register, and the host copy of the code table has no collision buffer, so no APB input reaches a client copy or a write pin. make synth-reg lists the input ports that reach a macro pin (sta_input_macros.txt). Of the APB inputs only ``reg_psel`` and ``reg_paddr`` do, into the read enable and address of the host copy, which the bus reads in the setup phase of an entry access. With an input delay of 1,250 ps (make sta-reg SYN_IO_DELAY_PS=1250) their worst slack is +587.1 ps, and the column ports of the client copies keep at least +531.2 ps. The unit has not been laid out again.
-* bgn_cnu_lane (about 216,000 cells), bgn_cmd (125,000 to 200,000 cells), bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells) are meant to stop after placement with ``PNR_TARGET=place_repair_timing``. None was run.
+* bgn_llr, bgn_enc, bgn_hdd and bgn_dma (130,000 to 520,000 cells in synthesis) are meant to stop after placement with ``PNR_TARGET=place_repair_timing`` like the units above. They were queued behind bgn_cmd's second run and not reached in this release.
 * bgn_cnu (sixteen CNU lanes, about 3.5 million cells) and bgn_sch with its lanes (over a million cells and 659 macros) are beyond a flat layout on this machine. Neither has a parameter that reduces the lane count, and the lanes have no abstract that the flow could place as a hard macro, so neither was run.
 
 The layout of bgn_cmd and bgn_sch, the two units that missed 400 MHz in the second whole-instance run, therefore remains open, and so does the question whether placement buffering recovers their unbuffered macro nets.

@@ -781,7 +781,7 @@ M31 moved with its line when the die table port of bgn_reg became a register: th
 
 M35, M36 and M45 survived their first tests (layer_stop, back_to_back and abort). The first two are killed by the scoreboard assertion a_no_read_past_write in back_to_back and abort, and M45 by kill_sweep, a scheduler test that kills a Z = 40 job every 6 cycles from cycle 30 to 324 after its first page read, so that some kills land while the next layer's decisions wait in the slot queue for the syndrome test. Note that kill_sweep is not yet in the default test list of test-sch.
 
-In the two-core CI run of this release (``taskset -c 6,7``, beside ``make test``) the top-level group copy was built in 800 s and the scheduler group copy in 257 s (2,023 s and 716 s in an earlier run beside two layouts). The tests of their rows then took 0 s to 120 s each (the whole scheduler testbench for M32). The 27 rows with a copy of their own took 20 s to 286 s each, build and test. In the eight-core run (idle cores) the two group copies were built in 426 s and 182 s.
+In the two-core CI run of this release (``taskset -c 6,7``, beside ``make test`` and ``make coverage``) the top-level group copy was built in 1,360 s and the scheduler group copy in 427 s (800 s and 257 s before coverage joined CI). The tests of their rows then took 0 s to 120 s each (the whole scheduler testbench for M32). The 27 rows with a copy of their own took 20 s to 286 s each, build and test. In the eight-core run without coverage the two group copies were built in 426 s and 182 s.
 
 Collision buffer
 ~~~~~~~~~~~~~~~~

@@ -74,7 +74,7 @@ export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),50)
 # DETAILED PLACEMENT
 # Among bgn_cmd's 144 page macros, detailed placement found no legal site within its default reach
 # (500 sites, 100 rows) for 1,919 buffers of the placement repair, so bgn_cmd gets a wider reach
-# and a lower utilization.
+# and a lower utilization. The reach is read in microns, and this one did not finish in 26 minutes.
 PNR_DPL_ARGS_bgn_cmd = -max_displacement {3000 600}
 export DETAIL_PLACEMENT_ARGS = $(PNR_DPL_ARGS_$(UNIT))
 export CORE_ASPECT_RATIO = 1

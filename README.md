@@ -67,7 +67,7 @@ Outside CI:
 
 | target | what it runs |
 |---|---|
-| `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk), the three random seeds that CI runs at 35% of their frames again at full length, and the scheduler's random traffic (test-sch-long); run time not measured |
+| `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk), the three random seeds that CI runs at 35% of their frames again at full length, and the scheduler's random traffic (test-sch-long); passes in 6 min 34 s on four cores (`taskset -c 2-5`, `-j4 JOBS=2`), its models built in the run from a warm compiler cache |
 | `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note). Each finished point is stored in `build/ems/widths_points.tsv` with a fingerprint of the tool's sources, so a stopped run continues where it stopped when it is given again, and a changed model starts afresh. With `WIDTH_THREADS=2` on two cores the increment curves took 76 minutes, the EMS widths 22, the hard-input magnitudes 29 and the NAND scale 59, and the log-domain rows at 4.6 dB took 52 minutes with `WIDTH_THREADS=4` on four cores |
 | `make fer` | error-rate curves of the bit-exact and float EMS on AWGN and the NAND read model (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
@@ -107,7 +107,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (146,967 cells), every other unit and the lanes as RTL; a run with bgn_syn and bgn_hdd added was stopped in Verilator's front end after 48 minutes; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
-| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 1,705 s (28 minutes) on two cores (`taskset -c 6,7`, a placement and gate-level runs on other cores): top model 367 s, then make test 1,241 s and make mutants 1,335 s side by side; 652 s (11 minutes) on eight idle cores, on the tree before the bgn_reg, tracker and bgn_dma fixes and the RLAST tests: top model 159 s, make test 359 s, make mutants 483 s; both `6 passed, 0 failed` | .ci/run |
+| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 3,382 s (56 minutes) on two cores (`taskset -c 6,7`, a placement and make regress on other cores): top model 474 s, then make test 2,241 s, make mutants 2,449 s and make coverage 2,904 s side by side; 1,072 s (18 minutes) on eight cores with the placement run held stopped: top model 173 s, make test 517 s, make mutants 714 s, make coverage 896 s; both `7 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines and reachable branch points 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
 | cover bins of the test plan, CI tests | every cover point hit | 130 of 132 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit | coverage |
@@ -119,12 +119,14 @@ Fast-path frame error rate on the default code with the model, 10,000 frames per
 | before the check counts | 1.1e-3 | 4.5e-3 | 2.4e-2 | 9.0e-2 | 3.0e-1 | 5.5e-1 | 8.7e-1 | 9.8e-1 | 9.99e-1 |
 | with the check counts | 0 | 0 | 6.0e-4 | 2.4e-3 | 1.4e-2 | 5.2e-2 | 2.2e-1 | 4.6e-1 | 8.0e-1 |
 
-Layout with make pnr (OpenROAD flow on ASAP7, slow corner WC and fast corner BC, port budgets of `syn/port_budgets.tcl`). Figures from make pnr-report:
+Layout with make pnr (OpenROAD flow on ASAP7, slow corner WC and fast corner BC, port budgets of `syn/port_budgets.tcl`). Figures from make pnr-report. A placed unit is timed with an ideal clock and wires estimated from placement, after the flow's timing repair:
 
 | unit | stage | cells | util | WC setup / hold (ps) | BC setup / hold (ps) | DRC | make target |
 |---|---|---|---|---|---|---|---|
 | bgn_pwr | routed | 425 | 8.7% | +831.9 / +8.2 | +1,060.3 / +1.3 | 0 | pnr UNIT=bgn_pwr |
 | bgn_sch_v2c_lane | routed | 15,282 | 53.3% | +29.2 / +52.8 | +156.9 / +16.4 | 0 | pnr UNIT=bgn_sch_v2c_lane |
+| bgn_cnu_lane | placed | 264,791 | 44.8% | +92.8 / +72.1 | +439.0 / -1.5 | not routed | pnr UNIT=bgn_cnu_lane PNR_TARGET=place_repair_timing |
+| bgn_syn | placed | 133,678 | 49.7% | -48.4 / +0.0 | -24.7 / +0.0 | not routed | pnr UNIT=bgn_syn PNR_TARGET=place_repair_timing |
 
 Synthesis is before placement and without wire load, and the reset distribution is not timed there. Paths that cross a lane port are timed on both sides with the shares of `syn/port_budgets.tcl` (see the synthesis note).
 
@@ -153,7 +155,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
 - make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
-- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg (make pnr UNIT=bgn_reg) missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped for lack of time halfway through its first pass (1,649 violations at that point, 9.0 GB), so it has no routed figures. The RTL has since taken the APB inputs off that path, so that no APB input reaches a client copy of the code table (make synth-reg, sta_input_macros.txt), but the unit has not been laid out again. bgn_cnu_lane, bgn_cmd, bgn_syn, bgn_llr, bgn_enc, bgn_hdd and bgn_dma have not been placed, because the variable-node lane and bgn_reg held the layout cores, so placement of the large units is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
+- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg (make pnr UNIT=bgn_reg) missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped for lack of time halfway through its first pass (1,649 violations at that point, 9.0 GB), so it has no routed figures. The RTL has since taken the APB inputs off that path, so that no APB input reaches a client copy of the code table (make synth-reg, sta_input_macros.txt), but the unit has not been laid out again. bgn_cnu_lane and bgn_syn are placed (make pnr UNIT=<unit> PNR_TARGET=place_repair_timing). bgn_cnu_lane meets setup at both corners, and one registered output misses its 100 ps hold share by 1.5 ps at the fast corner, timed with an ideal clock. bgn_syn misses setup by 48.4 ps at the slow corner on paths from `cmd_col_code` and `cmd_col_idx` straight to `syn_col_code` and `syn_col_idx`, which feed the descriptor lookup of bgn_reg. Such a wire through the unit gets no time from the two 1,250 ps shares. The fix we expect is to connect the command unit to bgn_reg in bgn_top and take the two outputs off bgn_syn, and it was not made. bgn_cmd's first placement stopped in detailed placement, which found no site within its default reach for 1,919 repair buffers among the 144 page macros. A second run with a wider reach and 30% utilization was stopped in detailed placement after 26 minutes of that step, so bgn_cmd has no placed figures. bgn_llr, bgn_enc, bgn_hdd and bgn_dma were queued behind these runs and not reached, so their placement is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
 - Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. No soft job started in bgn_sch in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle, and bgn_dma issued read bursts but no write burst, so its random B beats never met a write burst outstanding. bgn_cmd passes only with a model of the responses it takes from other units. bgn_reg, bgn_cmd, bgn_sch, bgn_dma and bgn_enc were synthesized and checked again on their current RTL (bgn_reg's APB completion from its response register and statistics read bypass, the tracker's count of every ignored abort, bgn_sch's registered copy of the die table, bgn_dma's dropping of stray B and R beats and read resync, and bgn_enc's drop of a job killed before its first read), and all five pass (make gate-dma 133 s at 5.2 GB, the largest, see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists taken before those changes of bgn_reg and bgn_cmd, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive bursts one beat short, without RLAST and one beat long (with pauses of up to 200 cycles after the extra beat), and a stray R beat on a full read buffer, and all five pass.
 - A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. The top-level test rlast_missing shows this for a burst without RLAST, and a reset then lets the next jobs read. This is the price of never reading while the slave may still send beats of an earlier burst.
@@ -164,5 +166,4 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Of the 58 rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 56 are killed. M01 (check-node unit) and M32 (scheduler) survive and are waived with their traced reasons in `dv/mutants/waivers.tsv`. No equivalence proof is run for either row, so both waivers rest on the trace of the RTL alone.
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) and kill_sweep (a scheduler test that kills a job every few cycles) run only for their mutant rows, not in CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
-- make regress (the long random seeds and the scheduler's random traffic) was not run on this release, and its run time is not known.
-- CI time has about seven tenths of its limit to spare on two cores and about two thirds on eight idle cores. On a busier machine it took much longer: 4,459 s on two cores beside two layouts and the width study, on the tree before this release's last fixes. The top-level mutant group build is the longest single step (800 s on two cores, 426 s on eight, with two compile jobs), so a larger top model lengthens CI there first.
+- CI time has about two fifths of its limit to spare on two cores and two fifths on eight, with coverage as its seventh phase. Coverage is the longest phase on both (2,904 s on two cores, 896 s on eight), and the top-level mutant group build the longest single step of the mutants (1,360 s on two cores, with two compile jobs), so a larger top model lengthens CI there first.
