@@ -47,11 +47,7 @@ foreach port [all_inputs] {
 }
 set_output_delay $io_delay -clock clk [all_outputs]
 
-# LANE PORT BUDGETS
-# A lane run takes the budgets at its own ports and the rest run at the pins of its
-# black-box lanes, so that a path through a lane port is timed on both sides. A port
-# without a group, or a registered port with logic in front of or behind its flip-flop,
-# fails the run. The counts go to sta_budgets.txt.
+# PATH SLACK
 # Least slack of a list of paths, INF for none
 proc worst_slack {paths} {
   set worst INF
@@ -64,6 +60,11 @@ proc worst_slack {paths} {
   return $worst
 }
 
+# LANE PORT BUDGETS
+# A lane run takes the budgets at its own ports and the rest run at the pins of its
+# black-box lanes, so that a path through a lane port is timed on both sides. A port
+# without a group, or a registered port with logic in front of or behind its flip-flop,
+# fails the run. The counts go to sta_budgets.txt.
 proc budget_port {module name direction object where} {
   global bgn_clock_ps bgn_input_delay_min bgn_output_delay_min budget_counts budget_objects
   set group [bgn_lane_port_group $module $name]
