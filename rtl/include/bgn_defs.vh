@@ -2,6 +2,7 @@
 // Included inside every module body, so it carries no include guard.
 // Every unit includes the whole file, so most of these are unused in any one module
 // verilator lint_off UNUSEDPARAM
+`include "bgn_size.vh"
 
 // FIELD AND CODE LIMITS
 localparam integer BGN_GF_BITS      = 6;               // GF(64) symbol
@@ -11,7 +12,7 @@ localparam integer BGN_NB_MIN       = 3;
 localparam integer BGN_NB_MAX       = 36;
 localparam integer BGN_NB_W         = 6;
 localparam integer BGN_Z_MIN        = 32;
-localparam integer BGN_Z_MAX        = 192;
+localparam integer BGN_Z_MAX        = `BGN_SIZE_Z_MAX;
 localparam integer BGN_Z_W          = 8;
 localparam integer BGN_SHIFT_W      = 8;
 localparam integer BGN_COL_W        = 6;               // block column index
@@ -39,8 +40,8 @@ localparam integer BGN_LEVELS       = 8;               // 3-bit read level {hard
 localparam integer BGN_LLR_ENTRIES  = 10;              // 8 soft levels, then hard 0, hard 1
 localparam integer BGN_COST_W       = 7;               // unsigned saturating cost, frozen by the width study
 localparam integer BGN_COST_MAX     = (1 << BGN_COST_W) - 1;
-localparam integer BGN_NM           = 16;              // message entries
-localparam integer BGN_NM_W         = 4;
+localparam integer BGN_NM           = `BGN_SIZE_NM;    // message entries
+localparam integer BGN_NM_W         = `BGN_SIZE_NM_W;
 localparam integer BGN_ENTRY_MSG_W  = BGN_GF_BITS + BGN_COST_W;       // 13, {cost, symbol}
 localparam integer BGN_MSG_W        = BGN_NM * BGN_ENTRY_MSG_W;       // 208
 localparam integer BGN_INC_W        = 4;               // c2v cost increment
