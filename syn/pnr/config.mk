@@ -11,6 +11,7 @@ PNR_LISTS_bgn_reg          = rtl/common/common.f rtl/reg/reg.f
 PNR_LISTS_bgn_cmd          = rtl/common/common.f rtl/cmd/cmd.f
 PNR_LISTS_bgn_enc          = rtl/common/common.f rtl/enc/enc.f
 PNR_LISTS_bgn_llr          = rtl/llr/llr.f
+PNR_LISTS_bgn_llr_sym      = rtl/llr/llr.f
 PNR_LISTS_bgn_hdd          = rtl/common/common.f rtl/hdd/hdd.f
 PNR_LISTS_bgn_cnu          = rtl/common/common.f rtl/cnu/cnu.f
 PNR_LISTS_bgn_sch          = rtl/common/common.f rtl/sch/sch.f
@@ -33,9 +34,20 @@ PNR_FILES := $(shell cd $(BGN_ROOT) && awk 'function walk(file, line, word) { \
   close(file) } \
   BEGIN { for (i = 1; i < ARGC; i++) walk(ARGV[i]) }' rtl/common/ram_macros.f $(PNR_LISTS_$(UNIT)))
 
+# REDUCED CONFIGURATION
+# Units that do not route on this machine at full size are laid out at a reduced size of the same
+# RTL: the largest circulant at 32 (BGN_REDUCED) or the message length at 8 (BGN_REDUCED_NM).
+PNR_SIZE_bgn_cmd      = -DBGN_REDUCED
+PNR_SIZE_bgn_syn      = -DBGN_REDUCED
+PNR_SIZE_bgn_hdd      = -DBGN_REDUCED
+PNR_SIZE_bgn_dma      = -DBGN_REDUCED
+PNR_SIZE_bgn_enc      = -DBGN_REDUCED
+PNR_SIZE_bgn_sch      = -DBGN_REDUCED
+PNR_SIZE_bgn_cnu_lane = -DBGN_REDUCED_NM
+
 export VERILOG_FILES        = $(addprefix $(BGN_ROOT)/,$(PNR_FILES))
 export VERILOG_INCLUDE_DIRS = $(BGN_ROOT)/rtl/include
-export VERILOG_DEFINES      = -DBGN_ICG_CELL -DBGN_RAM_MACROS
+export VERILOG_DEFINES      = -DBGN_ICG_CELL -DBGN_RAM_MACROS $(PNR_SIZE_$(UNIT))
 export SDC_FILE             = $(BGN_ROOT)/syn/pnr/constraint.sdc
 export BGN_PORT_BUDGETS     = $(BGN_ROOT)/syn/port_budgets.tcl
 

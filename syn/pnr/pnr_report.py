@@ -12,7 +12,7 @@ STAGES = [
      "place_repair_timing"),
     ("placed", "3_place.odb", "3_5_place_dp.json", "detailedplace"),
 ]
-UNITS = ["bgn_reg", "bgn_cmd", "bgn_enc", "bgn_llr", "bgn_hdd", "bgn_cnu", "bgn_sch",
+UNITS = ["bgn_reg", "bgn_cmd", "bgn_enc", "bgn_llr", "bgn_llr_sym", "bgn_hdd", "bgn_cnu", "bgn_sch",
          "bgn_syn", "bgn_dma", "bgn_pwr", "bgn_cnu_lane", "bgn_sch_v2c_lane",
          "bgn_sch_vnu_lane"]
 
