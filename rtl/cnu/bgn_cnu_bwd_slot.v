@@ -38,7 +38,7 @@ module bgn_cnu_bwd_slot #(
   input wire [BGN_MSG_W-1:0] bwd_p_msg;
   output wire [BGN_MSG_W-1:0] bwd_rows;
   output wire bwd_row_rd_en;
-  output wire [3:0] bwd_row_rd_idx;
+  output wire [BGN_NM_W-1:0] bwd_row_rd_idx;
   output wire [FWD_SLOTS-1:0] bwd_row_rd_src;
   output wire bwd_carry;
   output wire [BGN_MSG_W-1:0] bwd_v2c;
@@ -48,7 +48,7 @@ module bgn_cnu_bwd_slot #(
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
   localparam integer SYM_W = BGN_GF_BITS;
   localparam integer SYMS = 1 << SYM_W;
-  localparam integer PH_W = 5;
+  localparam integer PH_W = BGN_NM_W + 1;
 
   localparam [1:0] KIND_MID = 2'd0;  // 0 < k < dc-1
   localparam [1:0] KIND_SEED = 2'd1;  // k = dc-1, first out
@@ -75,7 +75,7 @@ module bgn_cnu_bwd_slot #(
   reg  [BGN_MSG_W-1:0] bwd_q_msg_q;  // v2c of this edge
   reg  [BGN_MSG_W-1:0] mrg_q_msg_q;  // forward message F(k-1)
 
-  wire                 ld_start = bwd_ld_active_q && (bwd_ld_ph_q == 5'd1);
+  wire                 ld_start = bwd_ld_active_q && (bwd_ld_ph_q == {{(PH_W - 1) {1'b0}}, 1'b1});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,12 +87,12 @@ module bgn_cnu_bwd_slot #(
       bwd_ld_active_q <= 1'b0;
     end else if (bwd_arm) begin
       bwd_ld_active_q <= 1'b1;
-      bwd_ld_ph_q     <= 5'd1;
+      bwd_ld_ph_q     <= {{(PH_W - 1) {1'b0}}, 1'b1};
       bwd_kind_q      <= bwd_arm_kind;
       bwd_hit_q       <= bwd_arm_hit;
     end else if (bwd_ld_active_q) begin
       bwd_ld_active_q <= (bwd_ld_ph_q != BGN_NM[PH_W-1:0]);
-      bwd_ld_ph_q     <= bwd_ld_ph_q + 5'd1;
+      bwd_ld_ph_q     <= bwd_ld_ph_q + {{(PH_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -129,10 +129,10 @@ module bgn_cnu_bwd_slot #(
   assign bwd_row_rd_src = bwd_arm ? bwd_arm_src : bwd_src_q;
 
   // BACKWARD ECN
-  wire             bwd_ent_valid;
-  wire [      4:0] bwd_step;
-  wire [ENT_W-1:0] bwd_ent;
-  wire [     21:0] bwd_out_unused;
+  wire                      bwd_ent_valid;
+  wire [        BGN_NM_W:0] bwd_step;
+  wire [         ENT_W-1:0] bwd_ent;
+  wire [ENT_W+BGN_NM_W+4:0] bwd_out_unused;
 
   bgn_cnu_ecn #(
       .STEPS(BGN_NM)
@@ -151,8 +151,8 @@ module bgn_cnu_bwd_slot #(
       .ecn_out_busy (bwd_out_unused[1]),
       .ecn_out_last (bwd_out_unused[2]),
       .ecn_out_valid(bwd_out_unused[3]),
-      .ecn_out_step (bwd_out_unused[8:4]),
-      .ecn_out_ent  (bwd_out_unused[21:9])
+      .ecn_out_step (bwd_out_unused[BGN_NM_W+4:4]),
+      .ecn_out_ent  (bwd_out_unused[ENT_W+BGN_NM_W+4:BGN_NM_W+5])
   );
 
   reg [BGN_MSG_W-1:0] bwd_rows_q;
@@ -160,7 +160,7 @@ module bgn_cnu_bwd_slot #(
 
   always @(posedge clk) begin
     for (i = 0; i < BGN_NM; i = i + 1) begin
-      if (bwd_ent_valid && bwd_step == i[4:0]) begin
+      if (bwd_ent_valid && bwd_step == i[BGN_NM_W:0]) begin
         bwd_rows_q[i*ENT_W+:ENT_W] <= bwd_ent;
       end
     end
@@ -176,14 +176,14 @@ module bgn_cnu_bwd_slot #(
     endcase
   end
 
-  wire             mrg_busy;
-  wire [      4:0] mrg_step;
-  wire             mrg_out_busy;
-  wire             mrg_out_last;
-  wire             mrg_out_valid;
-  wire [      4:0] mrg_out_step;
-  wire [ENT_W-1:0] mrg_out_ent;
-  wire [  ENT_W:0] mrg_ent_unused;
+  wire              mrg_busy;
+  wire [BGN_NM_W:0] mrg_step;
+  wire              mrg_out_busy;
+  wire              mrg_out_last;
+  wire              mrg_out_valid;
+  wire [BGN_NM_W:0] mrg_out_step;
+  wire [ ENT_W-1:0] mrg_out_ent;
+  wire [   ENT_W:0] mrg_ent_unused;
 
   bgn_cnu_ecn #(
       .STEPS(BGN_MERGE_STEPS)
@@ -213,7 +213,7 @@ module bgn_cnu_bwd_slot #(
   reg [BGN_NM_W:0] cmp_count_q;
   reg [BGN_MSG_W-1:0] cmp_rows_q;
 
-  wire cmp_fresh = (mrg_out_step == 5'd0);
+  wire cmp_fresh = (mrg_out_step == {(BGN_NM_W + 1) {1'b0}});
   wire [SYMS-1:0] cmp_seen = cmp_fresh ? {SYMS{1'b0}} : cmp_seen_q;
   wire [BGN_NM_W:0] cmp_count = cmp_fresh ? {(BGN_NM_W + 1) {1'b0}} : cmp_count_q;
   wire [SYM_W-1:0] cmp_sym = mrg_out_ent[SYM_W-1:0];
@@ -248,7 +248,7 @@ module bgn_cnu_bwd_slot #(
   end
 
   assign bwd_rows     = bwd_rows_q;
-  assign bwd_carry    = mrg_busy && (mrg_step == MERGE_LAST[4:0]);
+  assign bwd_carry    = mrg_busy && (mrg_step == MERGE_LAST[BGN_NM_W:0]);
   assign bwd_v2c      = bwd_q_msg_q;
   assign bwd_done     = mrg_out_busy && mrg_out_last;
   assign bwd_done_c2v = cmp_rows_next;

@@ -1,23 +1,24 @@
 // Bubble-check elementary check node that emits one sorted entry a step.
+`include "bgn_size.vh"
 module bgn_cnu_ecn #(
-    parameter integer STEPS = 16
+    parameter integer STEPS = 16  // at most twice the message length
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ecn_flush,
-    input  wire         ecn_start,
-    input  wire [  1:0] ecn_mode,
-    input  wire [207:0] ecn_p_msg,
-    input  wire [207:0] ecn_q_msg,
-    output wire         ecn_busy,
-    output wire [  4:0] ecn_step,
-    output wire         ecn_ent_valid,
-    output wire [ 12:0] ecn_ent,
-    output wire         ecn_out_busy,
-    output wire         ecn_out_last,
-    output wire         ecn_out_valid,
-    output wire [  4:0] ecn_out_step,
-    output wire [ 12:0] ecn_out_ent
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             ecn_flush,
+    input  wire                             ecn_start,
+    input  wire [                      1:0] ecn_mode,
+    input  wire [      `BGN_SIZE_MSG_W-1:0] ecn_p_msg,
+    input  wire [      `BGN_SIZE_MSG_W-1:0] ecn_q_msg,
+    output wire                             ecn_busy,
+    output wire [         `BGN_SIZE_NM_W:0] ecn_step,
+    output wire                             ecn_ent_valid,
+    output wire [`BGN_SIZE_ENTRY_MSG_W-1:0] ecn_ent,
+    output wire                             ecn_out_busy,
+    output wire                             ecn_out_last,
+    output wire                             ecn_out_valid,
+    output wire [         `BGN_SIZE_NM_W:0] ecn_out_step,
+    output wire [`BGN_SIZE_ENTRY_MSG_W-1:0] ecn_out_ent
 );
 
   `include "bgn_defs.vh"
@@ -25,14 +26,13 @@ module bgn_cnu_ecn #(
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
   localparam integer SYM_W = BGN_GF_BITS;
   localparam integer COST_W = BGN_COST_W;
-  localparam integer POS_W = BGN_NM_W + 1;  // 16 marks a spent bubble
-  localparam integer STEP_W = 5;
+  localparam integer POS_W = BGN_NM_W + 1;  // BGN_NM marks a spent bubble
+  localparam integer STEP_W = BGN_NM_W + 1;
+  localparam integer STEP_LAST = STEPS - 1;
 
   localparam [1:0] MODE_ECN = 2'd0;
   localparam [1:0] MODE_PASS_P = 2'd1;
   localparam [1:0] MODE_PASS_Q = 2'd2;
-
-  localparam integer STEP_LAST = STEPS - 1;
 
   // OPERATION STATE
   reg ecn_busy_q;
@@ -133,18 +133,18 @@ module bgn_cnu_ecn #(
       ecn_busy_q <= 1'b1;
       ecn_step_q <= {STEP_W{1'b0}};
       ecn_mode_q <= ecn_mode;
-      ecn_b0_q   <= 5'd0;
-      ecn_b1_q   <= 5'd0;
-      ecn_a2_q   <= 5'd2;
-      ecn_a3_q   <= 5'd2;
+      ecn_b0_q   <= {POS_W{1'b0}};
+      ecn_b1_q   <= {POS_W{1'b0}};
+      ecn_a2_q   <= {{(POS_W - 2) {1'b0}}, 2'd2};
+      ecn_a3_q   <= {{(POS_W - 2) {1'b0}}, 2'd2};
     end else if (ecn_busy_q) begin
       ecn_busy_q <= !step_last;
-      ecn_step_q <= ecn_step_q + 5'd1;
+      ecn_step_q <= ecn_step_q + {{(STEP_W - 1) {1'b0}}, 1'b1};
       if (mode_ecn) begin
-        if (sel0) ecn_b0_q <= ecn_b0_q + 5'd1;
-        if (sel1) ecn_b1_q <= ecn_b1_q + 5'd1;
-        if (sel2) ecn_a2_q <= ecn_a2_q + 5'd1;
-        if (sel3) ecn_a3_q <= ecn_a3_q + 5'd1;
+        if (sel0) ecn_b0_q <= ecn_b0_q + {{(POS_W - 1) {1'b0}}, 1'b1};
+        if (sel1) ecn_b1_q <= ecn_b1_q + {{(POS_W - 1) {1'b0}}, 1'b1};
+        if (sel2) ecn_a2_q <= ecn_a2_q + {{(POS_W - 1) {1'b0}}, 1'b1};
+        if (sel3) ecn_a3_q <= ecn_a3_q + {{(POS_W - 1) {1'b0}}, 1'b1};
       end
     end
   end

@@ -32,7 +32,7 @@ module bgn_cnu_fwd_slot #(
   output wire fwd_busy;
   output wire [ADDR_W-1:0] fwd_cur_addr;
   output wire fwd_out_valid;
-  output wire [3:0] fwd_out_step;
+  output wire [BGN_NM_W-1:0] fwd_out_step;
   output wire [ADDR_W-1:0] fwd_out_addr;
 
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
@@ -51,12 +51,12 @@ module bgn_cnu_fwd_slot #(
   end
 
   // ECN
-  wire             ecn_ent_valid;
-  wire [      4:0] ecn_step;
-  wire [ENT_W-1:0] ecn_ent;
-  wire             ecn_out_valid;
-  wire [      4:0] ecn_out_step;
-  wire [     14:0] ecn_flags_unused;
+  wire              ecn_ent_valid;
+  wire [BGN_NM_W:0] ecn_step;
+  wire [ ENT_W-1:0] ecn_ent;
+  wire              ecn_out_valid;
+  wire [BGN_NM_W:0] ecn_out_step;
+  wire [ ENT_W+1:0] ecn_flags_unused;
 
   bgn_cnu_ecn #(
       .STEPS(BGN_NM)
@@ -76,7 +76,7 @@ module bgn_cnu_fwd_slot #(
       .ecn_out_last (ecn_flags_unused[1]),
       .ecn_out_valid(ecn_out_valid),
       .ecn_out_step (ecn_out_step),
-      .ecn_out_ent  (ecn_flags_unused[14:2])
+      .ecn_out_ent  (ecn_flags_unused[ENT_W+1:2])
   );
 
   // OUTPUT ROWS
@@ -89,7 +89,7 @@ module bgn_cnu_fwd_slot #(
       fwd_out_addr_q <= fwd_addr_q;
     end
     for (i = 0; i < BGN_NM; i = i + 1) begin
-      if (ecn_ent_valid && ecn_step == i[4:0]) begin
+      if (ecn_ent_valid && ecn_step == i[BGN_NM_W:0]) begin
         fwd_rows_q[i*ENT_W+:ENT_W] <= ecn_ent;
       end
     end
@@ -98,7 +98,7 @@ module bgn_cnu_fwd_slot #(
   assign fwd_rows      = fwd_rows_q;
   assign fwd_out_valid = ecn_out_valid;
   assign fwd_out_step  = ecn_out_step[BGN_NM_W-1:0];
-  wire fwd_step_unused = ecn_out_step[4];
+  wire fwd_step_unused = ecn_out_step[BGN_NM_W];
   assign fwd_out_addr = fwd_out_addr_q;
   assign fwd_cur_addr = fwd_addr_q;
 

@@ -30,14 +30,16 @@ module bgn_cnu_lane (
   output wire [BGN_MSG_W-1:0] cnu_out_c2v;
   output wire [BGN_MSG_W-1:0] cnu_out_v2c;
 
-  localparam integer FWD_SLOTS = BGN_NM;  // one forward operation lasts 16 steps
-  localparam integer BWD_SLOTS = BGN_MERGE_STEPS;  // one merge lasts 20 steps
-  localparam integer FPTR_W = 4;
-  localparam integer BPTR_W = 5;
+  localparam integer FWD_SLOTS = BGN_NM;  // one slot per forward step
+  localparam integer BWD_SLOTS = BGN_MERGE_STEPS;  // one slot per merge step
+  localparam integer FPTR_W = BGN_NM_W;
+  localparam integer BPTR_W = $clog2(BWD_SLOTS);
   localparam integer BPTR_LAST = BWD_SLOTS - 1;
   localparam integer STORE_DEPTH = 128;  // address span of the edges in flight
   localparam integer ADDR_W = 7;
-  localparam integer OUT_DELAY = 23;  // arm to output
+  localparam integer QUEUE_DEPTH = 32;
+  localparam integer QUEUE_ADDR_W = 5;
+  localparam integer OUT_DELAY = BGN_MERGE_STEPS + 3;  // arm to output
   localparam integer MSG_W = BGN_MSG_W;
   localparam integer ENT_W = BGN_ENTRY_MSG_W;
 
@@ -103,12 +105,12 @@ module bgn_cnu_lane (
   endgenerate
 
   // MESSAGE STORE
-  wire              seq_arm;
-  wire [       1:0] seq_arm_kind;
-  wire [ADDR_W-1:0] seq_arm_addr;
-  wire [ADDR_W-1:0] seq_arm_fwd_addr;
-  wire [ MSG_W-1:0] msg_rd_data;
-  wire [       5:0] seq_count_unused;
+  wire                  seq_arm;
+  wire [           1:0] seq_arm_kind;
+  wire [    ADDR_W-1:0] seq_arm_addr;
+  wire [    ADDR_W-1:0] seq_arm_fwd_addr;
+  wire [     MSG_W-1:0] msg_rd_data;
+  wire [QUEUE_ADDR_W:0] seq_count_unused;
 
   bgn_ram_1r1w #(
       .WIDTH (MSG_W),
@@ -127,8 +129,8 @@ module bgn_cnu_lane (
   // SEQUENCER
   bgn_cnu_seq #(
       .ADDR_W (ADDR_W),
-      .QDEPTH (32),
-      .QADDR_W(5)
+      .QDEPTH (QUEUE_DEPTH),
+      .QADDR_W(QUEUE_ADDR_W)
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -1,53 +1,76 @@
 // Framing, order, latency and message assertions for one check-node lane.
 module bgn_cnu_lane_chk #(
-    parameter integer STORE_DEPTH = 128,
-    parameter integer ADDR_W      = 7
+    parameter integer NM           = 16,
+    parameter integer ENT_W        = 13,
+    parameter integer SYM_W        = 6,
+    parameter integer COST_MAX     = 127,
+    parameter integer FWD_SLOTS    = 16,
+    parameter integer BWD_SLOTS    = 20,
+    parameter integer STORE_DEPTH  = 128,
+    parameter integer ADDR_W       = 7,
+    parameter integer QUEUE_DEPTH  = 32,
+    parameter integer QUEUE_ADDR_W = 5,
+    parameter integer OUT_DELAY    = 23
 ) (
-    input wire              clk,
-    input wire              rst_n,
-    input wire              cnu_flush,
-    input wire              cnu_in_valid,
-    input wire              cnu_in_first,
-    input wire              cnu_in_last,
-    input wire [     207:0] cnu_in_msg,
-    input wire              cnu_out_valid,
-    input wire              cnu_out_first,
-    input wire              cnu_out_last,
-    input wire [     207:0] cnu_out_c2v,
-    input wire [     207:0] cnu_out_v2c,
-    input wire              seq_arm,
-    input wire [ADDR_W-1:0] seq_arm_addr,
-    input wire [ADDR_W-1:0] cnu_in_addr_q,
-    input wire [       5:0] seq_count_unused,
-    input wire [      19:0] bwd_done,
-    input wire [      19:0] bwd_carry,
-    input wire [       1:0] seq_arm_kind,
-    input wire [      15:0] fwd_hit,
-    input wire [      15:0] fwd_busy,
-    input wire [      15:0] fwd_done,
-    input wire [      22:0] cnu_dl_valid_q
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  cnu_flush,
+    input wire                  cnu_in_valid,
+    input wire                  cnu_in_first,
+    input wire                  cnu_in_last,
+    input wire [  NM*ENT_W-1:0] cnu_in_msg,
+    input wire                  cnu_out_valid,
+    input wire                  cnu_out_first,
+    input wire                  cnu_out_last,
+    input wire [  NM*ENT_W-1:0] cnu_out_c2v,
+    input wire [  NM*ENT_W-1:0] cnu_out_v2c,
+    input wire                  seq_arm,
+    input wire [    ADDR_W-1:0] seq_arm_addr,
+    input wire [    ADDR_W-1:0] cnu_in_addr_q,
+    input wire [QUEUE_ADDR_W:0] seq_count_unused,
+    input wire [ BWD_SLOTS-1:0] bwd_done,
+    input wire [ BWD_SLOTS-1:0] bwd_carry,
+    input wire [           1:0] seq_arm_kind,
+    input wire [ FWD_SLOTS-1:0] fwd_hit,
+    input wire [ FWD_SLOTS-1:0] fwd_busy,
+    input wire [ FWD_SLOTS-1:0] fwd_done,
+    input wire [ OUT_DELAY-1:0] cnu_dl_valid_q
 );
 
-  localparam integer NM = 16;
-  localparam integer ENT_W = 13;
-  localparam integer SYM_W = 6;
-  localparam integer COST_MAX = 127;
+  localparam integer MSG_W = NM * ENT_W;
+  localparam integer COST_W = ENT_W - SYM_W;
   localparam integer DEGREE_MAX = 36;
-  localparam integer LATENCY_MAX = 24;
+  localparam integer LATENCY_MAX = OUT_DELAY + 1;
 
-  function automatic logic sorted_msg(input logic [207:0] msg);
-    sorted_msg = (msg[SYM_W+:7] == 7'd0);
+  // The step counters hold twice the message length, and a backward slot must finish
+  // loading its forward message before it is armed again. The check runs at time 0 so
+  // that a build with a mismatched merge length fails its first test.
+  if (BWD_SLOTS > 2 * NM || BWD_SLOTS < NM + 1) begin : g_merge_length
+    initial
+      $fatal(
+          1,
+          "merge length %0d outside %0d to %0d for a message length of %0d",
+          BWD_SLOTS,
+          NM + 1,
+          2 * NM,
+          NM
+      );
+  end
+
+  function automatic logic sorted_msg(input logic [MSG_W-1:0] msg);
+    sorted_msg = (msg[SYM_W+:COST_W] == '0);
     for (int i = 1; i < NM; i++) begin
-      if (msg[i*ENT_W+SYM_W+:7] < msg[(i-1)*ENT_W+SYM_W+:7]) sorted_msg = 1'b0;
+      if (msg[i*ENT_W+SYM_W+:COST_W] < msg[(i-1)*ENT_W+SYM_W+:COST_W]) sorted_msg = 1'b0;
     end
   endfunction
 
   // A symbol may repeat in a compacted message only as the saturated fill
-  function automatic logic compacted_msg(input logic [207:0] msg);
+  function automatic logic compacted_msg(input logic [MSG_W-1:0] msg);
     compacted_msg = 1'b1;
     for (int i = 1; i < NM; i++) begin
       for (int j = 0; j < i; j++) begin
-        if (msg[i*ENT_W+:SYM_W] == msg[j*ENT_W+:SYM_W] && msg[i*ENT_W+SYM_W+:7] != COST_MAX[6:0])
+        if (msg[i*ENT_W+:SYM_W] == msg[j*ENT_W+:SYM_W] &&
+            msg[i*ENT_W+SYM_W+:COST_W] != COST_MAX[COST_W-1:0])
           compacted_msg = 1'b0;
       end
     end
@@ -59,23 +82,23 @@ module bgn_cnu_lane_chk #(
   localparam integer RING = 256;
   localparam integer DUE_RING = 64;
 
-  logic         in_inside_q;
-  int           in_count_q;
-  logic [207:0] in_msgs_q                                [0:DEGREE_MAX-1];
-  logic [209:0] out_mem_q                                [      0:RING-1];  // {first, last, v2c}
-  int           out_wr_q;
-  int           out_rd_q;
-  int           due_mem_q                                [  0:DUE_RING-1];
-  int           due_wr_q;
-  int           due_rd_q;
-  int           cycle_q;
-  logic         out_inside_q;
+  logic in_inside_q;
+  int in_count_q;
+  logic [MSG_W-1:0] in_msgs_q[0:DEGREE_MAX-1];
+  logic [MSG_W+1:0] out_mem_q[0:RING-1];  // {first, last, v2c}
+  int out_wr_q;
+  int out_rd_q;
+  int due_mem_q[0:DUE_RING-1];
+  int due_wr_q;
+  int due_rd_q;
+  int cycle_q;
+  logic out_inside_q;
 
-  wire          in_fire = cnu_in_valid && !cnu_flush;
-  wire          exp_any = (out_wr_q != out_rd_q);
-  wire  [209:0] exp_head = out_mem_q[out_rd_q%RING];
-  wire          due_any = (due_wr_q != due_rd_q);
-  wire  [ 31:0] due_cycle = due_mem_q[due_rd_q%DUE_RING];
+  wire in_fire = cnu_in_valid && !cnu_flush;
+  wire exp_any = (out_wr_q != out_rd_q);
+  wire [MSG_W+1:0] exp_head = out_mem_q[out_rd_q%RING];
+  wire due_any = (due_wr_q != due_rd_q);
+  wire [31:0] due_cycle = due_mem_q[due_rd_q%DUE_RING];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,7 +195,7 @@ module bgn_cnu_lane_chk #(
   a_out_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n || cnu_flush) out_inside_q |-> cnu_out_valid);
 
-  // From 24 cycles after a check's last input, the output is never idle
+  // From LATENCY_MAX cycles after a check's last input, the output is never idle
   // until that check's first output has left.
   a_out_latency :
   assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
@@ -198,10 +221,11 @@ module bgn_cnu_lane_chk #(
   // A slot ends its merge exactly one cycle before its framed output
   a_done_framed :
   assert property (@(posedge clk) disable iff (!rst_n || cnu_flush)
-    (|bwd_done) == cnu_dl_valid_q[21] && (|bwd_carry) == cnu_dl_valid_q[20]);
+    (|bwd_done) == cnu_dl_valid_q[OUT_DELAY-2] && (|bwd_carry) == cnu_dl_valid_q[OUT_DELAY-3]);
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_count_unused <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_count_unused <= QUEUE_DEPTH[QUEUE_ADDR_W:0]);
 
   // An input may take an edge address only once the old edge there has been
   // armed (message store) and the merge of the edge after it has been armed
@@ -262,8 +286,17 @@ module bgn_cnu_lane_chk #(
 endmodule
 
 bind bgn_cnu_lane bgn_cnu_lane_chk #(
-    .STORE_DEPTH(STORE_DEPTH),
-    .ADDR_W     (ADDR_W)
+    .NM          (BGN_NM),
+    .ENT_W       (ENT_W),
+    .SYM_W       (BGN_GF_BITS),
+    .COST_MAX    (BGN_COST_MAX),
+    .FWD_SLOTS   (FWD_SLOTS),
+    .BWD_SLOTS   (BWD_SLOTS),
+    .STORE_DEPTH (STORE_DEPTH),
+    .ADDR_W      (ADDR_W),
+    .QUEUE_DEPTH (QUEUE_DEPTH),
+    .QUEUE_ADDR_W(QUEUE_ADDR_W),
+    .OUT_DELAY   (OUT_DELAY)
 ) u_bgn_cnu_lane_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -38,7 +38,7 @@ localparam integer BGN_DIES         = 16;
 localparam integer BGN_DIE_W        = 4;
 localparam integer BGN_LEVELS       = 8;               // 3-bit read level {hard, soft A, soft B}
 localparam integer BGN_LLR_ENTRIES  = 10;              // 8 soft levels, then hard 0, hard 1
-localparam integer BGN_COST_W       = 7;               // unsigned saturating cost, frozen by the width study
+localparam integer BGN_COST_W       = `BGN_SIZE_COST_W;  // unsigned saturating cost, frozen by the width study
 localparam integer BGN_COST_MAX     = (1 << BGN_COST_W) - 1;
 localparam integer BGN_NM           = `BGN_SIZE_NM;    // message entries
 localparam integer BGN_NM_W         = `BGN_SIZE_NM_W;
@@ -51,7 +51,7 @@ localparam integer BGN_POST_W       = 7;               // posterior cost, at lea
 localparam integer BGN_POST_MAX     = (1 << BGN_POST_W) - 1;
 localparam integer BGN_POST_ENTRY_W = BGN_GF_BITS + BGN_POST_W;       // 13, {cost, symbol}
 localparam integer BGN_POST_MSG_W   = BGN_NM * BGN_POST_ENTRY_W;      // 208, entries without the floor
-localparam integer BGN_MERGE_STEPS  = 20;              // merge ECN steps before compaction
+localparam integer BGN_MERGE_STEPS  = BGN_NM + BGN_NM / 4;  // 20, merge ECN steps before compaction
 localparam integer BGN_LANES        = 16;              // CNU lanes, symbols per soft window
 
 // HARD-DECISION DECODER

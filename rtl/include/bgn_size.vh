@@ -15,8 +15,8 @@
 
 // MESSAGE ENTRIES
 `ifdef BGN_REDUCED_NM
-`define BGN_SIZE_NM 8
-`define BGN_SIZE_NM_W 3
+`define BGN_SIZE_NM 4
+`define BGN_SIZE_NM_W 2
 `else
 `define BGN_SIZE_NM 16
 `define BGN_SIZE_NM_W 4
@@ -25,5 +25,8 @@
 // DERIVED WIDTHS
 `define BGN_SIZE_GF_BITS 6
 `define BGN_SIZE_COL_BITS (`BGN_SIZE_Z_MAX * `BGN_SIZE_GF_BITS)
+`define BGN_SIZE_COST_W 7
+`define BGN_SIZE_ENTRY_MSG_W (`BGN_SIZE_GF_BITS + `BGN_SIZE_COST_W)
+`define BGN_SIZE_MSG_W (`BGN_SIZE_NM * `BGN_SIZE_ENTRY_MSG_W)
 
 `endif

@@ -1,0 +1,2 @@
++define+BGN_REDUCED_NM
+-f rtl/cnu/cnu_lint.f
