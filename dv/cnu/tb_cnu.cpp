@@ -5,6 +5,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vbgn_cnu.h"
@@ -22,9 +23,16 @@ namespace {
 #endif
 constexpr int kLanes = CNU_LANES;
 constexpr int kEntryBits = 13;
-constexpr int kMsgBits = 208;
+constexpr int kMsgBits = bgn::kMsgLen * kEntryBits;
 constexpr int kLatencyMax = 24;
 constexpr long kWatchdogCycles = 2000000;
+
+// A model built at another message length than the RTL fails here rather than in the run
+constexpr size_t kBusWords = (kLanes * kMsgBits + 31) / 32;
+static_assert(std::remove_reference<decltype(Vbgn_cnu::cnu_in_msg)>::type::Words == kBusWords,
+              "message length of the model differs from the RTL");
+static_assert(std::remove_reference<decltype(Vbgn_cnu::cnu_out_c2v)>::type::Words == kBusWords,
+              "message length of the model differs from the RTL");
 
 using LaneMessages = std::array<Message, kLanes>;
 
@@ -397,6 +405,7 @@ struct Harness {
 
 int main(int argc, char** argv) {
   Harness harness(argc, argv);
+  std::printf("message length %d, merge length %d, %d lanes\n", bgn::kMsgLen, bgn::kMergeSteps, kLanes);
   std::vector<Scenario> scenarios = build_scenarios();
   for (Scenario& s : scenarios) {
     long edges = 0;

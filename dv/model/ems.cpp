@@ -212,7 +212,7 @@ Posterior vn_update(const Message& v2c, const Message& c2v_new, const EmsConfig&
   };
   for (const MsgEntry& entry : v2c) add(entry.sym);
   for (const MsgEntry& entry : c2v_new) add(entry.sym);
-  require(count >= kMsgLen, "fewer than 16 VN candidates");
+  require(count >= kMsgLen, "fewer VN candidates than message entries");
 
   // Normalize and keep the best
   stable_insertion_sort(candidates, count, [](const Candidate& candidate) { return candidate.sum; });

@@ -7,13 +7,25 @@
 
 namespace bgn {
 
+// MESSAGE LENGTH
+// Only the testbench of the reduced check-node lane sets BGN_MODEL_NM. The merge stays a
+// quarter longer than a message (20 steps at 16 entries).
+#ifndef BGN_MODEL_NM
+#define BGN_MODEL_NM 16
+#endif
+
 // MESSAGE FORMAT
-constexpr int kMsgLen = 16;
+constexpr int kMsgLen = BGN_MODEL_NM;
 constexpr int kMsgCostMax = 127;
 constexpr int kPostCostMax = 127;
 constexpr int kIncBits = 4;
-constexpr int kMergeSteps = 20;
+constexpr int kMergeSteps = kMsgLen + kMsgLen / 4;
 constexpr int kDegreeMax = 36;
+
+// The bubbles walk rows 0 and 1 and columns 0 and 1 of the grid, so a merge longer than
+// those 4 * kMsgLen - 4 entries would run out of live bubbles.
+static_assert(kMsgLen >= 4 && kMsgLen <= 16, "message length outside 4..16");
+static_assert(kMergeSteps >= kMsgLen && kMergeSteps <= 4 * kMsgLen - 4, "merge length outside its grid");
 
 struct MsgEntry {
   uint8_t sym = 0;

@@ -112,17 +112,17 @@ inline std::vector<uint8_t> random_codeword(std::mt19937& rng, const bgn::Code& 
 // check equals a merge ordered by (cost, path, position).
 inline std::vector<bgn::MsgEntry> merge_reference(const bgn::Message& p, const bgn::Message& q, int steps) {
   std::vector<std::tuple<int, int, int, uint8_t>> all;
-  for (int b = 0; b < 16; ++b) {
+  for (int b = 0; b < bgn::kMsgLen; ++b) {
     all.emplace_back(std::min(p[0].cost + q[b].cost, 127), 0, b, p[0].sym ^ q[b].sym);
     all.emplace_back(std::min(p[1].cost + q[b].cost, 127), 1, b, p[1].sym ^ q[b].sym);
   }
-  for (int a = 2; a < 16; ++a) {
+  for (int a = 2; a < bgn::kMsgLen; ++a) {
     all.emplace_back(std::min(p[a].cost + q[0].cost, 127), 2, a, p[a].sym ^ q[0].sym);
     all.emplace_back(std::min(p[a].cost + q[1].cost, 127), 3, a, p[a].sym ^ q[1].sym);
   }
   std::sort(all.begin(), all.end());
   std::vector<bgn::MsgEntry> out;
-  for (int k = 0; k < steps; ++k) {
+  for (int k = 0; k < steps && k < static_cast<int>(all.size()); ++k) {
     bgn::MsgEntry entry;
     entry.cost = static_cast<uint8_t>(std::get<0>(all[k]));
     entry.sym = std::get<3>(all[k]);
