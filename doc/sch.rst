@@ -237,6 +237,26 @@ The edge context holds each in-flight edge's column, window base, live lanes, co
 
 Soft slot writes. The soft slots have 16 banks with one write port each, so a window that hits a bank twice takes two slot writes: the first writes every direct lane and every wrapped lane without a partner, the second the wrapped lanes (row 0) that share a bank. The sequencer adds one idle slot after a check for each such window in it, plus the degree drop at a layer end, so the CNU output leaves room for the second writes before the next check's outputs. This only happens when Z is not a multiple of 16.
 
+Reduced configuration
+~~~~~~~~~~~~~~~~~~~~~
+
+The figures in this note are those of the full-size build. For layout, the same RTL is also built with BGN_REDUCED, which sets the largest circulant to 32. The group count, the bank rows per column, the memory depths, the scoreboard and the syndrome width all follow the largest circulant, so the full-size build does not change. The code loader then accepts only Z = 32, which gives two groups per layer and no window that hits a bank twice.
+
+===================  ===============  ==============
+item                 full size        reduced
+===================  ===============  ==============
+cmd_sch_pg_rd_data   3,456 bits       576 bits
+groups per layer     up to 12         2
+soft slot banks      432 rows         72 rows
+posterior head       36 x 215         36 x 215
+posterior body       396 x 215        36 x 215
+c2v store            864 x 156        144 x 156
+scoreboard stamps    36 x 12          36 x 2
+syndromes            2 x 192 symbols  2 x 32 symbols
+===================  ===============  ==============
+
+With G the largest group count (BGN_GROUPS_MAX), symbol c of column j is at row G j + c / 16 of its soft slot bank, and edge k of c2v record (i, g) at 36 G i + 36 g + k. The soft slot and c2v addresses take their widths from bgn_defs.vh (BGN_BANK_ADDR_W for each bank of sch_slot_wr_addr, BGN_C2V_ADDR_W). No other port changes. With two groups per layer, the rule that hides the layer turnaround on the default code cannot hold, so the reduced build stalls between layers and its cycle counts say nothing about the throughput target.
+
 Abort, timeout and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,35 +1,37 @@
 // Hard-decision fast-path decoder, one block column a cycle.
+`include "bgn_size.vh"
+
 module bgn_hdd (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          cmd_hdd_valid,
-    output wire          hdd_cmd_ready,
-    input  wire [  51:0] cmd_hdd_job,
-    input  wire          cmd_hdd_erased,
-    input  wire [   4:0] reg_hdd_max_iter,
-    input  wire          reg_esd,
-    input  wire [  63:0] reg_code_z,
-    input  wire [  47:0] reg_code_nb,
-    output wire [   2:0] hdd_col_code,
-    output wire [   5:0] hdd_col_idx,
-    input  wire [  29:0] reg_hdd_col_desc,
-    output wire          hdd_pg_rd_en,
-    output wire [   8:0] hdd_pg_rd_addr,
-    input  wire [1151:0] cmd_pg_rd_data,
-    output reg           hdd_pg_free_valid,
-    output wire [   2:0] hdd_pg_free_idx,
-    input  wire [  31:0] cmd_kill_mask,
-    input  wire [  31:0] cmd_kill_timeout,
-    output wire          hdd_slot_wr_en,
-    output wire          hdd_slot_wr_slot,
-    output wire [   5:0] hdd_slot_wr_col,
-    output wire [1151:0] hdd_slot_wr_data,
-    input  wire [   1:0] dma_slot_free,
-    output wire [   1:0] hdd_slot_claim,
-    output wire          hdd_res_valid,
-    input  wire          dma_res_ready,
-    output wire [  85:0] hdd_res_data,
-    output wire          hdd_idle
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          cmd_hdd_valid,
+    output wire                          hdd_cmd_ready,
+    input  wire [                  51:0] cmd_hdd_job,
+    input  wire                          cmd_hdd_erased,
+    input  wire [                   4:0] reg_hdd_max_iter,
+    input  wire                          reg_esd,
+    input  wire [                  63:0] reg_code_z,
+    input  wire [                  47:0] reg_code_nb,
+    output wire [                   2:0] hdd_col_code,
+    output wire [                   5:0] hdd_col_idx,
+    input  wire [                  29:0] reg_hdd_col_desc,
+    output wire                          hdd_pg_rd_en,
+    output wire [                   8:0] hdd_pg_rd_addr,
+    input  wire [`BGN_SIZE_COL_BITS-1:0] cmd_pg_rd_data,
+    output reg                           hdd_pg_free_valid,
+    output wire [                   2:0] hdd_pg_free_idx,
+    input  wire [                  31:0] cmd_kill_mask,
+    input  wire [                  31:0] cmd_kill_timeout,
+    output wire                          hdd_slot_wr_en,
+    output wire                          hdd_slot_wr_slot,
+    output wire [                   5:0] hdd_slot_wr_col,
+    output wire [`BGN_SIZE_COL_BITS-1:0] hdd_slot_wr_data,
+    input  wire [                   1:0] dma_slot_free,
+    output wire [                   1:0] hdd_slot_claim,
+    output wire                          hdd_res_valid,
+    input  wire                          dma_res_ready,
+    output wire [                  85:0] hdd_res_data,
+    output wire                          hdd_idle
 );
 
   `undef BGN_DEFS_VH
@@ -242,8 +244,8 @@ module bgn_hdd (
   wire [     DEC_W-1:0] hard_rd_data;
 
   bgn_ram_1r1w #(
-      .WIDTH (STATE_W),
-      .DEPTH (BGN_NB_MAX),
+      .WIDTH(STATE_W),
+      .DEPTH(BGN_NB_MAX),
       .ADDR_W(COL_ADDR_W),
       .COLLISION_BUFFER(1'b0)
   ) u_state_ram (
@@ -257,8 +259,8 @@ module bgn_hdd (
   );
 
   bgn_ram_1r1w #(
-      .WIDTH (DEC_W),
-      .DEPTH (BGN_NB_MAX),
+      .WIDTH(DEC_W),
+      .DEPTH(BGN_NB_MAX),
       .ADDR_W(COL_ADDR_W),
       .COLLISION_BUFFER(1'b0)
   ) u_hard_ram (

@@ -1,37 +1,40 @@
 // Handshake, ordering and memory-sharing assertions of the fast-path decoder.
+`include "bgn_size.vh"
+
 module bgn_hdd_chk (
-    input wire         clk,
-    input wire         rst_n,
-    input wire         cmd_hdd_valid,
-    input wire         hdd_cmd_ready,
-    input wire [ 51:0] cmd_hdd_job,
-    input wire         cmd_hdd_erased,
-    input wire         hdd_pg_free_valid,
-    input wire         hdd_slot_wr_en,
-    input wire [  5:0] hdd_slot_wr_col,
-    input wire         hdd_slot_wr_slot,
-    input wire [  1:0] dma_slot_free,
-    input wire [  1:0] hdd_slot_claim,
-    input wire         hdd_res_valid,
-    input wire         dma_res_ready,
-    input wire [ 85:0] hdd_res_data,
-    input wire         hdd_idle,
-    input wire         front_rd_en,
-    input wire         out_rd_en,
-    input wire [  5:0] out_rd_col,
-    input wire         out_load,
-    input wire         done_has_data_q,
-    input wire [  5:0] ctx_nb_q,
-    input wire         valid_s5,
-    input wire [  5:0] col_s5,
-    input wire         out_slot_wait,
-    input wire         pass_start,
-    input wire         pass_start_init,
-    input wire [383:0] acc_cnt0,
-    input wire [383:0] acc_cnt1
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         cmd_hdd_valid,
+    input wire                         hdd_cmd_ready,
+    input wire [                 51:0] cmd_hdd_job,
+    input wire                         cmd_hdd_erased,
+    input wire                         hdd_pg_free_valid,
+    input wire                         hdd_slot_wr_en,
+    input wire [                  5:0] hdd_slot_wr_col,
+    input wire                         hdd_slot_wr_slot,
+    input wire [                  1:0] dma_slot_free,
+    input wire [                  1:0] hdd_slot_claim,
+    input wire                         hdd_res_valid,
+    input wire                         dma_res_ready,
+    input wire [                 85:0] hdd_res_data,
+    input wire                         hdd_idle,
+    input wire                         front_rd_en,
+    input wire                         out_rd_en,
+    input wire [                  5:0] out_rd_col,
+    input wire                         out_load,
+    input wire                         done_has_data_q,
+    input wire [                  5:0] ctx_nb_q,
+    input wire                         valid_s5,
+    input wire [                  5:0] col_s5,
+    input wire                         out_slot_wait,
+    input wire                         pass_start,
+    input wire                         pass_start_init,
+    input wire [2*`BGN_SIZE_Z_MAX-1:0] acc_cnt0,
+    input wire [2*`BGN_SIZE_Z_MAX-1:0] acc_cnt1
 );
 
   localparam integer NB_MAX = 36;
+  localparam integer Z_MAX = `BGN_SIZE_Z_MAX;
   localparam integer RES_SLOT_BIT = 43;
   localparam integer RES_DATA_BIT = 44;
   localparam integer RES_STAT_LSB = 45;
@@ -148,7 +151,7 @@ module bgn_hdd_chk (
 
   always_comb begin
     count_over = 1'b0;
-    for (int row = 0; row < 192; row++) begin
+    for (int row = 0; row < Z_MAX; row++) begin
       count_over |= (acc_cnt0[2*row+:2] == 2'd3) || (acc_cnt1[2*row+:2] == 2'd3);
     end
   end

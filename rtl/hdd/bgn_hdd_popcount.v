@@ -1,8 +1,10 @@
 // Two-stage pipelined count of the set bits of a column-wide vector.
+`include "bgn_size.vh"
+
 module bgn_hdd_popcount #(
-    parameter integer WIDTH   = 1152,
+    parameter integer WIDTH   = `BGN_SIZE_COL_BITS,
     parameter integer GROUP   = 48,
-    parameter integer COUNT_W = 11
+    parameter integer COUNT_W = $clog2(WIDTH + 1)
 ) (
     input  wire               clk,
     input  wire               rst_n,

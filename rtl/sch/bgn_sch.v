@@ -73,7 +73,7 @@ module bgn_sch (
   output wire sch_pg_rd_en;
   output wire [8:0] sch_pg_rd_pages;
   output wire [5:0] sch_pg_rd_col;
-  input wire [3455:0] cmd_sch_pg_rd_data;
+  input wire [3*BGN_COL_BITS-1:0] cmd_sch_pg_rd_data;
   input wire [31:0] cmd_kill_mask;
   input wire [31:0] cmd_kill_timeout;
   output wire sch_cnu_flush;
@@ -102,7 +102,7 @@ module bgn_sch (
   input wire [BGN_LANES*BGN_MSG_W-1:0] llr_out_msg;
   output wire [15:0] sch_slot_wr_en;
   output wire sch_slot_wr_slot;
-  output wire [143:0] sch_slot_wr_addr;
+  output wire [BGN_LANES*BGN_BANK_ADDR_W-1:0] sch_slot_wr_addr;
   output wire [95:0] sch_slot_wr_data;
   input wire [1:0] dma_soft_slot_free;
   output wire [1:0] sch_soft_slot_claim;
@@ -200,23 +200,23 @@ module bgn_sch (
   assign sch_cnu_flush = ctl_cnu_flush;
 
   // GROUP SEQUENCER
-  wire       stamp_valid;
-  wire [5:0] stamp_col;
-  wire [3:0] stamp_group;
-  wire [2:0] stamp_layer;
-  wire       iss_valid;
-  wire [5:0] iss_col;
-  wire [7:0] iss_base;
-  wire [4:0] iss_live;
-  wire [5:0] iss_coef;
-  wire       iss_first_touch;
-  wire       iss_c2v_zero;
-  wire [9:0] iss_c2v_addr;
-  wire [5:0] iss_layer;
-  wire [3:0] iss_group;
-  wire       iss_edge_first;
-  wire       iss_edge_last;
-  wire       iss_layer_end;
+  wire                      stamp_valid;
+  wire [               5:0] stamp_col;
+  wire [               3:0] stamp_group;
+  wire [               2:0] stamp_layer;
+  wire                      iss_valid;
+  wire [               5:0] iss_col;
+  wire [               7:0] iss_base;
+  wire [               4:0] iss_live;
+  wire [               5:0] iss_coef;
+  wire                      iss_first_touch;
+  wire                      iss_c2v_zero;
+  wire [BGN_C2V_ADDR_W-1:0] iss_c2v_addr;
+  wire [               5:0] iss_layer;
+  wire [               3:0] iss_group;
+  wire                      iss_edge_first;
+  wire                      iss_edge_last;
+  wire                      iss_layer_end;
 
   bgn_sch_seq u_seq (
       .clk            (clk),
@@ -264,7 +264,7 @@ module bgn_sch (
   wire [                         7:0] mem_rd_base;
   wire [                         4:0] mem_rd_live;
   wire                                mem_c2v_rd_en;
-  wire [                         9:0] mem_c2v_rd_addr;
+  wire [          BGN_C2V_ADDR_W-1:0] mem_c2v_rd_addr;
   wire [BGN_LANES*BGN_POST_MSG_W-1:0] mem_rd_post;
   wire [     BGN_LANES*BGN_C2V_W-1:0] mem_rd_c2v;
   wire                                v2c_in_valid;
@@ -279,7 +279,7 @@ module bgn_sch (
   wire [                         7:0] edge_base;
   wire [                         4:0] edge_live;
   wire [                         5:0] edge_coef;
-  wire [                         9:0] edge_c2v_addr;
+  wire [          BGN_C2V_ADDR_W-1:0] edge_c2v_addr;
   wire [                         5:0] edge_layer;
   wire [                         3:0] edge_group;
   wire                                edge_last;
@@ -367,7 +367,7 @@ module bgn_sch (
   wire [                          5:0] mem_wr_pre_col;
   wire [                          7:0] mem_wr_pre_base;
   wire [                          4:0] mem_wr_pre_live;
-  wire [                          9:0] mem_c2v_wr_pre_addr;
+  wire [           BGN_C2V_ADDR_W-1:0] mem_c2v_wr_pre_addr;
   wire                                 mem_wr_en;
   wire [BGN_LANES*BGN_POST_WORD_W-1:0] mem_wr_post;
   wire                                 mem_c2v_wr_en;

@@ -1,4 +1,6 @@
 // Token, handshake, framing and scoreboard assertions of the scheduler.
+`include "bgn_size.vh"
+
 module bgn_sch_chk (
     input wire        clk,
     input wire        rst_n,
@@ -41,7 +43,7 @@ module bgn_sch_chk (
 );
 
   localparam int NB_MAX = 36;
-  localparam int Z_MAX = 192;
+  localparam int Z_MAX = `BGN_SIZE_Z_MAX;
   localparam int LANES = 16;
   localparam int READ_STAGE = 4;  // issue to posterior read
   localparam int VNU_STAGES = 3;  // write-back sideband delay

@@ -36,31 +36,34 @@ module bgn_sch_mem (
   input wire [7:0] mem_rd_base;
   input wire [4:0] mem_rd_live;
   input wire mem_c2v_rd_en;
-  input wire [9:0] mem_c2v_rd_addr;
+  input wire [BGN_C2V_ADDR_W-1:0] mem_c2v_rd_addr;
   output reg [BGN_LANES*BGN_POST_MSG_W-1:0] mem_rd_post;
   output wire [BGN_LANES*BGN_C2V_W-1:0] mem_rd_c2v;
   input wire mem_wr_pre_valid;
   input wire [5:0] mem_wr_pre_col;
   input wire [7:0] mem_wr_pre_base;
   input wire [4:0] mem_wr_pre_live;
-  input wire [9:0] mem_c2v_wr_pre_addr;
+  input wire [BGN_C2V_ADDR_W-1:0] mem_c2v_wr_pre_addr;
   input wire mem_wr_en;
   input wire [BGN_LANES*BGN_POST_WORD_W-1:0] mem_wr_post;
   input wire mem_c2v_wr_en;
   input wire [BGN_LANES*BGN_C2V_W-1:0] mem_c2v_wr_data;
 
   // Each bank is split into a head array for row 0 of every column and a body
-  // array for rows 1 to 11. A window that wraps at Z hits a bank at most twice,
+  // array for the rows above it. A window that wraps at Z hits a bank at most twice,
   // once in row 0 and once in a higher row, so it is read and written in one slot
   localparam integer HEAD_DEPTH = BGN_NB_MAX;
-  localparam integer HEAD_ADDR_W = 6;
+  localparam integer HEAD_ADDR_W = BGN_COL_W;
   localparam integer BODY_ROWS = BGN_GROUP_ROWS - 1;
   localparam integer BODY_DEPTH = BGN_NB_MAX * BODY_ROWS;
-  localparam integer BODY_ADDR_W = 9;
+  localparam integer BODY_ADDR_W = $clog2(BODY_DEPTH);
+  localparam integer ROW_W = 4;  // row of a symbol within its column
 
   // READ ADDRESSES
-  wire [8:0] rd_col_body = {3'd0, mem_rd_pre_col} * 9'd11;
-  wire [8:0] wr_col_body = {3'd0, mem_wr_pre_col} * 9'd11;
+  wire [BODY_ADDR_W-1:0] rd_col_body =
+      {{(BODY_ADDR_W - BGN_COL_W) {1'b0}}, mem_rd_pre_col} * BODY_ROWS[BODY_ADDR_W-1:0];
+  wire [BODY_ADDR_W-1:0] wr_col_body =
+      {{(BODY_ADDR_W - BGN_COL_W) {1'b0}}, mem_wr_pre_col} * BODY_ROWS[BODY_ADDR_W-1:0];
 
   wire [BGN_POST_WORD_W-1:0] head_rd_data[0:BGN_LANES-1];
   wire [BGN_POST_WORD_W-1:0] body_rd_data[0:BGN_LANES-1];
@@ -108,7 +111,8 @@ module bgn_sch_mem (
       wire [3:0] rd_lane = BANK - mem_rd_pre_base[3:0];
       wire [8:0] rd_sym = {1'b0, mem_rd_pre_base} + {5'd0, rd_lane};
       wire rd_in_body = (rd_sym >= 9'd16) && (rd_sym < {1'b0, mem_z});
-      wire [8:0] rd_body_addr = rd_col_body + {5'd0, rd_sym[7:4]} - 9'd1;
+      wire [BODY_ADDR_W-1:0] rd_body_addr =
+          rd_col_body + {{(BODY_ADDR_W - ROW_W) {1'b0}}, rd_sym[7:4]} - 1'b1;
 
       // A head word is read when the bank's direct symbol is in row 0 or the window wraps
       wire rd_head = mem_rd_pre_valid && (!rd_in_body || rd_wraps);
@@ -144,7 +148,8 @@ module bgn_sch_mem (
       wire wr_wrap_live = (wr_wrap_lane < {4'd0, mem_wr_pre_live});
       wire wr_head = mem_wr_pre_valid && (wr_wrap_live || (wr_dir_live && wr_sym < 9'd16));
       wire wr_body = mem_wr_pre_valid && wr_dir_live && (wr_sym >= 9'd16);
-      wire [8:0] wr_body_addr = wr_col_body + {5'd0, wr_sym[7:4]} - 9'd1;
+      wire [BODY_ADDR_W-1:0] wr_body_addr =
+          wr_col_body + {{(BODY_ADDR_W - ROW_W) {1'b0}}, wr_sym[7:4]} - 1'b1;
 
       reg [HEAD_ADDR_W-1:0] wr_head_addr_q;
       reg [BODY_ADDR_W-1:0] wr_body_addr_q;

@@ -78,7 +78,7 @@ module bgn_sch_rd (
   input wire [5:0] iss_coef;
   input wire iss_first_touch;
   input wire iss_c2v_zero;
-  input wire [9:0] iss_c2v_addr;
+  input wire [BGN_C2V_ADDR_W-1:0] iss_c2v_addr;
   input wire [5:0] iss_layer;
   input wire [3:0] iss_group;
   input wire iss_edge_first;
@@ -87,7 +87,7 @@ module bgn_sch_rd (
   output wire sch_pg_rd_en;
   output wire [8:0] sch_pg_rd_pages;
   output wire [5:0] sch_pg_rd_col;
-  input wire [3455:0] cmd_sch_pg_rd_data;
+  input wire [3*BGN_COL_BITS-1:0] cmd_sch_pg_rd_data;
   output wire sch_llr_in_valid;
   output wire sch_llr_in_soft;
   output wire [287:0] sch_llr_in_bits;
@@ -100,7 +100,7 @@ module bgn_sch_rd (
   output wire [7:0] mem_rd_base;
   output wire [4:0] mem_rd_live;
   output wire mem_c2v_rd_en;
-  output wire [9:0] mem_c2v_rd_addr;
+  output wire [BGN_C2V_ADDR_W-1:0] mem_c2v_rd_addr;
   input wire [BGN_LANES*BGN_POST_MSG_W-1:0] mem_rd_post;
   input wire [BGN_LANES*BGN_C2V_W-1:0] mem_rd_c2v;
   output wire v2c_in_valid;
@@ -119,7 +119,7 @@ module bgn_sch_rd (
   output wire [7:0] edge_base;
   output wire [4:0] edge_live;
   output wire [5:0] edge_coef;
-  output wire [9:0] edge_c2v_addr;
+  output wire [BGN_C2V_ADDR_W-1:0] edge_c2v_addr;
   output wire [5:0] edge_layer;
   output wire [3:0] edge_group;
   output wire edge_last;
@@ -138,7 +138,7 @@ module bgn_sch_rd (
   reg [5:0] s_coef_q[0:STAGES-1];
   reg s_first_touch_q[0:STAGES-1];
   reg s_c2v_zero_q[0:STAGES-1];
-  reg [9:0] s_c2v_addr_q[0:STAGES-1];
+  reg [BGN_C2V_ADDR_W-1:0] s_c2v_addr_q[0:STAGES-1];
   reg [5:0] s_layer_q[0:STAGES-1];
   reg [3:0] s_group_q[0:STAGES-1];
   reg s_edge_first_q[0:STAGES-1];

@@ -1,43 +1,78 @@
 // Group sequencer and column scoreboard of the soft engine.
 module bgn_sch_seq (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          seq_start,
-    input  wire          seq_enable,
-    input  wire [   7:0] seq_z,
-    input  wire [   3:0] seq_groups,
-    input  wire [   3:0] seq_start0,
-    input  wire [   3:0] seq_start1,
-    input  wire [   5:0] seq_degree0,
-    input  wire [   5:0] seq_degree1,
-    input  wire [   5:0] seq_last_layer,
-    input  wire [ 215:0] seq_list0,
-    input  wire [ 215:0] seq_list1,
-    input  wire [1079:0] seq_desc,
-    input  wire          seq_stamp_valid,
-    input  wire [   5:0] seq_stamp_col,
-    input  wire [   3:0] seq_stamp_group,
-    input  wire [   2:0] seq_stamp_layer,
-    output reg           iss_valid,
-    output reg  [   5:0] iss_col,
-    output reg  [   7:0] iss_base,
-    output reg  [   4:0] iss_live,
-    output reg  [   5:0] iss_coef,
-    output reg           iss_first_touch,
-    output reg           iss_c2v_zero,
-    output reg  [   9:0] iss_c2v_addr,
-    output reg  [   5:0] iss_layer,
-    output reg  [   3:0] iss_group,
-    output reg           iss_edge_first,
-    output reg           iss_edge_last,
-    output reg           iss_layer_end,
-    output wire          seq_busy
+    clk,
+    rst_n,
+    seq_start,
+    seq_enable,
+    seq_z,
+    seq_groups,
+    seq_start0,
+    seq_start1,
+    seq_degree0,
+    seq_degree1,
+    seq_last_layer,
+    seq_list0,
+    seq_list1,
+    seq_desc,
+    seq_stamp_valid,
+    seq_stamp_col,
+    seq_stamp_group,
+    seq_stamp_layer,
+    iss_valid,
+    iss_col,
+    iss_base,
+    iss_live,
+    iss_coef,
+    iss_first_touch,
+    iss_c2v_zero,
+    iss_c2v_addr,
+    iss_layer,
+    iss_group,
+    iss_edge_first,
+    iss_edge_last,
+    iss_layer_end,
+    seq_busy
 );
 
   `include "bgn_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire seq_start;
+  input wire seq_enable;
+  input wire [7:0] seq_z;
+  input wire [3:0] seq_groups;
+  input wire [3:0] seq_start0;
+  input wire [3:0] seq_start1;
+  input wire [5:0] seq_degree0;
+  input wire [5:0] seq_degree1;
+  input wire [5:0] seq_last_layer;
+  input wire [215:0] seq_list0;
+  input wire [215:0] seq_list1;
+  input wire [1079:0] seq_desc;
+  input wire seq_stamp_valid;
+  input wire [5:0] seq_stamp_col;
+  input wire [3:0] seq_stamp_group;
+  input wire [2:0] seq_stamp_layer;
+  output reg iss_valid;
+  output reg [5:0] iss_col;
+  output reg [7:0] iss_base;
+  output reg [4:0] iss_live;
+  output reg [5:0] iss_coef;
+  output reg iss_first_touch;
+  output reg iss_c2v_zero;
+  output reg [BGN_C2V_ADDR_W-1:0] iss_c2v_addr;
+  output reg [5:0] iss_layer;
+  output reg [3:0] iss_group;
+  output reg iss_edge_first;
+  output reg iss_edge_last;
+  output reg iss_layer_end;
+  output wire seq_busy;
+
   localparam integer STAMP_W = 3;
   localparam integer STAMPS = BGN_NB_MAX * BGN_GROUPS_MAX;
+  localparam integer C2V_LAYER_EDGES = BGN_GROUPS_MAX * BGN_NB_MAX;  // records of one layer
+  localparam integer GROUP_IDX_W = $clog2(BGN_GROUPS_MAX);  // indexes the groups of a window
   localparam [STAMP_W-1:0] STAMP_CLEAR = 3'd7;  // reads as one layer before layer 0
 
   // Shared enable of every stage: the scoreboard stage holds them all
@@ -110,7 +145,11 @@ module bgn_sch_seq (
   wire [7:0] b_shift = b_entry[BGN_ENTRY_SHIFT_LSB+:BGN_SHIFT_W];
   wire [7:0] b_group_first = {b_group_q, 4'd0};
   wire [7:0] b_rest = seq_z - b_group_first;
-  wire [9:0] b_group_rec = {6'd0, b_group_q} * 10'd36;
+  wire [BGN_C2V_ADDR_W-1:0] b_group_rec =
+      {{(BGN_C2V_ADDR_W - 4) {1'b0}}, b_group_q} * BGN_NB_MAX[BGN_C2V_ADDR_W-1:0];
+  wire [BGN_C2V_ADDR_W-1:0] b_c2v_addr =
+      (b_odd ? C2V_LAYER_EDGES[BGN_C2V_ADDR_W-1:0] : {BGN_C2V_ADDR_W{1'b0}}) + b_group_rec +
+      {{(BGN_C2V_ADDR_W - 6) {1'b0}}, b_edge_q};
 
   reg c_valid_q;
   reg [5:0] c_layer_q;
@@ -125,7 +164,7 @@ module bgn_sch_seq (
   reg [4:0] c_live_q;
   reg [5:0] c_coef_q;
   reg c_first_touch_q;
-  reg [9:0] c_c2v_addr_q;
+  reg [BGN_C2V_ADDR_W-1:0] c_c2v_addr_q;
 
   // D: WINDOW BASE
   wire [8:0] c_wrapped = c_sum_q - {1'b0, seq_z};
@@ -144,7 +183,7 @@ module bgn_sch_seq (
   reg [4:0] d_live_q;
   reg [5:0] d_coef_q;
   reg d_first_touch_q;
-  reg [9:0] d_c2v_addr_q;
+  reg [BGN_C2V_ADDR_W-1:0] d_c2v_addr_q;
 
   // E: SOURCE CHECK OF LANE 0
   wire [8:0] d_r0_direct = {1'b0, d_base_q} - {1'b0, d_src_shift_q};
@@ -166,7 +205,7 @@ module bgn_sch_seq (
   reg [4:0] e_live_q;
   reg [5:0] e_coef_q;
   reg e_first_touch_q;
-  reg [9:0] e_c2v_addr_q;
+  reg [BGN_C2V_ADDR_W-1:0] e_c2v_addr_q;
   reg e_conflict_q;
 
   // F: SOURCE GROUPS
@@ -175,13 +214,13 @@ module bgn_sch_seq (
   wire [8:0] e_span_end = {1'b0, e_r0_q} + {4'd0, e_live_q} - 9'd1;
   wire e_wraps = (e_span_end >= {1'b0, seq_z});
   wire [3:0] e_group_a = e_r0_q[7:4];
-  wire [3:0] e_group_b = e_group_a + 4'd1;
+  wire [GROUP_IDX_W-1:0] e_group_b = e_group_a[GROUP_IDX_W-1:0] + 1'b1;
   wire e_need_b = e_wraps ? (e_group_a != seq_groups - 4'd1) : (e_span_end[7:4] != e_group_a);
   reg [BGN_GROUPS_MAX-1:0] e_need;
 
   always @(*) begin
     e_need = {BGN_GROUPS_MAX{1'b0}};
-    e_need[e_group_a] = 1'b1;
+    e_need[e_group_a[GROUP_IDX_W-1:0]] = 1'b1;
     if (e_need_b) begin
       e_need[e_group_b] = 1'b1;
     end
@@ -202,7 +241,7 @@ module bgn_sch_seq (
   reg [4:0] f_live_q;
   reg [5:0] f_coef_q;
   reg f_first_touch_q;
-  reg [9:0] f_c2v_addr_q;
+  reg [BGN_C2V_ADDR_W-1:0] f_c2v_addr_q;
   reg f_conflict_q;
   reg [BGN_GROUPS_MAX-1:0] f_need_q;
 
@@ -314,7 +353,7 @@ module bgn_sch_seq (
       c_live_q        <= (b_rest >= 8'd16) ? 5'd16 : b_rest[4:0];
       c_coef_q        <= b_entry[BGN_ENTRY_COEF_LSB+:BGN_GF_BITS];
       c_first_touch_q <= (b_layer_q[5:1] == 5'd0) && (!b_odd || !b_desc[BGN_ENTRY_NZ_BIT]);
-      c_c2v_addr_q    <= (b_odd ? 10'd432 : 10'd0) + b_group_rec + {4'd0, b_edge_q};
+      c_c2v_addr_q    <= b_c2v_addr;
 
       d_layer_q       <= c_layer_q;
       d_group_q       <= c_group_q;

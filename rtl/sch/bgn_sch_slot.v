@@ -1,32 +1,54 @@
 // Decision writes to the claimed soft slot, held back until the stop test of the layer before.
 module bgn_sch_slot (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         slot_flush,
-    input  wire [  7:0] slot_z,
-    input  wire         slot_sel,
-    input  wire [  5:0] slot_tests_done,
-    input  wire         slot_stop,
-    input  wire [  5:0] slot_stop_layer,
-    input  wire         slot_push,
-    input  wire [  5:0] slot_push_layer,
-    input  wire [  5:0] slot_push_col,
-    input  wire [  7:0] slot_push_base,
-    input  wire [  4:0] slot_push_live,
-    input  wire [ 95:0] slot_push_dec,
-    output reg  [ 15:0] sch_slot_wr_en,
-    output reg          sch_slot_wr_slot,
-    output reg  [143:0] sch_slot_wr_addr,
-    output reg  [ 95:0] sch_slot_wr_data,
-    output reg  [  5:0] slot_wr_layer,
-    output wire         slot_idle
+    clk,
+    rst_n,
+    slot_flush,
+    slot_z,
+    slot_sel,
+    slot_tests_done,
+    slot_stop,
+    slot_stop_layer,
+    slot_push,
+    slot_push_layer,
+    slot_push_col,
+    slot_push_base,
+    slot_push_live,
+    slot_push_dec,
+    sch_slot_wr_en,
+    sch_slot_wr_slot,
+    sch_slot_wr_addr,
+    sch_slot_wr_data,
+    slot_wr_layer,
+    slot_idle
 );
 
   `include "bgn_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire slot_flush;
+  input wire [7:0] slot_z;
+  input wire slot_sel;
+  input wire [5:0] slot_tests_done;
+  input wire slot_stop;
+  input wire [5:0] slot_stop_layer;
+  input wire slot_push;
+  input wire [5:0] slot_push_layer;
+  input wire [5:0] slot_push_col;
+  input wire [7:0] slot_push_base;
+  input wire [4:0] slot_push_live;
+  input wire [95:0] slot_push_dec;
+  output reg [15:0] sch_slot_wr_en;
+  output reg sch_slot_wr_slot;
+  output reg [BGN_LANES*BGN_BANK_ADDR_W-1:0] sch_slot_wr_addr;
+  output reg [95:0] sch_slot_wr_data;
+  output reg [5:0] slot_wr_layer;
+  output wire slot_idle;
+
   localparam integer DEPTH = 64;
   localparam integer ADDR_W = 6;
   localparam integer ENTRY_W = 6 + 6 + 8 + 5 + 96;
+  localparam integer ROW_W = BGN_BANK_ADDR_W;
 
   // PENDING DECISIONS
   wire head_valid;
@@ -64,11 +86,11 @@ module bgn_sch_slot (
   assign drop = head_valid && slot_stop && (head_layer > slot_stop_layer);
 
   // BANK MAPPING
-  wire [8:0] col_row = {3'd0, head_col} * 9'd12;
+  wire [ROW_W-1:0] col_row = {{(ROW_W - BGN_COL_W) {1'b0}}, head_col} * BGN_GROUP_ROWS[ROW_W-1:0];
   wire [8:0] span = {1'b0, slot_z} - {1'b0, head_base};
   reg [15:0] dir_live;
   reg [15:0] wrap_live;
-  reg [8:0] dir_row[0:15];
+  reg [ROW_W-1:0] dir_row[0:15];
   reg [5:0] dir_dec[0:15];
   reg [5:0] wrap_dec[0:15];
   reg [3:0] dir_lane;
@@ -81,7 +103,7 @@ module bgn_sch_slot (
       dir_lane        = bank[3:0] - head_base[3:0];
       dir_sym         = {1'b0, head_base} + {5'd0, dir_lane};
       dir_live[bank]  = ({1'b0, dir_lane} < head_live) && (dir_sym < {1'b0, slot_z});
-      dir_row[bank]   = col_row + {5'd0, dir_sym[7:4]};
+      dir_row[bank]   = col_row + {{(ROW_W - 4) {1'b0}}, dir_sym[7:4]};
       dir_dec[bank]   = head_dec[dir_lane*6+:6];
       wrap_lane       = bank[8:0] + span;
       wrap_live[bank] = (wrap_lane < {4'd0, head_live});
@@ -127,10 +149,10 @@ module bgn_sch_slot (
     slot_wr_layer    <= head_layer;
     for (wr_bank = 0; wr_bank < BGN_LANES; wr_bank = wr_bank + 1) begin
       if (dir_live[wr_bank] && !second_q) begin
-        sch_slot_wr_addr[wr_bank*9+:9] <= dir_row[wr_bank];
+        sch_slot_wr_addr[wr_bank*ROW_W+:ROW_W] <= dir_row[wr_bank];
         sch_slot_wr_data[wr_bank*6+:6] <= dir_dec[wr_bank];
       end else begin
-        sch_slot_wr_addr[wr_bank*9+:9] <= col_row;
+        sch_slot_wr_addr[wr_bank*ROW_W+:ROW_W] <= col_row;
         sch_slot_wr_data[wr_bank*6+:6] <= wrap_dec[wr_bank];
       end
     end

@@ -1,4 +1,6 @@
 // Input contract and report timing assertions for the syndrome tracker.
+`include "bgn_size.vh"
+
 module bgn_sch_syn_chk #(
     parameter integer LANES   = 16,
     parameter integer LATENCY = 3
@@ -22,7 +24,7 @@ module bgn_sch_syn_chk #(
   localparam integer SHIFT_W = 8;
   localparam integer NZ_BIT = 14;
   localparam integer Z_MIN = 32;
-  localparam integer Z_MAX = 192;
+  localparam integer Z_MAX = `BGN_SIZE_Z_MAX;
 
   function automatic bit entry_ok(input [ENTRY_W-1:0] entry, input [7:0] z);
     return !entry[NZ_BIT] || (entry[SHIFT_LSB+:SHIFT_W] < z && entry[COEF_W-1:0] != 0);

@@ -1,14 +1,18 @@
 // Places sixteen consecutive check updates at a start row of a Z-row syndrome, wrapping at Z.
+`include "bgn_size.vh"
+
 module bgn_sch_syn_rot (
-    input  wire [  95:0] rot_lanes,  // lane l goes to row (start + l) mod Z
-    input  wire [   7:0] rot_start,
-    input  wire [   7:0] rot_wrap,   // Z - start, at least 1
-    output wire [1151:0] rot_out
+    input  wire [                  95:0] rot_lanes,  // lane l goes to row (start + l) mod Z
+    input  wire [                   7:0] rot_start,
+    input  wire [                   7:0] rot_wrap,   // Z - start, at least 1
+    output wire [`BGN_SIZE_COL_BITS-1:0] rot_out
 );
 
-  localparam integer SYM_W = 6;
+  `include "bgn_defs.vh"
+
+  localparam integer SYM_W = BGN_GF_BITS;
   localparam integer WIN = 16;
-  localparam integer ROWS = 192;
+  localparam integer ROWS = BGN_Z_MAX;
   localparam integer BLOCKS = ROWS / WIN;
   localparam integer FINE_W = 4;
 

@@ -64,7 +64,7 @@ module bgn_sch_wb (
   input wire [7:0] edge_base;
   input wire [4:0] edge_live;
   input wire [5:0] edge_coef;
-  input wire [9:0] edge_c2v_addr;
+  input wire [BGN_C2V_ADDR_W-1:0] edge_c2v_addr;
   input wire [5:0] edge_layer;
   input wire [3:0] edge_group;
   input wire edge_last;
@@ -88,7 +88,7 @@ module bgn_sch_wb (
   output wire [5:0] mem_wr_pre_col;
   output wire [7:0] mem_wr_pre_base;
   output wire [4:0] mem_wr_pre_live;
-  output wire [9:0] mem_c2v_wr_pre_addr;
+  output wire [BGN_C2V_ADDR_W-1:0] mem_c2v_wr_pre_addr;
   output wire mem_wr_en;
   output wire [BGN_LANES*BGN_POST_WORD_W-1:0] mem_wr_post;
   output wire mem_c2v_wr_en;
@@ -119,7 +119,7 @@ module bgn_sch_wb (
   localparam integer CTX_BASE_LSB = CTX_COL_LSB + 6;
   localparam integer CTX_LIVE_LSB = CTX_BASE_LSB + 8;
   localparam integer CTX_ADDR_LSB = CTX_LIVE_LSB + 5;
-  localparam integer CTX_LAYER_LSB = CTX_ADDR_LSB + 10;
+  localparam integer CTX_LAYER_LSB = CTX_ADDR_LSB + BGN_C2V_ADDR_W;
   localparam integer CTX_GROUP_LSB = CTX_LAYER_LSB + 6;
   localparam integer CTX_END_BIT = CTX_GROUP_LSB + 4;
   localparam integer CTX_OLD_LSB = CTX_END_BIT + 1;
@@ -274,7 +274,7 @@ module bgn_sch_wb (
   assign mem_wr_pre_col      = side_col;
   assign mem_wr_pre_base     = side_s2_q[CTX_BASE_LSB+:8];
   assign mem_wr_pre_live     = side_live;
-  assign mem_c2v_wr_pre_addr = side_s2_q[CTX_ADDR_LSB+:10];
+  assign mem_c2v_wr_pre_addr = side_s2_q[CTX_ADDR_LSB+:BGN_C2V_ADDR_W];
 
   // WRITE CONTEXT
   reg [SIDE_W-1:0] side_s3_q;
