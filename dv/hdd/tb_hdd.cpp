@@ -21,19 +21,42 @@ using namespace bgn;
 
 namespace {
 
+// BUILD SIZE
+// The reduced build holds circulants up to 32 only, so its codes are drawn at Z = 32 and the
+// reduced code takes the place of the default code.
+#ifdef BGN_REDUCED
+constexpr int kZLargest = 32;
+#else
+constexpr int kZLargest = 192;
+#endif
+constexpr const char* kReducedCodeFile = "dv/tests/cases/reduced_code.txt";
+
 constexpr int kPages = 8;
 constexpr int kPageRows = kPages * kNbMax;
-constexpr int kColWords = 36;  // 1152 bits
+constexpr int kColWords = kZLargest * 6 / 32;
 constexpr int kSlots = 2;
 constexpr long kWatchdogCycles = 30000;  // no result for this long fails the run
 constexpr int kFieldCoef = 0, kFieldShift = 6, kFieldNz = 14;
 
 using Column = std::array<uint32_t, kColWords>;
+static_assert(sizeof(Vbgn_hdd::cmd_pg_rd_data) == sizeof(Column) && sizeof(Vbgn_hdd::hdd_slot_wr_data) == sizeof(Column),
+              "column ports do not match the build size");
 
 int failures = 0;
 int checks = 0;
 
 long cycle = 0;
+
+int fit_z(int z) { return std::min(z, kZLargest); }
+
+// Default code, or the reduced code when the build cannot hold the default code
+Code reference_code() {
+  if (default_code().z <= kZLargest) return default_code();
+  Code code;
+  const bool read = read_code_table(kReducedCodeFile, code);
+  EXPECT(read && check_code(code).empty() && code.z <= kZLargest, "cannot read or use %s", kReducedCodeFile);
+  return code;
+}
 
 Column column_word(const std::vector<uint8_t>& symbols, int col, int z) {
   Column word{};
@@ -476,14 +499,18 @@ int main(int argc, char** argv) {
 
   // CODE TABLE
   Code codes[8];
-  codes[0] = default_code();
+  codes[0] = reference_code();
+  if (codes[0].nb == 0) {
+    std::printf("%d passed, %d failed: no reference code\n", checks - failures, failures);
+    return 1;
+  }
   codes[1] = weight_one_staircase();
-  codes[2] = random_code(rng, 36, 192, true);
-  codes[3] = random_code(rng, 8, 33, false);
-  codes[4] = random_code(rng, 12, 100, true);
-  codes[5] = random_code(rng, 20, 191, false);
+  codes[2] = random_code(rng, 36, fit_z(192), true);
+  codes[3] = random_code(rng, 8, fit_z(33), false);
+  codes[4] = random_code(rng, 12, fit_z(100), true);
+  codes[5] = random_code(rng, 20, fit_z(191), false);
   codes[6] = random_code(rng, 3, 32, true);
-  codes[7] = random_code(rng, 16, 64, false);
+  codes[7] = random_code(rng, 16, fit_z(64), false);
   for (int c = 0; c < 8; ++c) bench.set_code(c, codes[c]);
 
   bench.reset(5);
@@ -510,8 +537,8 @@ int main(int argc, char** argv) {
   one[700] ^= 0x21;
   bench.add_job(make_job(0, one, "one error"));
   auto two = sent;
-  two[3 * 192 + 17] ^= 0x3F;
-  two[20 * 192 + 150] ^= 0x20;
+  two[3 * dc.z + 17] ^= 0x3F;
+  two[20 * dc.z + 150 % dc.z] ^= 0x20;
   bench.add_job(make_job(0, two, "two errors"));
   auto many = sent;
   for (int k = 0; k < 400; ++k) many[rng() % dc.n()] ^= static_cast<uint8_t>(1 + rng() % 63);

@@ -1,5 +1,6 @@
 #include "code.h"
 
+#include <fstream>
 #include <numeric>
 #include <sstream>
 
@@ -90,7 +91,10 @@ std::string code_table_text(const Code& c) {
 }
 
 bool parse_code_table(const std::string& text, Code& c) {
-  std::istringstream in(text);
+  std::istringstream lines(text);
+  std::string body, line;
+  while (std::getline(lines, line)) body += line.substr(0, line.find('#')) + '\n';
+  std::istringstream in(body);
   Code parsed;
   if (!(in >> parsed.nb >> parsed.z >> parsed.start_group[0] >> parsed.start_group[1])) return false;
   if (parsed.nb < 1 || parsed.nb > kNbMax) return false;
@@ -103,6 +107,14 @@ bool parse_code_table(const std::string& text, Code& c) {
   if (!in.eof()) return false;
   c = parsed;
   return true;
+}
+
+bool read_code_table(const std::string& path, Code& c) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::ostringstream text;
+  text << file.rdbuf();
+  return parse_code_table(text.str(), c);
 }
 
 }  // namespace bgn

@@ -60,8 +60,10 @@ struct ParityLoop {
 ParityLoop parity_loop(const Code& c);
 
 // Plain table: "Nb Z start0 start1", then one "i j nz shift coef" line per entry.
+// A '#' starts a comment that runs to the end of its line.
 std::string code_table_text(const Code& c);
 bool parse_code_table(const std::string& text, Code& c);
+bool read_code_table(const std::string& path, Code& c);
 
 // The generated default code (2 x 32, Z = 192).
 const Code& default_code();

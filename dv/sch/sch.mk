@@ -53,3 +53,13 @@ test-sch-long: $(SCH_TB_BIN)
 TEST_TARGETS += test-sch
 REGRESS_TARGETS += test-sch-long
 TEST_MODEL_test-sch := $(SCH_TB_BIN)
+
+# Reduced configuration, see the fast-path fragment. The tests take the reduced code in place of
+# the default code. drain_wait needs a circulant that is not a multiple of 16 and throughput the
+# default code, so neither runs at Z = 32. The datapath units run in the same build.
+SCH_REDUCED_TESTS ?= soft_default fallback_default odd_codes back_to_back abort token kill_sweep iterations \
+                     layer_stop random
+
+.PHONY: test-sch-reduced
+test-sch-reduced:
+	$(TB_REDUCED_MAKE) test-sch-syn test-sch-v2c test-sch-vnu test-sch SCH_TB_TESTS="$(SCH_REDUCED_TESTS)"

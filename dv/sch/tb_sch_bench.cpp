@@ -40,7 +40,21 @@ const char* status_name(int status) {
 
 }  // namespace
 
+static_assert(sizeof(Vtb_sch_top::cmd_sch_pg_rd_data) == 3 * kColWords * sizeof(uint32_t),
+              "page read port does not match the build size");
+
 // HELPERS
+// A code that cannot be read has Nb = 0, which load_code refuses
+const bgn::Code& reference_code() {
+  static const bgn::Code code = [] {
+    bgn::Code table;
+    if (bgn::default_code().z <= kZLargest) return bgn::default_code();
+    if (!bgn::read_code_table("dv/tests/cases/reduced_code.txt", table)) table = bgn::Code();
+    return table;
+  }();
+  return code;
+}
+
 std::vector<uint8_t> random_codeword(std::mt19937_64& rng, const bgn::Code& code, bool with_crc) {
   if (with_crc && code.data_bytes() > 4) {
     std::vector<uint8_t> sector(code.data_bytes() - 4);
@@ -88,7 +102,7 @@ Bench::Bench(const std::string& test, uint64_t seed)
     for (int k = 0; k < bgn::kLlrEntries; ++k) t[k] = (k < 4 || k == 8) ? 12 : -12;
   for (int d = 0; d < bgn::kDies; ++d) driven_tables_[d] = tables_[d];
   for (auto& owner : page_owner_) owner = -1;
-  stale_ = random_code(rng_, bgn::kNbMax, bgn::kZMax, true);
+  stale_ = random_code(rng_, bgn::kNbMax, kZLargest, true);
   for (int c = 0; c < 8; ++c) codes_[c] = stale_;
   for (auto& column : pages_)
     for (auto& w : column) w = static_cast<uint32_t>(rng_());
@@ -150,6 +164,7 @@ void Bench::load_code(int index, const bgn::Code& code) {
   for (const Job& job : jobs_)
     if (!job.done && job.spec.code == index) fail(job.index, "test reloads code %d while this job uses it", index);
   if (!bgn::check_code(code).empty()) fail(-1, "code %d refused by the loader: %s", index, bgn::check_code(code).c_str());
+  if (code.z > kZLargest) fail(-1, "code %d has Z = %d, above the build's largest circulant %d", index, code.z, kZLargest);
   codes_[index] = code;
 }
 

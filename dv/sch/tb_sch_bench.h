@@ -16,12 +16,21 @@ class Vtb_sch_top;
 
 namespace schtb {
 
+// BUILD SIZE
+// The reduced build holds circulants up to 32 only, so its tests take the reduced code in
+// place of the default code and draw their random codes at Z = 32.
+#ifdef BGN_REDUCED
+constexpr int kZLargest = 32;
+#else
+constexpr int kZLargest = 192;
+#endif
+
 constexpr int kPages = 8;
 constexpr int kSlots = 2;
 constexpr int kBanks = 16;
-constexpr int kBankRows = 432;
-constexpr int kGroupRows = 12;
-constexpr int kColWords = 36;  // 1152 bits of one plane column
+constexpr int kGroupRows = kZLargest / kBanks;
+constexpr int kBankRows = bgn::kNbMax * kGroupRows;
+constexpr int kColWords = kZLargest * 6 / 32;  // one plane column
 constexpr int kTags = 32;
 constexpr int kErasedThreshold = 64;
 
@@ -216,6 +225,8 @@ class Bench {
 };
 
 // HELPERS
+inline int fit_z(int z) { return z < kZLargest ? z : kZLargest; }
+const bgn::Code& reference_code();
 std::vector<uint8_t> random_codeword(std::mt19937_64& rng, const bgn::Code& code, bool with_crc = true);
 bgn::Code random_code(std::mt19937_64& rng, int nb, int z, bool full, double density = 0.7);
 LlrTable table_from_model(const bgn::ReadModel& model);

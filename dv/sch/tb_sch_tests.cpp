@@ -74,7 +74,7 @@ int outcome_count(const Bench& bench, const std::vector<int>& ids, int status, i
 
 // TESTS
 void test_soft_default(Bench& bench) {
-  bench.load_code(0, bgn::default_code());
+  bench.load_code(0, reference_code());
   load_soft_tables(bench);
   bench.reset(4);
   std::vector<int> ids;
@@ -94,7 +94,7 @@ void test_soft_default(Bench& bench) {
 }
 
 void test_fallback_default(Bench& bench) {
-  bench.load_code(0, bgn::default_code());
+  bench.load_code(0, reference_code());
   bench.reset(4);
   std::vector<int> ids;
   ids.push_back(bench.add(fallback_job(bench, "fallback clean word, CRC broken", 0, 0, 0.0, 8, false, false)));
@@ -125,21 +125,21 @@ void test_odd_codes(Bench& bench) {
   auto& rng = bench.rng();
   bgn::Code three;  // Nb = 3 staircase, every entry nonzero but (0, 2)
   three.nb = 3;
-  three.z = 72;
-  three.e[0][0] = bgn::Entry{true, 17, 33};
-  three.e[1][0] = bgn::Entry{true, 50, 7};
-  three.e[0][1] = bgn::Entry{true, 3, 41};
-  three.e[1][1] = bgn::Entry{true, 71, 12};
-  three.e[1][2] = bgn::Entry{true, 29, 60};
-  three.start_group[0] = 4;
-  three.start_group[1] = 2;
-  bench.load_code(1, random_code(rng, 10, 100, true, 0.6));
-  bench.load_code(2, random_code(rng, 6, 40, false, 0.5));
+  three.z = fit_z(72);
+  three.e[0][0] = bgn::Entry{true, static_cast<uint16_t>(17 % three.z), 33};
+  three.e[1][0] = bgn::Entry{true, static_cast<uint16_t>(50 % three.z), 7};
+  three.e[0][1] = bgn::Entry{true, static_cast<uint16_t>(3 % three.z), 41};
+  three.e[1][1] = bgn::Entry{true, static_cast<uint16_t>(71 % three.z), 12};
+  three.e[1][2] = bgn::Entry{true, static_cast<uint16_t>(29 % three.z), 60};
+  three.start_group[0] = 4 % three.groups();
+  three.start_group[1] = 2 % three.groups();
+  bench.load_code(1, random_code(rng, 10, fit_z(100), true, 0.6));
+  bench.load_code(2, random_code(rng, 6, fit_z(40), false, 0.5));
   bench.load_code(3, three);
-  bench.load_code(4, random_code(rng, 4, 48, false, 0.5));
-  bench.load_code(5, random_code(rng, 36, 192, false, 0.8));
-  bench.load_code(6, random_code(rng, 8, 33, true, 0.6));
-  bench.load_code(7, random_code(rng, 5, 191, false, 0.6));
+  bench.load_code(4, random_code(rng, 4, fit_z(48), false, 0.5));
+  bench.load_code(5, random_code(rng, 36, fit_z(192), false, 0.8));
+  bench.load_code(6, random_code(rng, 8, fit_z(33), true, 0.6));
+  bench.load_code(7, random_code(rng, 5, fit_z(191), false, 0.6));
   load_soft_tables(bench);
   bench.reset(4);
 
@@ -162,8 +162,8 @@ void test_odd_codes(Bench& bench) {
 }
 
 void test_back_to_back(Bench& bench) {
-  bench.load_code(0, bgn::default_code());
-  bench.load_code(1, random_code(bench.rng(), 12, 64, true));
+  bench.load_code(0, reference_code());
+  bench.load_code(1, random_code(bench.rng(), 12, fit_z(64), true));
   load_soft_tables(bench);
   bench.reset(4);
   bench.add(soft_job(bench, "first codeword after reset", 0, 5, 0.068));
@@ -175,12 +175,15 @@ void test_back_to_back(Bench& bench) {
 }
 
 void test_abort(Bench& bench) {
-  bench.load_code(0, bgn::default_code());
-  bench.load_code(1, random_code(bench.rng(), 9, 40, false));
-  bench.load_code(2, random_code(bench.rng(), 14, 100, true));
+  bench.load_code(0, reference_code());
+  bench.load_code(1, random_code(bench.rng(), 9, fit_z(40), false));
+  bench.load_code(2, random_code(bench.rng(), 14, fit_z(100), true));
   load_soft_tables(bench);
   bench.reset(4);
-  std::uniform_int_distribution<long> delay(20, 9000);
+  // Kill points lie in the first 9,000 cycles of a 16-iteration decode on the default code. A
+  // shorter code decodes sooner, so its range shrinks with the code length.
+  const long last_kill = 9000L * bench.code(0).n() / bgn::default_code().n();
+  std::uniform_int_distribution<long> delay(20, last_kill);
   for (int round = 0; round < 3; ++round) {
     JobSpec victim = soft_job(bench, "killed mid-layer", 0, 7, 0.10, 16, true);
     victim.kill = Kill::kAfterStart;
@@ -210,8 +213,8 @@ void test_abort(Bench& bench) {
 // Kills at every few cycles of the first layers, so that some land between the end of a
 // layer and its syndrome test, while decisions of the next layer wait in the slot queue
 void test_kill_sweep(Bench& bench) {
-  bench.load_code(0, bgn::default_code());
-  bench.load_code(1, random_code(bench.rng(), 9, 40, false));
+  bench.load_code(0, reference_code());
+  bench.load_code(1, random_code(bench.rng(), 9, fit_z(40), false));
   load_soft_tables(bench);
   bench.reset(4);
   for (long delay = 30; delay < 330; delay += 6) {
@@ -226,8 +229,8 @@ void test_kill_sweep(Bench& bench) {
 }
 
 void test_token(Bench& bench) {
-  bench.load_code(0, bgn::default_code());
-  bench.load_code(1, random_code(bench.rng(), 8, 64, false));
+  bench.load_code(0, reference_code());
+  bench.load_code(1, random_code(bench.rng(), 8, fit_z(64), false));
   load_soft_tables(bench);
   bench.reset(4);
 
@@ -260,8 +263,8 @@ void test_token(Bench& bench) {
 }
 
 void test_iterations(Bench& bench) {
-  bench.load_code(0, bgn::default_code());
-  bench.load_code(1, random_code(bench.rng(), 8, 48, false));
+  bench.load_code(0, reference_code());
+  bench.load_code(1, random_code(bench.rng(), 8, fit_z(48), false));
   load_soft_tables(bench);
   bench.reset(4);
   bench.traffic().ready_percent = 80;
@@ -288,7 +291,7 @@ void test_iterations(Bench& bench) {
 // iteration would have changed a decision: the same decode without early stop,
 // cut after t iterations, ends with other decisions.
 void test_layer_stop(Bench& bench) {
-  bench.load_code(0, bgn::default_code());
+  bench.load_code(0, reference_code());
   bench.reset(4);
   const bgn::Code& code = bench.code(0);
   bgn::Regs regs;
@@ -378,7 +381,7 @@ void test_random(Bench& bench) {
   auto& rng = bench.rng();
   const int sizes[8][2] = {{32, 192}, {3, 32}, {36, 100}, {7, 57}, {18, 160}, {5, 191}, {12, 33}, {24, 80}};
   for (int c = 0; c < 8; ++c)
-    bench.load_code(c, c == 0 ? bgn::default_code() : random_code(rng, sizes[c][0], sizes[c][1], rng() & 1, 0.5 + 0.1 * (c % 5)));
+    bench.load_code(c, c == 0 ? reference_code() : random_code(rng, sizes[c][0], fit_z(sizes[c][1]), rng() & 1, 0.5 + 0.1 * (c % 5)));
   load_soft_tables(bench);
   bench.reset(3);
   Traffic& traffic = bench.traffic();

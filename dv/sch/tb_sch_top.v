@@ -60,7 +60,7 @@ module tb_sch_top (
   output wire sch_pg_rd_en;
   output wire [8:0] sch_pg_rd_pages;
   output wire [5:0] sch_pg_rd_col;
-  input wire [3455:0] cmd_sch_pg_rd_data;
+  input wire [3*BGN_COL_BITS-1:0] cmd_sch_pg_rd_data;
   input wire [31:0] cmd_kill_mask;
   input wire [31:0] cmd_kill_timeout;
   output wire [15:0] sch_slot_wr_en;

@@ -20,6 +20,17 @@ namespace {
 constexpr int kLatency = 3;
 constexpr long kWatchdogCycles = 3000000;
 
+// BUILD SIZE
+// The reduced build keeps syndromes of circulants up to 32 only, so its codes are drawn at
+// Z = 32 and the reduced code takes the place of the default code.
+#ifdef BGN_REDUCED
+constexpr int kZLargest = 32;
+#else
+constexpr int kZLargest = 192;
+#endif
+
+int fit_z(int z) { return std::min(z, kZLargest); }
+
 struct Update {
   int column = 0;
   int base = 0;
@@ -63,11 +74,11 @@ bgn::Code random_code(Stimulus& stim, int z, bool twins) {
 int random_z(Stimulus& stim) {
   switch (stim.below(4)) {
     case 0:
-      return 16 * (2 + stim.below(11));
+      return fit_z(16 * (2 + stim.below(11)));
     case 1:
-      return stim.chance(50) ? 32 : 192;
+      return stim.chance(50) ? 32 : fit_z(192);
     default:
-      return 32 + stim.below(161);
+      return fit_z(32 + stim.below(161));
   }
 }
 
@@ -301,7 +312,12 @@ void run_default_code(Harness& harness) {
   const long reports = harness.reports;
   const long zeros = harness.zero_reports;
   harness.reset();
-  const bgn::Code& code = bgn::default_code();
+  bgn::Code code = bgn::default_code();
+  if (code.z > kZLargest && !(bgn::read_code_table("dv/tests/cases/reduced_code.txt", code) &&
+                              bgn::check_code(code).empty() && code.z <= kZLargest)) {
+    harness.fail("cannot read or use dv/tests/cases/reduced_code.txt");
+    return;
+  }
   harness.start(code);
   for (int word = 0; word < 12; ++word) {
     std::vector<uint8_t> data(code.k());
@@ -324,7 +340,7 @@ void run_clears(Harness& harness) {
   const long reports = harness.reports;
   const long zeros = harness.zero_reports;
   harness.reset();
-  harness.start(random_code(stim, 40 + stim.below(100), false));
+  harness.start(random_code(stim, fit_z(40 + stim.below(100)), false));
   for (int round = 0; round < 400; ++round) {
     if (round % 50 == 0) harness.start(random_code(stim, random_z(stim), false));
     random_updates(harness, stim, stim.below(6), 40);
