@@ -131,7 +131,7 @@ define elab_rule
 elab-$(1): $(filter $(BUILD)/%,$(3))
 	@mkdir -p $(BUILD)/elab
 	@echo "elab $(2)"
-	@$(YOSYS) -q -l $(BUILD)/elab/$(2).log -p "read_slang -Irtl/include $(ELAB_OPTS_$(2)) -f $(3) --top $(2); \
+	@$(YOSYS) -q -l $(BUILD)/elab/$(2)-$(notdir $(basename $(3))).log -p "read_slang -Irtl/include $(ELAB_OPTS_$(2)) -f $(3) --top $(2); \
 	  hierarchy -top $(2); proc; \
 	  select -assert-none t:\$$$$dlatch t:\$$$$adlatch t:\$$$$dlatchsr %u %u a:src=rtl/common/bgn_clk_gate.v* %d; \
 	  flatten; opt_clean; check -assert -noinit"

@@ -9,6 +9,15 @@ ELAB_TOPS   += bgn_top:rtl/bgn_top.f
 ELAB_OPTS_bgn_top := $(addprefix --blackboxed-module ,$(LANE_MODULES))
 ELAB_TOPS         += bgn_sch_v2c_lane:rtl/sch/sch_lint.f bgn_sch_vnu_lane:rtl/sch/sch_lint.f
 
+# REDUCED CONFIGURATION
+# The units that are laid out at the reduced size are linted and elaborated in that configuration
+# too, each from the reduced list of the whole instance. The scheduler's lanes do not depend on
+# the circulant size, so they stay black boxes there as in the top.
+REDUCED_TOPS      := bgn_top bgn_cmd bgn_syn bgn_hdd bgn_dma bgn_enc bgn_sch
+LINT_BUILDS       += $(addsuffix :rtl/bgn_top_reduced.f,$(REDUCED_TOPS))
+ELAB_TOPS         += $(addsuffix :rtl/bgn_top_reduced.f,$(REDUCED_TOPS))
+ELAB_OPTS_bgn_sch := $(ELAB_OPTS_bgn_top)
+
 # LANE LIBRARIES IN THE TOP
 # The top model is built from a list in the build folder that holds the lane libraries
 # in place of the lane sources.

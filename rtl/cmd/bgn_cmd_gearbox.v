@@ -1,41 +1,44 @@
 // Input gearbox from 128-bit beats to column words.
+`include "bgn_size.vh"
+
 module bgn_cmd_gearbox (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          gbx_beat_valid,
-    input  wire          gbx_beat_syn,
-    input  wire [ 127:0] gbx_beat_data,
-    input  wire [  10:0] gbx_beat_fill,
-    input  wire [   7:0] gbx_beat_rem,
-    input  wire          gbx_beat_end,
-    input  wire [   5:0] gbx_beat_col,
-    input  wire          gbx_beat_first,
-    input  wire          gbx_beat_last,
-    input  wire [   2:0] gbx_beat_page,
-    input  wire [   2:0] gbx_beat_code,
-    input  wire [   7:0] gbx_beat_z,
-    output wire          cmd_col_valid,
-    output wire          cmd_col_first,
-    output wire          cmd_col_last,
-    output wire [   5:0] cmd_col_idx,
-    output wire [   2:0] cmd_col_page,
-    output wire [   2:0] cmd_col_code,
-    output wire [1151:0] cmd_col_data,
-    output wire          gbx_wr_en,
-    output wire [   2:0] gbx_wr_page,
-    output wire [   5:0] gbx_wr_col,
-    output wire [1151:0] gbx_wr_data
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire                                    gbx_beat_valid,
+    input  wire                                    gbx_beat_syn,
+    input  wire [                           127:0] gbx_beat_data,
+    input  wire [$clog2(`BGN_SIZE_COL_BITS+1)-1:0] gbx_beat_fill,
+    input  wire [                             7:0] gbx_beat_rem,
+    input  wire                                    gbx_beat_end,
+    input  wire [                             5:0] gbx_beat_col,
+    input  wire                                    gbx_beat_first,
+    input  wire                                    gbx_beat_last,
+    input  wire [                             2:0] gbx_beat_page,
+    input  wire [                             2:0] gbx_beat_code,
+    input  wire [                             7:0] gbx_beat_z,
+    output wire                                    cmd_col_valid,
+    output wire                                    cmd_col_first,
+    output wire                                    cmd_col_last,
+    output wire [                             5:0] cmd_col_idx,
+    output wire [                             2:0] cmd_col_page,
+    output wire [                             2:0] cmd_col_code,
+    output wire [          `BGN_SIZE_COL_BITS-1:0] cmd_col_data,
+    output wire                                    gbx_wr_en,
+    output wire [                             2:0] gbx_wr_page,
+    output wire [                             5:0] gbx_wr_col,
+    output wire [          `BGN_SIZE_COL_BITS-1:0] gbx_wr_data
 );
 
   `include "bgn_defs.vh"
 
   localparam integer PAD_W = BGN_COL_BITS - BGN_CMD_W;
+  localparam integer FILL_W = $clog2(BGN_COL_BITS + 1);
 
   // BEAT STAGE
   reg                       gbx_valid_s1;
   reg                       gbx_syn_s1;
   reg  [     BGN_CMD_W-1:0] gbx_data_s1;
-  reg  [              10:0] gbx_fill_s1;
+  reg  [        FILL_W-1:0] gbx_fill_s1;
   reg  [               7:0] gbx_rem_s1;
   reg                       gbx_end_s1;
   reg  [     BGN_COL_W-1:0] gbx_col_s1;
@@ -96,7 +99,7 @@ module bgn_cmd_gearbox (
   // A beat at fill 0 opens a column, so whatever the accumulator holds from a
   // padded plane end or a dropped frame is discarded there.
   assign gbx_low  = ({{PAD_W{1'b0}}, gbx_data_s1} << gbx_fill_s1) & gbx_lane_mask;
-  assign gbx_word = ((gbx_fill_s1 == 11'd0) ? {BGN_COL_BITS{1'b0}} : gbx_acc_q) | gbx_low;
+  assign gbx_word = ((gbx_fill_s1 == {FILL_W{1'b0}}) ? {BGN_COL_BITS{1'b0}} : gbx_acc_q) | gbx_low;
   assign gbx_high = gbx_data_s1 >> gbx_rem_s1;
 
   always @(posedge clk) begin

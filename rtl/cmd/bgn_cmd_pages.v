@@ -1,25 +1,27 @@
 // Read pages, one RAM each, with the read ports of the fast path, the soft engine and the output path.
+`include "bgn_size.vh"
+
 module bgn_cmd_pages (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          gbx_wr_en,
-    input  wire [   2:0] gbx_wr_page,
-    input  wire [   5:0] gbx_wr_col,
-    input  wire [1151:0] gbx_wr_data,
-    input  wire          hdd_pg_rd_en,
-    input  wire [   8:0] hdd_pg_rd_addr,      // page x 36 + column
-    output wire [1151:0] cmd_pg_rd_data,
-    input  wire          sch_pg_rd_en,
-    input  wire [   8:0] sch_pg_rd_pages,     // {page B, page A, hard page}
-    input  wire [   5:0] sch_pg_rd_col,
-    output wire [3455:0] cmd_sch_pg_rd_data,
-    input  wire          dma_pg_rd_en,
-    input  wire [   2:0] dma_pg_rd_page,
-    input  wire [   5:0] dma_pg_rd_col,
-    output wire [1151:0] cmd_dma_pg_rd_data,
-    output wire [   7:0] pg_hdd_hit,
-    output wire [   7:0] pg_sch_hit,
-    output wire [   7:0] pg_dma_hit
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            gbx_wr_en,
+    input  wire [                     2:0] gbx_wr_page,
+    input  wire [                     5:0] gbx_wr_col,
+    input  wire [  `BGN_SIZE_COL_BITS-1:0] gbx_wr_data,
+    input  wire                            hdd_pg_rd_en,
+    input  wire [                     8:0] hdd_pg_rd_addr,      // page x 36 + column
+    output wire [  `BGN_SIZE_COL_BITS-1:0] cmd_pg_rd_data,
+    input  wire                            sch_pg_rd_en,
+    input  wire [                     8:0] sch_pg_rd_pages,     // {page B, page A, hard page}
+    input  wire [                     5:0] sch_pg_rd_col,
+    output wire [3*`BGN_SIZE_COL_BITS-1:0] cmd_sch_pg_rd_data,
+    input  wire                            dma_pg_rd_en,
+    input  wire [                     2:0] dma_pg_rd_page,
+    input  wire [                     5:0] dma_pg_rd_col,
+    output wire [  `BGN_SIZE_COL_BITS-1:0] cmd_dma_pg_rd_data,
+    output wire [                     7:0] pg_hdd_hit,
+    output wire [                     7:0] pg_sch_hit,
+    output wire [                     7:0] pg_dma_hit
 );
 
   `include "bgn_defs.vh"
@@ -91,8 +93,8 @@ module bgn_cmd_pages (
           : sch_hit[page] ? sch_pg_rd_col : dma_pg_rd_col;
 
       bgn_ram_1r1w #(
-          .WIDTH (COL_W),
-          .DEPTH (BGN_NB_MAX),
+          .WIDTH(COL_W),
+          .DEPTH(BGN_NB_MAX),
           .ADDR_W(BGN_COL_W),
           .COLLISION_BUFFER(1'b0)
       ) u_page_ram (

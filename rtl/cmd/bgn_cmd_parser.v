@@ -1,54 +1,56 @@
 // Command stream parser: header checks, beat counting and parser completions.
+`include "bgn_size.vh"
+
 module bgn_cmd_parser (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         s_cmd_tvalid,
-    output wire         s_cmd_tready,
-    input  wire [127:0] s_cmd_tdata,
-    input  wire         s_cmd_tlast,
-    input  wire         pwr_cmd_close,
-    input  wire [  7:0] reg_code_valid,
-    input  wire [ 63:0] reg_code_z,
-    input  wire [ 47:0] reg_code_nb,
-    input  wire [ 31:0] trk_active,
-    input  wire [ 31:0] trk_kill_mask,
-    input  wire [ 31:0] trk_kill_timeout,
-    input  wire [  3:0] pool_free_count,
-    input  wire [  2:0] pool_alloc_page,
-    output wire         prs_alloc_valid,
-    output wire [  4:0] prs_alloc_tag,
-    output wire [  2:0] prs_alloc_code,
-    output wire         prs_start,
-    output wire [ 48:0] prs_start_job,
-    output wire         prs_take,
-    output wire         prs_hard_done,
-    output wire [  2:0] prs_hard_page,
-    output wire         prs_loaded,
-    output wire [  8:0] prs_loaded_pages,
-    output wire         prs_enc_valid,
-    output wire [ 48:0] prs_enc_job,
-    output wire [  7:0] prs_page_free_mask,
-    output wire         prs_abort_valid,
-    output wire [  4:0] prs_abort_tag,
-    output wire         prs_dup_tag,
-    output wire         prs_cpl_commit,
-    output wire [  4:0] prs_cpl_commit_tag,
-    output wire         prs_cpl_valid,
-    output wire [ 63:0] prs_cpl_data,
-    output wire         prs_hdr_fire,
-    output wire         prs_hdr_idle,
-    output wire         gbx_beat_valid,
-    output wire         gbx_beat_syn,
-    output wire [127:0] gbx_beat_data,
-    output wire [ 10:0] gbx_beat_fill,
-    output wire [  7:0] gbx_beat_rem,
-    output wire         gbx_beat_end,
-    output wire [  5:0] gbx_beat_col,
-    output wire         gbx_beat_first,
-    output wire         gbx_beat_last,
-    output wire [  2:0] gbx_beat_page,
-    output wire [  2:0] gbx_beat_code,
-    output wire [  7:0] gbx_beat_z
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire                                    s_cmd_tvalid,
+    output wire                                    s_cmd_tready,
+    input  wire [                           127:0] s_cmd_tdata,
+    input  wire                                    s_cmd_tlast,
+    input  wire                                    pwr_cmd_close,
+    input  wire [                             7:0] reg_code_valid,
+    input  wire [                            63:0] reg_code_z,
+    input  wire [                            47:0] reg_code_nb,
+    input  wire [                            31:0] trk_active,
+    input  wire [                            31:0] trk_kill_mask,
+    input  wire [                            31:0] trk_kill_timeout,
+    input  wire [                             3:0] pool_free_count,
+    input  wire [                             2:0] pool_alloc_page,
+    output wire                                    prs_alloc_valid,
+    output wire [                             4:0] prs_alloc_tag,
+    output wire [                             2:0] prs_alloc_code,
+    output wire                                    prs_start,
+    output wire [                            48:0] prs_start_job,
+    output wire                                    prs_take,
+    output wire                                    prs_hard_done,
+    output wire [                             2:0] prs_hard_page,
+    output wire                                    prs_loaded,
+    output wire [                             8:0] prs_loaded_pages,
+    output wire                                    prs_enc_valid,
+    output wire [                            48:0] prs_enc_job,
+    output wire [                             7:0] prs_page_free_mask,
+    output wire                                    prs_abort_valid,
+    output wire [                             4:0] prs_abort_tag,
+    output wire                                    prs_dup_tag,
+    output wire                                    prs_cpl_commit,
+    output wire [                             4:0] prs_cpl_commit_tag,
+    output wire                                    prs_cpl_valid,
+    output wire [                            63:0] prs_cpl_data,
+    output wire                                    prs_hdr_fire,
+    output wire                                    prs_hdr_idle,
+    output wire                                    gbx_beat_valid,
+    output wire                                    gbx_beat_syn,
+    output wire [                           127:0] gbx_beat_data,
+    output wire [$clog2(`BGN_SIZE_COL_BITS+1)-1:0] gbx_beat_fill,
+    output wire [                             7:0] gbx_beat_rem,
+    output wire                                    gbx_beat_end,
+    output wire [                             5:0] gbx_beat_col,
+    output wire                                    gbx_beat_first,
+    output wire                                    gbx_beat_last,
+    output wire [                             2:0] gbx_beat_page,
+    output wire [                             2:0] gbx_beat_code,
+    output wire [                             7:0] gbx_beat_z
 );
 
   `include "bgn_defs.vh"
@@ -57,7 +59,8 @@ module bgn_cmd_parser (
   localparam [1:0] ST_DATA = 2'd1;
   localparam [1:0] ST_DRAIN = 2'd2;
 
-  localparam [10:0] BEAT_BITS = 11'd128;
+  localparam integer FILL_W = $clog2(BGN_COL_BITS + 1);  // column word bits, 6Z
+  localparam [FILL_W-1:0] BEAT_BITS = BGN_CMD_W[FILL_W-1:0];
 
   // STATE
   reg  [               1:0] prs_state_q;
@@ -70,9 +73,9 @@ module bgn_cmd_parser (
   reg  [               1:0] prs_plane_q;
   reg  [BGN_CODE_IDX_W-1:0] prs_code_q;
   reg  [       BGN_Z_W-1:0] prs_z_q;
-  reg  [              10:0] prs_width_q;  // column word bits, 6Z
+  reg  [        FILL_W-1:0] prs_width_q;
   reg  [     BGN_COL_W-1:0] prs_last_col_q;
-  reg  [              10:0] prs_fill_q;
+  reg  [        FILL_W-1:0] prs_fill_q;
   reg  [     BGN_COL_W-1:0] prs_col_q;
   reg                       prs_owed_q;  // a completion is due at TLAST
   reg  [               3:0] prs_owed_status_q;
@@ -91,6 +94,7 @@ module bgn_cmd_parser (
   wire [BGN_BUF_ADDR_W-1:0] hdr_addr = s_cmd_tdata[BGN_HDR_ADDR_LSB+5+:BGN_BUF_ADDR_W];
   wire [       BGN_Z_W-1:0] hdr_z = reg_code_z[hdr_code*BGN_Z_W+:BGN_Z_W];
   wire [      BGN_NB_W-1:0] hdr_nb = reg_code_nb[hdr_code*BGN_NB_W+:BGN_NB_W];
+  wire [        FILL_W-1:0] hdr_z_wide = {{(FILL_W - BGN_Z_W) {1'b0}}, hdr_z};
 
   wire                      hdr_is_hard = (hdr_op == BGN_OP_DECODE_HARD);
   wire                      hdr_is_soft = (hdr_op == BGN_OP_DECODE_SOFT);
@@ -124,32 +128,32 @@ module bgn_cmd_parser (
   wire prs_hdr_open = !pwr_cmd_close && prs_pages_ok;
   assign s_cmd_tready = rst_n && (!prs_at_header || prs_hdr_open);
 
-  wire        beat_fire = s_cmd_tvalid && s_cmd_tready;
-  wire        hdr_fire = beat_fire && prs_at_header;
-  wire        hdr_accept = hdr_fire && !hdr_is_abort && !hdr_dup;
-  wire        hdr_good = hdr_accept && (hdr_status == BGN_ST_OK_FAST);
-  wire        hdr_start = hdr_good && hdr_is_decode;
-  wire        hdr_enc = hdr_good && hdr_is_encode;
-  wire        hdr_error = hdr_accept && (hdr_status != BGN_ST_OK_FAST);
+  wire beat_fire = s_cmd_tvalid && s_cmd_tready;
+  wire hdr_fire = beat_fire && prs_at_header;
+  wire hdr_accept = hdr_fire && !hdr_is_abort && !hdr_dup;
+  wire hdr_good = hdr_accept && (hdr_status == BGN_ST_OK_FAST);
+  wire hdr_start = hdr_good && hdr_is_decode;
+  wire hdr_enc = hdr_good && hdr_is_encode;
+  wire hdr_error = hdr_accept && (hdr_status != BGN_ST_OK_FAST);
 
   // DATA BEATS
-  wire        data_fire = beat_fire && (prs_state_q == ST_DATA);
-  wire        drain_fire = beat_fire && (prs_state_q == ST_DRAIN);
-  wire [10:0] col_rem = prs_width_q - prs_fill_q;
-  wire        col_end = (col_rem <= BEAT_BITS);
-  wire        col_last = (prs_col_q == prs_last_col_q);
-  wire        plane_end = col_end && col_last;
-  wire        plane_final = !prs_soft_q || (prs_plane_q == 2'd2);
-  wire        job_killed = trk_kill_mask[prs_tag_q];
-  wire        job_good_end = plane_end && s_cmd_tlast && plane_final && !job_killed;
-  wire        plane_next = plane_end && !s_cmd_tlast && !plane_final && !job_killed;
-  wire        plane_adv = data_fire && plane_next;
-  wire        job_fail = data_fire && (plane_end || s_cmd_tlast) && !job_good_end && !plane_next;
-  wire [ 3:0] kill_status = trk_kill_timeout[prs_tag_q] ? BGN_ST_TIMEOUT : BGN_ST_ABORTED;
+  wire data_fire = beat_fire && (prs_state_q == ST_DATA);
+  wire drain_fire = beat_fire && (prs_state_q == ST_DRAIN);
+  wire [FILL_W-1:0] col_rem = prs_width_q - prs_fill_q;
+  wire col_end = (col_rem <= BEAT_BITS);
+  wire col_last = (prs_col_q == prs_last_col_q);
+  wire plane_end = col_end && col_last;
+  wire plane_final = !prs_soft_q || (prs_plane_q == 2'd2);
+  wire job_killed = trk_kill_mask[prs_tag_q];
+  wire job_good_end = plane_end && s_cmd_tlast && plane_final && !job_killed;
+  wire plane_next = plane_end && !s_cmd_tlast && !plane_final && !job_killed;
+  wire plane_adv = data_fire && plane_next;
+  wire job_fail = data_fire && (plane_end || s_cmd_tlast) && !job_good_end && !plane_next;
+  wire [3:0] kill_status = trk_kill_timeout[prs_tag_q] ? BGN_ST_TIMEOUT : BGN_ST_ABORTED;
 
   // COMPLETION DECISION
-  reg         cpl_now;
-  reg  [ 3:0] cpl_now_status;
+  reg cpl_now;
+  reg [3:0] cpl_now_status;
 
   always @(*) begin
     cpl_now        = 1'b0;
@@ -179,9 +183,9 @@ module bgn_cmd_parser (
       prs_plane_q       <= 2'd0;
       prs_code_q        <= {BGN_CODE_IDX_W{1'b0}};
       prs_z_q           <= {BGN_Z_W{1'b0}};
-      prs_width_q       <= 11'd0;
+      prs_width_q       <= {FILL_W{1'b0}};
       prs_last_col_q    <= {BGN_COL_W{1'b0}};
-      prs_fill_q        <= 11'd0;
+      prs_fill_q        <= {FILL_W{1'b0}};
       prs_col_q         <= {BGN_COL_W{1'b0}};
       prs_owed_q        <= 1'b0;
       prs_owed_status_q <= BGN_ST_OK_FAST;
@@ -201,9 +205,9 @@ module bgn_cmd_parser (
               prs_plane_q    <= 2'd0;
               prs_code_q     <= hdr_code;
               prs_z_q        <= hdr_z;
-              prs_width_q    <= {1'b0, hdr_z, 2'b00} + {2'b00, hdr_z, 1'b0};
+              prs_width_q    <= (hdr_z_wide << 2) + (hdr_z_wide << 1);
               prs_last_col_q <= hdr_nb - 1'b1;
-              prs_fill_q     <= 11'd0;
+              prs_fill_q     <= {FILL_W{1'b0}};
               prs_col_q      <= {BGN_COL_W{1'b0}};
             end else if (!s_cmd_tlast) begin
               prs_state_q <= ST_DRAIN;
@@ -213,7 +217,7 @@ module bgn_cmd_parser (
         ST_DATA: begin
           if (data_fire) begin
             if (plane_next) begin
-              prs_fill_q  <= 11'd0;
+              prs_fill_q  <= {FILL_W{1'b0}};
               prs_col_q   <= {BGN_COL_W{1'b0}};
               prs_plane_q <= prs_plane_q + 2'd1;
               prs_page_q  <= pool_alloc_page;

@@ -1,4 +1,6 @@
 // Input assertions for the column accumulator.
+`include "bgn_size.vh"
+
 module bgn_col_acc_chk (
     input wire        clk,
     input wire        rst_n,
@@ -12,7 +14,7 @@ module bgn_col_acc_chk (
   localparam integer NZ_BIT = 14;
   localparam integer SHIFT_LSB = 6;
   localparam integer Z_MIN = 32;
-  localparam integer Z_MAX = 192;
+  localparam integer Z_MAX = `BGN_SIZE_Z_MAX;
 
   a_ctrl_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({acc_clear, acc_valid}));

@@ -1,6 +1,8 @@
 // Scales every symbol lane of a column word by one GF(64) coefficient.
+`include "bgn_size.vh"
+
 module bgn_gf_mul_col #(
-    parameter integer LANES = 192
+    parameter integer LANES = `BGN_SIZE_Z_MAX
 ) (
     input  wire [6*LANES-1:0] gf_col_in,
     input  wire [        5:0] gf_coef,

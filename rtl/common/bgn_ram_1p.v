@@ -22,6 +22,8 @@ module bgn_ram_1p #(
   localparam [0:0] USE_MACROS = 1'b0;
 `endif
 
+  localparam integer INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
   generate
     if (USE_MACROS) begin : g_macro
       bgn_ram_1p_macro #(
@@ -40,12 +42,19 @@ module bgn_ram_1p #(
       reg [WIDTH-1:0] ram_mem_q[0:DEPTH-1];
       reg [WIDTH-1:0] ram_rdata_q;
 
+      wire [INDEX_W-1:0] ram_index = ram_addr[INDEX_W-1:0];
+
+      // An address field wider than the depth needs is held below DEPTH by its user
+      if (INDEX_W < ADDR_W) begin : g_index_pad
+        wire index_unused = ^ram_addr[ADDR_W-1:INDEX_W];
+      end
+
       always @(posedge clk) begin
         if (ram_ce && ram_we) begin
-          ram_mem_q[ram_addr] <= ram_wdata;
+          ram_mem_q[ram_index] <= ram_wdata;
         end
         if (ram_ce && !ram_we) begin
-          ram_rdata_q <= ram_mem_q[ram_addr];
+          ram_rdata_q <= ram_mem_q[ram_index];
         end
       end
 

@@ -26,6 +26,8 @@ module bgn_ram_1r1w #(
   localparam [0:0] USE_MACROS = 1'b0;
 `endif
 
+  localparam integer INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
   generate
     if (USE_MACROS) begin : g_macro
       bgn_ram_1r1w_macro #(
@@ -46,13 +48,21 @@ module bgn_ram_1r1w #(
       reg [WIDTH-1:0] ram_mem_q[0:DEPTH-1];
       reg [WIDTH-1:0] ram_rd_data_q;
 
+      wire [INDEX_W-1:0] wr_index = ram_wr_addr[INDEX_W-1:0];
+      wire [INDEX_W-1:0] rd_index = ram_rd_addr[INDEX_W-1:0];
+
+      // An address field wider than the depth needs is held below DEPTH by its user
+      if (INDEX_W < ADDR_W) begin : g_index_pad
+        wire index_unused = ^{ram_wr_addr[ADDR_W-1:INDEX_W], ram_rd_addr[ADDR_W-1:INDEX_W]};
+      end
+
       // A read of the address written in the same cycle returns the old word
       always @(posedge clk) begin
         if (ram_wr_en) begin
-          ram_mem_q[ram_wr_addr] <= ram_wr_data;
+          ram_mem_q[wr_index] <= ram_wr_data;
         end
         if (ram_rd_en) begin
-          ram_rd_data_q <= ram_mem_q[ram_rd_addr];
+          ram_rd_data_q <= ram_mem_q[rd_index];
         end
       end
 

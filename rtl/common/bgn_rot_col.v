@@ -1,6 +1,8 @@
 // Cyclic rotation of the first Z lanes of a column word.
+`include "bgn_size.vh"
+
 module bgn_rot_col #(
-    parameter integer LANES = 192
+    parameter integer LANES = `BGN_SIZE_Z_MAX
 ) (
     input  wire [6*LANES-1:0] rot_in,
     input  wire [        7:0] rot_z,
@@ -26,10 +28,16 @@ module bgn_rot_col #(
   genvar stage;
   generate
     for (stage = 0; stage < AMT_W; stage = stage + 1) begin : g_stage
-      assign rot_right[stage+1] = rot_shift[stage] ?
-          (rot_right[stage] >> (SYM_W << stage)) : rot_right[stage];
-      assign rot_left[stage+1] = rot_wrap[stage] ?
-          (rot_left[stage] << (SYM_W << stage)) : rot_left[stage];
+      if ((SYM_W << stage) < COL_W) begin : g_shift
+        assign rot_right[stage+1] = rot_shift[stage] ?
+            (rot_right[stage] >> (SYM_W << stage)) : rot_right[stage];
+        assign rot_left[stage+1] = rot_wrap[stage] ?
+            (rot_left[stage] << (SYM_W << stage)) : rot_left[stage];
+      end else begin : g_clear
+        // A narrow word is shifted out completely by this stage
+        assign rot_right[stage+1] = rot_shift[stage] ? {COL_W{1'b0}} : rot_right[stage];
+        assign rot_left[stage+1]  = rot_wrap[stage] ? {COL_W{1'b0}} : rot_left[stage];
+      end
     end
   endgenerate
 

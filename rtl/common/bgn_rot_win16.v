@@ -1,13 +1,15 @@
 // Window of 16 consecutive symbols, modulo Z, taken from a column word.
+`include "bgn_size.vh"
+
 module bgn_rot_win16 (
-    input  wire [1151:0] win_col,
-    input  wire [   7:0] win_z,
-    input  wire [   7:0] win_base,
-    output wire [  95:0] win_out
+    input  wire [`BGN_SIZE_COL_BITS-1:0] win_col,
+    input  wire [                   7:0] win_z,
+    input  wire [                   7:0] win_base,
+    output wire [                  95:0] win_out
 );
 
   localparam integer SYM_W = 6;
-  localparam integer LANES = 192;
+  localparam integer LANES = `BGN_SIZE_Z_MAX;
   localparam integer WIN = 16;
   localparam integer AMT_W = 8;
   localparam integer WRAP_W = 4;

@@ -1,114 +1,117 @@
 // Output path: fast and soft output slots, CRC pass, DRAM writes, completions and the encoder's reads.
+`include "bgn_size.vh"
+
 module bgn_dma (
-    input  wire          clk,
-    input  wire          rst_n,
+    input  wire                          clk,
+    input  wire                          rst_n,
     // fast slot writes from the decoder
-    input  wire          hdd_slot_wr_en,
-    input  wire          hdd_slot_wr_slot,
-    input  wire [   5:0] hdd_slot_wr_col,
-    input  wire [1151:0] hdd_slot_wr_data,
-    output wire [   1:0] dma_slot_free,
-    input  wire [   1:0] hdd_slot_claim,         // one-hot pulse
+    input  wire                          hdd_slot_wr_en,
+    input  wire                          hdd_slot_wr_slot,
+    input  wire [                   5:0] hdd_slot_wr_col,
+    input  wire [`BGN_SIZE_COL_BITS-1:0] hdd_slot_wr_data,
+    output wire [                   1:0] dma_slot_free,
+    input  wire [                   1:0] hdd_slot_claim,         // one-hot pulse
     // results from the decoder
-    input  wire          hdd_res_valid,
-    output wire          dma_res_ready,
-    input  wire [  85:0] hdd_res_data,
+    input  wire                          hdd_res_valid,
+    output wire                          dma_res_ready,
+    input  wire [                  85:0] hdd_res_data,
     // soft slot writes and results from the scheduler
-    input  wire [  15:0] sch_slot_wr_en,
-    input  wire          sch_slot_wr_slot,
-    input  wire [ 143:0] sch_slot_wr_addr,
-    input  wire [  95:0] sch_slot_wr_data,
-    output wire [   1:0] dma_soft_slot_free,
-    input  wire [   1:0] sch_soft_slot_claim,    // one-hot pulse
-    input  wire          sch_res_valid,
-    output wire          dma_sres_ready,
-    input  wire [  64:0] sch_res_data,
+    input  wire [                  15:0] sch_slot_wr_en,
+    input  wire                          sch_slot_wr_slot,
+    input  wire [                 143:0] sch_slot_wr_addr,
+    input  wire [                  95:0] sch_slot_wr_data,
+    output wire [                   1:0] dma_soft_slot_free,
+    input  wire [                   1:0] sch_soft_slot_claim,    // one-hot pulse
+    input  wire                          sch_res_valid,
+    output wire                          dma_sres_ready,
+    input  wire [                  64:0] sch_res_data,
     // hard-plane reads from the read pages
-    output wire          dma_pg_rd_en,
-    output wire [   2:0] dma_pg_rd_page,
-    output wire [   5:0] dma_pg_rd_col,
-    input  wire [1151:0] cmd_dma_pg_rd_data,
+    output wire                          dma_pg_rd_en,
+    output wire [                   2:0] dma_pg_rd_page,
+    output wire [                   5:0] dma_pg_rd_col,
+    input  wire [`BGN_SIZE_COL_BITS-1:0] cmd_dma_pg_rd_data,
     // fast-path outcome and page release
-    input  wire [  31:0] cmd_fallback_mask,
-    output wire          dma_fast_end_valid,
-    output wire [   4:0] dma_fast_end_tag,
-    output wire          dma_fast_end_fallback,
-    output wire [   7:0] dma_pg_free_mask,
+    input  wire [                  31:0] cmd_fallback_mask,
+    output wire                          dma_fast_end_valid,
+    output wire [                   4:0] dma_fast_end_tag,
+    output wire                          dma_fast_end_fallback,
+    output wire [                   7:0] dma_pg_free_mask,
     // code geometry
-    input  wire [  63:0] reg_code_z,
-    input  wire [  47:0] reg_code_nb,
+    input  wire [                  63:0] reg_code_z,
+    input  wire [                  47:0] reg_code_nb,
     // abort and timeout marks
-    input  wire [  31:0] cmd_kill_mask,
-    input  wire [  31:0] cmd_kill_timeout,
+    input  wire [                  31:0] cmd_kill_mask,
+    input  wire [                  31:0] cmd_kill_timeout,
     // CRC check
-    output wire          syn_crc_in_valid,
-    output wire [ 255:0] syn_crc_in_data,
-    output wire [   5:0] syn_crc_in_bytes,
-    output wire          syn_crc_in_first,
-    output wire          syn_crc_in_last,
-    input  wire          syn_crc_done,
-    input  wire          syn_crc_ok,
+    output wire                          syn_crc_in_valid,
+    output wire [                 255:0] syn_crc_in_data,
+    output wire [                   5:0] syn_crc_in_bytes,
+    output wire                          syn_crc_in_first,
+    output wire                          syn_crc_in_last,
+    input  wire                          syn_crc_done,
+    input  wire                          syn_crc_ok,
     // encoder reads
-    input  wire          enc_rd_req_valid,
-    output wire          dma_rd_req_ready,
-    input  wire [  34:0] enc_rd_req_addr,
-    input  wire [   7:0] enc_rd_req_beats,
-    output wire          dma_rd_data_valid,
-    input  wire          enc_rd_data_ready,
-    output wire [ 255:0] dma_rd_data,
-    output wire          dma_rd_data_err,
+    input  wire                          enc_rd_req_valid,
+    output wire                          dma_rd_req_ready,
+    input  wire [                  34:0] enc_rd_req_addr,
+    input  wire [                   7:0] enc_rd_req_beats,
+    output wire                          dma_rd_data_valid,
+    input  wire                          enc_rd_data_ready,
+    output wire [                 255:0] dma_rd_data,
+    output wire                          dma_rd_data_err,
     // completions
-    output wire          dma_cpl_valid,
-    input  wire          cmd_dma_cpl_ready,
-    output wire [  63:0] dma_cpl_data,
-    output wire          dma_idle,
+    output wire                          dma_cpl_valid,
+    input  wire                          cmd_dma_cpl_ready,
+    output wire [                  63:0] dma_cpl_data,
+    output wire                          dma_idle,
     // AXI4 master
-    output wire [   3:0] m_axi_awid,
-    output wire [  39:0] m_axi_awaddr,
-    output wire [   7:0] m_axi_awlen,
-    output wire [   2:0] m_axi_awsize,
-    output wire [   1:0] m_axi_awburst,
-    output wire          m_axi_awlock,
-    output wire [   3:0] m_axi_awcache,
-    output wire [   2:0] m_axi_awprot,
-    output wire [   3:0] m_axi_awqos,
-    output wire          m_axi_awvalid,
-    input  wire          m_axi_awready,
-    output wire [ 255:0] m_axi_wdata,
-    output wire [  31:0] m_axi_wstrb,
-    output wire          m_axi_wlast,
-    output wire          m_axi_wvalid,
-    input  wire          m_axi_wready,
-    input  wire [   3:0] m_axi_bid,
-    input  wire [   1:0] m_axi_bresp,
-    input  wire          m_axi_bvalid,
-    output wire          m_axi_bready,
-    output wire [   3:0] m_axi_arid,
-    output wire [  39:0] m_axi_araddr,
-    output wire [   7:0] m_axi_arlen,
-    output wire [   2:0] m_axi_arsize,
-    output wire [   1:0] m_axi_arburst,
-    output wire          m_axi_arlock,
-    output wire [   3:0] m_axi_arcache,
-    output wire [   2:0] m_axi_arprot,
-    output wire [   3:0] m_axi_arqos,
-    output wire          m_axi_arvalid,
-    input  wire          m_axi_arready,
-    input  wire [   3:0] m_axi_rid,
-    input  wire [ 255:0] m_axi_rdata,
-    input  wire [   1:0] m_axi_rresp,
-    input  wire          m_axi_rlast,
-    input  wire          m_axi_rvalid,
-    output wire          m_axi_rready
+    output wire [                   3:0] m_axi_awid,
+    output wire [                  39:0] m_axi_awaddr,
+    output wire [                   7:0] m_axi_awlen,
+    output wire [                   2:0] m_axi_awsize,
+    output wire [                   1:0] m_axi_awburst,
+    output wire                          m_axi_awlock,
+    output wire [                   3:0] m_axi_awcache,
+    output wire [                   2:0] m_axi_awprot,
+    output wire [                   3:0] m_axi_awqos,
+    output wire                          m_axi_awvalid,
+    input  wire                          m_axi_awready,
+    output wire [                 255:0] m_axi_wdata,
+    output wire [                  31:0] m_axi_wstrb,
+    output wire                          m_axi_wlast,
+    output wire                          m_axi_wvalid,
+    input  wire                          m_axi_wready,
+    input  wire [                   3:0] m_axi_bid,
+    input  wire [                   1:0] m_axi_bresp,
+    input  wire                          m_axi_bvalid,
+    output wire                          m_axi_bready,
+    output wire [                   3:0] m_axi_arid,
+    output wire [                  39:0] m_axi_araddr,
+    output wire [                   7:0] m_axi_arlen,
+    output wire [                   2:0] m_axi_arsize,
+    output wire [                   1:0] m_axi_arburst,
+    output wire                          m_axi_arlock,
+    output wire [                   3:0] m_axi_arcache,
+    output wire [                   2:0] m_axi_arprot,
+    output wire [                   3:0] m_axi_arqos,
+    output wire                          m_axi_arvalid,
+    input  wire                          m_axi_arready,
+    input  wire [                   3:0] m_axi_rid,
+    input  wire [                 255:0] m_axi_rdata,
+    input  wire [                   1:0] m_axi_rresp,
+    input  wire                          m_axi_rlast,
+    input  wire                          m_axi_rvalid,
+    output wire                          m_axi_rready
 );
 
   `include "bgn_defs.vh"
 
   localparam integer SLOTS = BGN_FAST_SLOTS;
   localparam integer COL_W = BGN_COL_BITS;
-  localparam integer K_W = 14;  // (Nb - 2) Z <= 6528
-  localparam integer D_W = 13;  // D <= 4896
+  localparam integer K_W = BGN_NB_W + BGN_Z_W;  // (Nb - 2) Z, full product
+  localparam integer D_W = $clog2((BGN_NB_MAX - 2) * BGN_COL_BITS / 8 + 1);  // D, data bytes
   localparam integer BEATS_W = 8;
+  localparam integer BEAT_ROUND = BGN_BEAT_BYTES - 1;
   localparam integer BYTES_W = 6;
 
   // Write queue entry fields
@@ -299,7 +302,7 @@ module bgn_dma (
   // D = floor(6 K / 8) = floor(3 K / 4)
   wire [K_W+1:0] crc_three_k = {2'b00, crc_k_q} + {1'b0, crc_k_q, 1'b0};
   wire [D_W-1:0] crc_d = crc_three_k[D_W+1:2];
-  wire [D_W-1:0] crc_d_round = crc_d + 13'd31;
+  wire [D_W-1:0] crc_d_round = crc_d + BEAT_ROUND[D_W-1:0];
 
   wire crc_flip_req = (crc_state_q == ST_FLIP) && sft_col_valid && (crc_flip_col_q != crc_nb_q);
 
@@ -336,7 +339,7 @@ module bgn_dma (
           crc_state_q <= ST_SIZE;
         end
         ST_SIZE: begin
-          crc_beats_q      <= crc_d_round[D_W-1:5];
+          crc_beats_q      <= {{(BEATS_W + 5 - D_W) {1'b0}}, crc_d_round[D_W-1:5]};
           crc_last_bytes_q <= (crc_d[4:0] == 5'd0) ? 6'd32 : {1'b0, crc_d[4:0]};
           crc_state_q      <= ST_CRC;
         end
@@ -697,6 +700,6 @@ module bgn_dma (
       (sft_busy == {BGN_SOFT_SLOTS{1'b0}}) && sft_idle && rd_idle;
 
   wire dma_unused = ^{rd_data_last, crc_gb_active, crc_gb_release, crc_burst_last,
-      crc_three_k[K_W+1], crc_three_k[1:0], crc_d_round[4:0]};
+      crc_three_k[K_W+1:D_W+2], crc_three_k[1:0], crc_d_round[4:0]};
 
 endmodule

@@ -1,4 +1,6 @@
 // Reads the data columns of an output slot and packs them into 256-bit beats.
+`include "bgn_size.vh"
+
 module bgn_dma_gearbox (
     input wire clk,
     input wire rst_n,
@@ -13,7 +15,7 @@ module bgn_dma_gearbox (
     output wire gb_release,  // last column consumed, the slot may be reused
     output wire gb_rd_en,
     output wire [5:0] gb_rd_col,
-    input wire [1151:0] gb_rd_data,  // column word, held until the next gb_rd_en
+    input wire [`BGN_SIZE_COL_BITS-1:0] gb_rd_data,  // column word, held until the next gb_rd_en
     input wire gb_rd_valid,  // gb_rd_data is ready, one or more cycles after gb_rd_en
     output wire gb_out_valid,
     input wire gb_out_ready,
@@ -31,15 +33,15 @@ module bgn_dma_gearbox (
   localparam integer COL_W = BGN_COL_BITS;
   localparam integer LANES = BGN_Z_MAX;
   localparam integer SHIFT_W = 8;  // a column lands below bit 256
-  localparam integer BUF_W = COL_W + BEAT_W;  // 1408
-  localparam integer FILL_W = 11;
+  localparam integer BUF_W = COL_W + BEAT_W;
+  localparam integer FILL_W = $clog2(BUF_W + BEAT_W);  // also holds the two-beat mark
   localparam integer BEAT_CNT_W = 8;
   localparam integer BYTES_W = 6;
   localparam integer OUT_W = BEAT_W + BYTES_W + 3;
   localparam integer OUT_DEPTH = 2;
 
-  localparam [FILL_W-1:0] FILL_BEAT = 11'd256;
-  localparam [FILL_W-1:0] FILL_TWO_BEATS = 11'd512;
+  localparam [FILL_W-1:0] FILL_BEAT = BEAT_W[FILL_W-1:0];
+  localparam [FILL_W-1:0] FILL_TWO_BEATS = 2 * FILL_BEAT;
 
   // JOB STATE
   reg                      gb_active_q;
@@ -89,7 +91,8 @@ module bgn_dma_gearbox (
   wire [BUF_W-1:0] gb_col_ext = {{BEAT_W{1'b0}}, gb_rd_data & gb_col_mask};
   wire [BUF_W-1:0] gb_col_placed = gb_col_ext << gb_offset;
   wire [BUF_W-1:0] gb_buf_popped = gb_emit ? {{BEAT_W{1'b0}}, gb_buf_q[BUF_W-1:BEAT_W]} : gb_buf_q;
-  wire [FILL_W-1:0] gb_col_bits = {2'b00, gb_z_q, 1'b0} + {1'b0, gb_z_q, 2'b00};  // 6 Z
+  wire [FILL_W-1:0] gb_z_wide = {{(FILL_W - BGN_Z_W) {1'b0}}, gb_z_q};
+  wire [FILL_W-1:0] gb_col_bits = (gb_z_wide << 1) + (gb_z_wide << 2);  // 6 Z
   wire [FILL_W-1:0] gb_fill_popped = gb_emit ? gb_fill_q - FILL_BEAT : gb_fill_q;
 
   assign gb_rd_en   = gb_active_q && (gb_rd_col_q != gb_cols_q) && (!gb_pending_q || gb_merge);

@@ -1,39 +1,41 @@
 // Soft output slots, their column reader and the flip counts against the hard plane.
+`include "bgn_size.vh"
+
 module bgn_dma_soft (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          sft_alive,
+    input wire clk,
+    input wire rst_n,
+    input wire sft_alive,
     // decision writes from the scheduler
-    input  wire [  15:0] sch_slot_wr_en,
-    input  wire          sch_slot_wr_slot,
-    input  wire [ 143:0] sch_slot_wr_addr,
-    input  wire [  95:0] sch_slot_wr_data,
-    input  wire [   1:0] sch_soft_slot_claim,  // one-hot pulse
-    output wire [   1:0] dma_soft_slot_free,
+    input wire [15:0] sch_slot_wr_en,
+    input wire sch_slot_wr_slot,
+    input wire [143:0] sch_slot_wr_addr,
+    input wire [95:0] sch_slot_wr_data,
+    input wire [1:0] sch_soft_slot_claim,  // one-hot pulse
+    output wire [1:0] dma_soft_slot_free,
     // slot ownership
-    input  wire [   1:0] sft_own,              // a result holding the slot was taken
-    input  wire [   1:0] sft_release,
-    output wire [   1:0] sft_busy,             // claimed, not yet released
-    output wire [   1:0] sft_owned,            // its result is in the output path
+    input wire [1:0] sft_own,  // a result holding the slot was taken
+    input wire [1:0] sft_release,
+    output wire [1:0] sft_busy,  // claimed, not yet released
+    output wire [1:0] sft_owned,  // its result is in the output path
     // column reader, configured for the whole job
-    input  wire          sft_cfg_slot,
-    input  wire          sft_cfg_from_page,
-    input  wire [   2:0] sft_cfg_page,
-    input  wire [   7:0] sft_cfg_z,
-    input  wire          sft_cfg_flips,
-    input  wire          sft_flip_clear,
-    input  wire          sft_col_req,
-    input  wire [   5:0] sft_col_idx,
-    output wire          sft_col_valid,        // column word ready and held until the next request
-    output wire [1151:0] sft_col_data,
-    output wire          sft_idle,
-    output wire [  15:0] sft_flips01,
-    output wire [  15:0] sft_flips10,
+    input wire sft_cfg_slot,
+    input wire sft_cfg_from_page,
+    input wire [2:0] sft_cfg_page,
+    input wire [7:0] sft_cfg_z,
+    input wire sft_cfg_flips,
+    input wire sft_flip_clear,
+    input wire sft_col_req,
+    input wire [5:0] sft_col_idx,
+    output wire sft_col_valid,  // column word ready and held until the next request
+    output wire [`BGN_SIZE_COL_BITS-1:0] sft_col_data,
+    output wire sft_idle,
+    output wire [15:0] sft_flips01,
+    output wire [15:0] sft_flips10,
     // hard-plane reads
-    output wire          dma_pg_rd_en,
-    output wire [   2:0] dma_pg_rd_page,
-    output wire [   5:0] dma_pg_rd_col,
-    input  wire [1151:0] cmd_dma_pg_rd_data
+    output wire dma_pg_rd_en,
+    output wire [2:0] dma_pg_rd_page,
+    output wire [5:0] dma_pg_rd_col,
+    input wire [`BGN_SIZE_COL_BITS-1:0] cmd_dma_pg_rd_data
 );
 
   `include "bgn_defs.vh"
@@ -44,7 +46,8 @@ module bgn_dma_soft (
   localparam integer ROW_BITS = BANKS * BGN_GF_BITS;  // 96
   localparam integer COL_W = BGN_COL_BITS;
   localparam integer GROUP_W = BGN_GROUP_W;
-  localparam integer COUNT_W = 11;  // up to 1152 bits a column
+  localparam integer COUNT_W = $clog2(COL_W + 1);
+  localparam [ROW_W-1:0] COL_ROWS = BGN_GROUP_ROWS[ROW_W-1:0];
 
   // SLOT OWNERSHIP
   reg [SLOTS-1:0] sft_busy_q;
@@ -74,7 +77,8 @@ module bgn_dma_soft (
   wire rdr_last_group = ({1'b0, rdr_group_q} == rdr_groups - 1'b1);
   wire rdr_slot_rd = rdr_busy_q && !sft_cfg_from_page;
   wire rdr_page_rd = (rdr_busy_q && sft_cfg_from_page) || (rdr_slot_rd && rdr_last_group && sft_cfg_flips);
-  wire [ROW_W-1:0] rdr_row = {rdr_col_q, 3'd0} + {1'b0, rdr_col_q, 2'd0} + {{(ROW_W - GROUP_W) {1'b0}}, rdr_group_q};
+  wire [ROW_W-1:0] rdr_row = {{(ROW_W - BGN_COL_W) {1'b0}}, rdr_col_q} * COL_ROWS +
+      {{(ROW_W - GROUP_W) {1'b0}}, rdr_group_q};
   wire rdr_done = rdr_busy_q && (sft_cfg_from_page || rdr_last_group);
 
   wire [ROW_BITS-1:0] slot_row_data[0:SLOTS-1];

@@ -1,67 +1,69 @@
 // DRAM pass of the output path: AXI4 write bursts, responses and in-order completions.
+`include "bgn_size.vh"
+
 module bgn_dma_wr (
-    input  wire          clk,
-    input  wire          rst_n,
+    input wire clk,
+    input wire rst_n,
     // job from the CRC stage
-    input  wire          wq_valid,
-    output wire          wq_ready,
-    input  wire          wq_write,           // 1: CRC matched, write the slot to DRAM
-    input  wire [   4:0] wq_tag,
-    input  wire [   3:0] wq_status,
-    input  wire [   4:0] wq_iter,
-    input  wire [  15:0] wq_flips01,
-    input  wire [  15:0] wq_flips10,
-    input  wire          wq_crc,             // completion carries the CRC flag
-    input  wire          wq_slot,
-    input  wire [  34:0] wq_addr,            // buffer address in 32-byte units
-    input  wire [   7:0] wq_z,
-    input  wire [   5:0] wq_cols,
-    input  wire [   7:0] wq_beats,
-    input  wire [   5:0] wq_last_bytes,
-    input  wire          wq_soft,            // soft path, the data is in a soft slot or a page
-    input  wire          wq_hold,            // the job holds its slot
-    input  wire [   7:0] wq_pages,           // read pages released with the completion
-    input  wire [  31:0] cmd_kill_mask,
-    input  wire [  31:0] cmd_kill_timeout,
+    input wire wq_valid,
+    output wire wq_ready,
+    input wire wq_write,  // 1: CRC matched, write the slot to DRAM
+    input wire [4:0] wq_tag,
+    input wire [3:0] wq_status,
+    input wire [4:0] wq_iter,
+    input wire [15:0] wq_flips01,
+    input wire [15:0] wq_flips10,
+    input wire wq_crc,  // completion carries the CRC flag
+    input wire wq_slot,
+    input wire [34:0] wq_addr,  // buffer address in 32-byte units
+    input wire [7:0] wq_z,
+    input wire [5:0] wq_cols,
+    input wire [7:0] wq_beats,
+    input wire [5:0] wq_last_bytes,
+    input wire wq_soft,  // soft path, the data is in a soft slot or a page
+    input wire wq_hold,  // the job holds its slot
+    input wire [7:0] wq_pages,  // read pages released with the completion
+    input wire [31:0] cmd_kill_mask,
+    input wire [31:0] cmd_kill_timeout,
     // slot read port
-    output wire          wr_rd_en,
-    output wire [   5:0] wr_rd_col,
-    output wire          wr_rd_slot,
-    input  wire [1151:0] wr_rd_data,
-    input  wire          wr_rd_valid,
-    output wire          wr_start,
-    output wire          wr_soft_active,     // the slot reads go to the soft column reader
-    output wire          wr_busy,            // slot reads or beats in progress
-    output wire [   1:0] wr_release,         // per fast slot
-    output wire [   1:0] wr_soft_release,    // per soft slot
+    output wire wr_rd_en,
+    output wire [5:0] wr_rd_col,
+    output wire wr_rd_slot,
+    input wire [`BGN_SIZE_COL_BITS-1:0] wr_rd_data,
+    input wire wr_rd_valid,
+    output wire wr_start,
+    output wire wr_soft_active,  // the slot reads go to the soft column reader
+    output wire wr_busy,  // slot reads or beats in progress
+    output wire [1:0] wr_release,  // per fast slot
+    output wire [1:0] wr_soft_release,  // per soft slot
     // AXI4 write channels
-    output wire [   3:0] m_axi_awid,
-    output wire [  39:0] m_axi_awaddr,
-    output wire [   7:0] m_axi_awlen,
-    output wire [   2:0] m_axi_awsize,
-    output wire [   1:0] m_axi_awburst,
-    output wire          m_axi_awlock,
-    output wire [   3:0] m_axi_awcache,
-    output wire [   2:0] m_axi_awprot,
-    output wire [   3:0] m_axi_awqos,
-    output wire          m_axi_awvalid,
-    input  wire          m_axi_awready,
-    output wire [ 255:0] m_axi_wdata,
-    output wire [  31:0] m_axi_wstrb,
-    output wire          m_axi_wlast,
-    output wire          m_axi_wvalid,
-    input  wire          m_axi_wready,
-    input  wire [   3:0] m_axi_bid,
-    input  wire [   1:0] m_axi_bresp,
-    input  wire          m_axi_bvalid,
-    output wire          m_axi_bready,
+    output wire [3:0] m_axi_awid,
+    output wire [39:0] m_axi_awaddr,
+    output wire [7:0] m_axi_awlen,
+    output wire [2:0] m_axi_awsize,
+    output wire [1:0] m_axi_awburst,
+    output wire m_axi_awlock,
+    output wire [3:0] m_axi_awcache,
+    output wire [2:0] m_axi_awprot,
+    output wire [3:0] m_axi_awqos,
+    output wire m_axi_awvalid,
+    input wire m_axi_awready,
+    output wire [255:0] m_axi_wdata,
+    output wire [31:0] m_axi_wstrb,
+    output wire m_axi_wlast,
+    output wire m_axi_wvalid,
+    input wire m_axi_wready,
+    input wire [3:0] m_axi_bid,
+    input wire [1:0] m_axi_bresp,
+    input wire m_axi_bvalid,
+    output wire m_axi_bready,
     // completions to the command unit
-    output wire          dma_cpl_valid,
-    input  wire          cmd_dma_cpl_ready,
-    output wire [  63:0] dma_cpl_data,
-    output wire          wr_cpl_fast,        // the completion taken this cycle is a fast-path one
-    output wire [   7:0] dma_pg_free_mask,
-    output wire          wr_idle
+    output wire dma_cpl_valid,
+    input wire cmd_dma_cpl_ready,
+    output wire [63:0] dma_cpl_data,
+    output wire wr_cpl_fast,  // the completion taken this cycle is a fast-path one
+    output wire [7:0] dma_pg_free_mask,
+    output wire wr_idle
 );
 
   `include "bgn_defs.vh"

@@ -1,4 +1,6 @@
 // Encode job dispatch: geometry, read request and the parity solve constants of each job.
+`include "bgn_size.vh"
+
 module bgn_enc_disp (
     input  wire        clk,
     input  wire        rst_n,
@@ -60,11 +62,12 @@ module bgn_enc_disp (
 
   localparam integer SYM_W = BGN_GF_BITS;
   localparam integer Z_W = BGN_Z_W;
-  localparam integer K_W = 13;  // data symbols, at most 6528
-  localparam integer BITS_W = 16;  // data or codeword bits, at most 41472
-  localparam integer BYTES_W = 13;
+  localparam integer K_W = $clog2((BGN_NB_MAX - 2) * BGN_Z_MAX + 1);  // data symbols
+  localparam integer BITS_W = $clog2(BGN_PLANE_BITS_MAX + 1);  // data or codeword bits
+  localparam integer BYTES_W = BITS_W - 3;
   localparam integer BEATS_W = 8;
   localparam integer STEP_W = 3;
+  localparam [BYTES_W-1:0] CRC_BYTES = 4;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_DESC0 = 4'd1;  // request the p0 column
@@ -159,8 +162,8 @@ module bgn_enc_disp (
   wire [BITS_W-1:0] data_bits = {data_syms_q, 2'b00} + {1'b0, data_syms_q, 1'b0};
   wire [ BITS_W-1:0] parity_bits = {{(BITS_W - Z_W - 4) {1'b0}}, z_q, 3'b000} +
       {{(BITS_W - Z_W - 3) {1'b0}}, z_q, 2'b00};
-  wire [BYTES_W-1:0] read_bytes = data_bits_q[BITS_W-1:3] - 13'd4;
-  wire [BEATS_W-1:0] full_beats = data_bits_q[BITS_W-1:8];
+  wire [BYTES_W-1:0] read_bytes = data_bits_q[BITS_W-1:3] - CRC_BYTES;
+  wire [BEATS_W-1:0] full_beats = {{(BEATS_W + 8 - BITS_W) {1'b0}}, data_bits_q[BITS_W-1:8]};
   wire [BEATS_W-1:0] tail_bits = data_bits_q[7:0];
   wire [BEATS_W-1:0] data_beats = full_beats + {{(BEATS_W - 1) {1'b0}}, tail_bits != 8'd0};
 
@@ -182,12 +185,14 @@ module bgn_enc_disp (
       frame_bits_q <= data_bits_q + parity_bits;
     end
     if (state_q == ST_COUNT) begin
-      read_beats_q <= read_bytes[BYTES_W-1:5] + {{(BEATS_W - 1) {1'b0}}, read_bytes[4:0] != 5'd0};
+      read_beats_q <= {{(BEATS_W + 5 - BYTES_W) {1'b0}}, read_bytes[BYTES_W-1:5]} +
+          {{(BEATS_W - 1) {1'b0}}, read_bytes[4:0] != 5'd0};
       crc_pos_q <= (read_bytes[4:0] == 5'd0) ? 6'd32 : {1'b0, read_bytes[4:0]};
       data_beats_q <= data_beats;
       full_beats_q <= full_beats;
       tail_bits_q <= tail_bits;
-      frame_beats_q <= frame_bits_q[BITS_W-1:8] + {{(BEATS_W - 1) {1'b0}}, frame_bits_q[7:0] != 8'd0};
+      frame_beats_q <= {{(BEATS_W + 8 - BITS_W) {1'b0}}, frame_bits_q[BITS_W-1:8]} +
+          {{(BEATS_W - 1) {1'b0}}, frame_bits_q[7:0] != 8'd0};
     end
   end
 

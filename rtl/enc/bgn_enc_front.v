@@ -1,48 +1,50 @@
 // Encoder front end: read beats, CRC insert, column gearbox and data syndromes.
+`include "bgn_size.vh"
+
 module bgn_enc_front #(
     parameter integer CFG_W = 64
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
+    input  wire                          clk,
+    input  wire                          rst_n,
     // job from dispatch
-    input  wire             disp_job_valid,
-    output wire             fe_job_ready,
-    input  wire [      4:0] disp_job_tag,
-    input  wire [      2:0] disp_job_code,
-    input  wire [      7:0] disp_job_z,
-    input  wire [      5:0] disp_job_nb,
-    input  wire [      7:0] disp_job_read_beats,
-    input  wire [      5:0] disp_job_crc_pos,
-    input  wire             disp_job_extra,
-    input  wire [      7:0] disp_job_data_beats,
-    input  wire [      7:0] disp_job_tail_bits,
-    input  wire [CFG_W-1:0] disp_job_cfg,         // carried to the solver untouched
+    input  wire                          disp_job_valid,
+    output wire                          fe_job_ready,
+    input  wire [                   4:0] disp_job_tag,
+    input  wire [                   2:0] disp_job_code,
+    input  wire [                   7:0] disp_job_z,
+    input  wire [                   5:0] disp_job_nb,
+    input  wire [                   7:0] disp_job_read_beats,
+    input  wire [                   5:0] disp_job_crc_pos,
+    input  wire                          disp_job_extra,
+    input  wire [                   7:0] disp_job_data_beats,
+    input  wire [                   7:0] disp_job_tail_bits,
+    input  wire [             CFG_W-1:0] disp_job_cfg,         // carried to the solver untouched
     // read data
-    input  wire             rd_data_valid,
-    output wire             fe_rd_ready,
-    input  wire [    255:0] rd_data,
-    input  wire             rd_data_err,
+    input  wire                          rd_data_valid,
+    output wire                          fe_rd_ready,
+    input  wire [                 255:0] rd_data,
+    input  wire                          rd_data_err,
     // column descriptor port
-    output wire [      2:0] fe_col_code,
-    output wire [      5:0] fe_col_idx,
-    input  wire             disp_col_req,         // dispatch owns the port this cycle
-    input  wire [     29:0] reg_enc_col_desc,
+    output wire [                   2:0] fe_col_code,
+    output wire [                   5:0] fe_col_idx,
+    input  wire                          disp_col_req,         // dispatch owns the port this cycle
+    input  wire [                  29:0] reg_enc_col_desc,
     // data beats to the output buffer
-    output wire             fe_buf_valid,
-    input  wire             buf_ready,
-    output wire [    255:0] fe_buf_data,
+    output wire                          fe_buf_valid,
+    input  wire                          buf_ready,
+    output wire [                 255:0] fe_buf_data,
     // hand-off to the parity solver
-    input  wire             solve_idle,
-    output wire             fe_solve_start,
-    output wire [   1151:0] fe_syn0,
-    output wire [   1151:0] fe_syn1,
-    output wire [CFG_W-1:0] fe_solve_cfg,
-    output wire [      7:0] fe_solve_z,
-    output wire [      4:0] fe_solve_tag,
-    output wire             fe_solve_err,
-    output wire [    255:0] fe_solve_tail,
-    output wire [      7:0] fe_solve_tail_bits,
-    output wire             fe_idle
+    input  wire                          solve_idle,
+    output wire                          fe_solve_start,
+    output wire [`BGN_SIZE_COL_BITS-1:0] fe_syn0,
+    output wire [`BGN_SIZE_COL_BITS-1:0] fe_syn1,
+    output wire [             CFG_W-1:0] fe_solve_cfg,
+    output wire [                   7:0] fe_solve_z,
+    output wire [                   4:0] fe_solve_tag,
+    output wire                          fe_solve_err,
+    output wire [                 255:0] fe_solve_tail,
+    output wire [                   7:0] fe_solve_tail_bits,
+    output wire                          fe_idle
 );
 
   `include "bgn_defs.vh"
@@ -50,8 +52,11 @@ module bgn_enc_front #(
   localparam integer BEAT_W = BGN_ENC_W;
   localparam integer BEAT_BYTES = BEAT_W / 8;
   localparam integer COL_W = BGN_COL_BITS;
-  localparam integer FILL_W = 11;  // bits in the column register, below 1152
   localparam integer POS_W = 9;  // bit position in a beat, 0..256
+  localparam integer COUNT_W = $clog2(COL_W + 1);
+  // Bits in the column register. The count is kept wider than a beat position, since a column
+  // word can be narrower than a beat.
+  localparam integer FILL_W = (COUNT_W > POS_W) ? COUNT_W : POS_W + 1;
   localparam integer BEATS_W = 8;
   localparam integer CRC_W = 32;
   localparam integer ACC_LATENCY = 3;  // bgn_col_acc, column in to syndrome out
@@ -196,15 +201,32 @@ module bgn_enc_front #(
   reg handoff_pend_q;
 
   wire [POS_W-1:0] avail = 9'd256 - pos_q;
+  wire [FILL_W-1:0] avail_wide = {{(FILL_W - POS_W) {1'b0}}, avail};
   wire [FILL_W-1:0] need = col_bits_q - fill_q;
   wire [BEAT_W-1:0] chunk = beat_data_q >> pos_q;
-  wire [COL_W-1:0] chunk_placed = {{(COL_W - BEAT_W) {1'b0}}, chunk} << fill_q;
+  wire [COL_W-1:0] chunk_placed;
+  wire [COL_W-1:0] chunk_rest;  // bits after the column that ends in this beat
   wire [COL_W-1:0] col_merged = (fill_q == {FILL_W{1'b0}}) ? chunk_placed : col_q | chunk_placed;
-  wire col_complete = ({2'b00, avail} >= need);
+  wire col_complete = (avail_wide >= need);
   wire [POS_W-1:0] spill = avail - need[POS_W-1:0];
-  wire spill_fits = ({2'b00, spill} < col_bits_q);
+  wire [FILL_W-1:0] spill_wide = {{(FILL_W - POS_W) {1'b0}}, spill};
+  wire spill_fits = (spill_wide < col_bits_q);
   wire col_last = (col_idx_q == last_col_q);
   wire beat_push = (beat_count_q < full_beats_q);
+
+  // A column word narrower than a beat takes the low bits of the shifted beat
+  generate
+    if (COL_W >= BEAT_W) begin : g_wide_col
+      assign chunk_placed = {{(COL_W - BEAT_W) {1'b0}}, chunk} << fill_q;
+      assign chunk_rest   = {{(COL_W - BEAT_W) {1'b0}}, chunk >> need[POS_W-1:0]};
+    end else begin : g_narrow_col
+      wire [BEAT_W-1:0] chunk_shifted = chunk << fill_q;
+      wire [BEAT_W-1:0] chunk_tail = chunk >> need[POS_W-1:0];
+      wire narrow_unused = ^{chunk_shifted[BEAT_W-1:COL_W], chunk_tail[BEAT_W-1:COL_W]};
+      assign chunk_placed = chunk_shifted[COL_W-1:0];
+      assign chunk_rest   = chunk_tail[COL_W-1:0];
+    end
+  endgenerate
 
   // A beat is kept only when its remainder fills a whole column by itself
   wire beat_keep = col_complete && !col_last && !spill_fits;
@@ -241,7 +263,7 @@ module bgn_enc_front #(
 
       if (gear_go) begin
         if (!col_complete) begin
-          fill_q <= fill_q + {2'b00, avail};
+          fill_q <= fill_q + avail_wide;
           pos_q  <= {POS_W{1'b0}};
         end else if (col_last) begin
           fill_q    <= {FILL_W{1'b0}};
@@ -253,7 +275,7 @@ module bgn_enc_front #(
             fill_q <= {FILL_W{1'b0}};
             pos_q  <= pos_q + need[POS_W-1:0];
           end else begin
-            fill_q <= {2'b00, spill};
+            fill_q <= spill_wide;
             pos_q  <= {POS_W{1'b0}};
           end
         end
@@ -263,7 +285,7 @@ module bgn_enc_front #(
 
   always @(posedge clk) begin
     if (gear_go) begin
-      col_q <= col_complete ? {{(COL_W - BEAT_W) {1'b0}}, chunk >> need[POS_W-1:0]} : col_merged;
+      col_q <= col_complete ? chunk_rest : col_merged;
     end
   end
 

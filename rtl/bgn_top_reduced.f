@@ -1,0 +1,2 @@
++define+BGN_REDUCED
+-f rtl/bgn_top.f
