@@ -14,7 +14,7 @@ bgn_ram_1r1w   WIDTH, DEPTH, ADDR_W,  one read and one write a cycle, read data 
                COLLISION_BUFFER       (with COLLISION_BUFFER off such a pair must never occur)
 =============  =====================  ==========================================================================
 
-Read data must be used only in the cycle after its read. The simulation model holds it until the next read, but the one-port macros change it on every access. Contents are never reset. The checkers assert that an enabled access has a known address below DEPTH, and for a two-port RAM with COLLISION_BUFFER off that no read and write of one word meet.
+Read data must be used only in the cycle after its read. The simulation model holds it until the next read, but the one-port macros change it on every access. Contents are never reset. The flip-flop array is indexed with the low $clog2(DEPTH) bits of the address, so a user whose address field is wider than that must keep every address below DEPTH. The checkers assert that an enabled access has a known address below DEPTH, and for a two-port RAM with COLLISION_BUFFER off that no read and write of one word meet.
 
 Arrays over 4,096 bits map to ASAP7 macros in synthesis, see the unit synthesis note (section Memories and clock gates).
 
@@ -37,25 +37,39 @@ module          parameters  function
 ==============  ==========  ===============================================================
 bgn_gf_mul      none        gf_p = gf_a * gf_b over x^6 + x + 1, an AND and XOR network
 bgn_gf_inv      none        gf_inv = gf_a^-1, with 0 mapped to 0, from a table built at elaboration
-bgn_gf_mul_col  LANES=192   every 6-bit lane of gf_col_in times gf_coef
+bgn_gf_mul_col  LANES       every 6-bit lane of gf_col_in times gf_coef
 ==============  ==========  ===============================================================
 
 Rotation and CRC
 ----------------
 
-* bgn_rot_col (LANES = 192): lane r of rot_out is lane (r + rot_shift) mod rot_z of rot_in for r < rot_z and zero above. rot_z may be any value from 32 to 192 and rot_shift must be below rot_z. Lanes of rot_in at rot_z and above are ignored. It is built from a right shift by rot_shift, a left shift by rot_z - rot_shift and a per-lane select.
-* bgn_rot_win16: lane l of win_out is symbol (win_base + l) mod win_z of win_col, for win_base below win_z.
+* bgn_rot_col (LANES): lane r of rot_out is lane (r + rot_shift) mod rot_z of rot_in for r < rot_z and zero above. rot_z may be any value from 32 to LANES and rot_shift must be below rot_z. Lanes of rot_in at rot_z and above are ignored. It is built from a right shift by rot_shift, a left shift by rot_z - rot_shift and a per-lane select.
+* bgn_rot_win16: lane l of win_out is symbol (win_base + l) mod win_z of the column word win_col, for win_base below win_z.
 * bgn_crc32c_256: crc_out is the reflected CRC-32C register after crc_bytes (1 to 32) low bytes of crc_data, byte 0 first, starting from crc_in. There is no inversion inside, and bytes above crc_bytes are ignored. The bytes are moved to the end of the beat, where leading zero bytes leave a zero register unchanged, so one fixed XOR matrix serves every length.
 
 Column accumulator
 ------------------
 
-bgn_col_acc (LANES = 192) adds h_i times column rotated by s_i into the syndrome of each layer i whose entry in acc_desc is nonzero, one column word a cycle. A beat presented with acc_valid in cycle t is part of acc_syn0 and acc_syn1 from cycle t + 3 (ACC_LATENCY). acc_clear zeroes both syndromes before the beat of its own cycle is added, with or without acc_valid, and has the same latency. The syndromes are reset to zero. The checker asserts that acc_z lies in 32..192 and that every nonzero shift is below acc_z while acc_valid is high.
+bgn_col_acc (LANES) adds h_i times column rotated by s_i into the syndrome of each layer i whose entry in acc_desc is nonzero, one column word a cycle. A beat presented with acc_valid in cycle t is part of acc_syn0 and acc_syn1 from cycle t + 3 (ACC_LATENCY). acc_clear zeroes both syndromes before the beat of its own cycle is added, with or without acc_valid, and has the same latency. The syndromes are reset to zero. Its ports are column words, and lanes at LANES and above read as zero when LANES is below the largest circulant. The checker asserts that acc_z lies in 32 .. BGN_Z_MAX and that every nonzero shift is below acc_z while acc_valid is high.
+
+Reduced configuration
+---------------------
+
+The column primitives take their sizes from the size header (bgn_size.vh), which is read ahead of the module header because their port widths depend on it. LANES defaults to the largest circulant BGN_Z_MAX, and bgn_rot_win16 takes it directly:
+
+================  ==========  ========
+item              full size   reduced
+================  ==========  ========
+BGN_Z_MAX, LANES  192         32
+column word       1,152 bits  192 bits
+================  ==========  ========
+
+The reduced build (BGN_REDUCED) serves the layout of units that do not route at full size. A shift stage of bgn_rot_col that moves a whole word or more clears the word instead of shifting it. At 32 lanes these are the stages of 32, 64 and 128 lanes, and at full size there are none.
 
 Verification
 ------------
 
-make test-common runs one testbench (dv/common) over all primitives with the checkers bound, against reference code written in C++ in the testbench: every GF(64) product and inverse, 3,000 rotations at Z = 32, 33, 100, 191, 192 and random Z with shifts and bases at 0, Z - 1 and random, the CRC-32C check value and 4,000 random beats of 1 to 32 bytes plus a 4,316-byte message, 3,000 accumulator cycles with clears, random FIFO, RAM and collision traffic over 40,000 cycles, the reset synchronizer and the clock gate.
+make test-common runs one testbench (dv/common) over all primitives with the checkers bound, against reference code written in C++ in the testbench: every GF(64) product and inverse, 3,000 rotations at Z = 32, 33, 100, 191, 192 and random Z with shifts and bases at 0, Z - 1 and random, the CRC-32C check value and 4,000 random beats of 1 to 32 bytes plus a 4,316-byte message, 3,000 accumulator cycles with clears, random FIFO, RAM and collision traffic over 40,000 cycles, the reset synchronizer and the clock gate. It runs at full size only. At 32 lanes the column primitives run inside the reduced testbenches of the fast path, the syndrome unit and the scheduler (see the test plan, Reduced configuration).
 
 Macro tiling test
 -----------------

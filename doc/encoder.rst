@@ -112,6 +112,13 @@ enc_idle             out   1      registered, no job or data anywhere in the enc
 
 bgn_dma_rd has the request and data ports above under the names rd_req_valid, rd_req_ready, rd_req_addr, rd_req_beats, rd_data_valid, rd_data_ready, rd_data, rd_data_err and rd_data_last, the full AXI4 read channels (m_axi_ar* and m_axi_r*) and rd_idle (no request, burst or beat in the engine).
 
+Reduced configuration
+---------------------
+
+The figures in this note are those of the full-size build. For layout, the same RTL is also built with BGN_REDUCED, which sets the largest circulant to 32. A column word is then 192 bits, narrower than a 256-bit beat. bgn_enc_front and bgn_enc_pack handle this in a generate branch of their own: the gearbox places the low bits of the shifted beat in the column register, and the packer pads a parity column with zeros to a beat. The column ports between front end, solver and packer follow the size header (bgn_size.vh). The bit counts of the gearbox and the packer (FILL_W, POS_W) and the symbol, bit and byte counts of dispatch (K_W, BITS_W, BYTES_W) are derived from the largest circulant, so the full-size build does not change.
+
+The loader then accepts only Z = 32. A 2 x 32 code at Z = 32 has 1,024 symbols, which take 48 command beats per plane and 24 beats on the encoder stream. The reduced encoder has been simulated only in a build outside this repository. The encoder testbench (make test-enc) runs at full size only.
+
 Throughput
 ----------
 

@@ -213,7 +213,7 @@ soft_stop_loading        soft      seed_soft_frame_cut          10,842 cycles, 5
 soft_short_outcomes      soft      seed_one_iteration           7,191 cycles, 2.1 s   at EMS_ITER 1: soft frames with CODE_ERROR and LENGTH_ERROR, an erased soft page, a wrong codeword read clean as a soft and as a hard job (UNCORRECTABLE with the CRC flag in zero iterations on the soft path), a soft word left UNCORRECTABLE and a fallback left REREAD, each with its path, CRC flag and iteration count
 soft_cut_in_plane_a      soft      seed_tlast_after_hard_plane  6,886 cycles, 1.3 s   four pairs of soft frames sent at full rate with TLAST on beat 1, 2, 3 or 4 of plane A, each completing LENGTH_ERROR on the parser path with zero counts, and a decodable hard job behind each pair; the eight frames take 24 pages, so a lost page release would stall the hard jobs and the soft job that follows, and STATUS must end with no active tag and 8 free pages
 soft_kill_slot_wait      soft      seed_output_slots_full       10,042 cycles, 6.0 s  AWREADY held low while a fallback and then a soft job decode into the two soft output slots (the eight pages hold no more than two soft jobs and a fallback); the soft job behind them must not request the token, is aborted over APB while it waits for a slot and completes ABORTED on the soft path with no write, and once AWREADY is released the other two write their data and complete OK_SOFT, followed by one more soft decode
-write_queue_full         soft      seed_held_write_address      3,803 cycles, 0.6 s   AWREADY held low under a zero-iteration soft word, so its writes hold the DRAM stage; behind it a fast word with data waits in the two-entry write queue with a fast failure (fallback disabled) behind that, so the next fast word with data ends its CRC pass with the queue full (``bgn_dma.v`` line 366). The test waits for that case on the probe ``crc_held_seen``, checks that the held word has not completed 100 cycles later, then releases AWREADY, and every completion is checked against the model
+write_queue_full         soft      seed_held_write_address      3,803 cycles, 0.6 s   AWREADY held low under a zero-iteration soft word, so its writes hold the DRAM stage; behind it a fast word with data waits in the two-entry write queue with a fast failure (fallback disabled) behind that, so the next fast word with data ends its CRC pass with the queue full (``bgn_dma.v`` line 369). The test waits for that case on the probe ``crc_held_seen``, checks that the held word has not completed 100 cycles later, then releases AWREADY, and every completion is checked against the model
 =======================  ========  ===========================  ====================  ================================================================================
 
 Run one after the other, the eight tests other than encode_abort_taken_in and encode_timeout_taken_in took 22.6 s, and those two take 3.0 s and 2.4 s. soft_cut_in_plane_a and soft_kill_slot_wait were timed later, at a load of about 8, write_queue_full later still, and abort_twice and encode_abort_twice on two cores of their own.
@@ -263,6 +263,36 @@ target                     checks
 =========================  ==================================================================================================
 
 ``make test-syn`` passes with 388 pages answered, 12 lost to the 17 resets and 200 CRC streams answered. The same stimulus also passed with random initial state seeds 1 to 5, 8 and 9. The answers are checked for value, count and order, not for latency, which the unit contract does not fix.
+
+Reduced configuration
+~~~~~~~~~~~~~~~~~~~~~
+
+Units that do not route at full size are laid out at a reduced size of the same RTL, and their testbenches run again at that size. BGN_REDUCED sets the largest circulant to 32 and BGN_REDUCED_NM the message length of the check-node lane to 4. The reduced targets build the RTL and the testbench C++ with the define in a build folder of their own, and they draw only codes at Z = 32. They are not in ``make test`` or ``make regress``.
+
+=============================  ==============================================================================  ===========================================
+target                         runs                                                                            result
+=============================  ==============================================================================  ===========================================
+``make test-hdd-reduced``      the fast-path testbench                                                         10,266 checks pass, 23 s
+``make test-syn-reduced``      the syndrome testbench                                                          388 pages and 200 CRC streams answered, 14 s
+``make test-sch-reduced``      test-sch-syn, test-sch-v2c, test-sch-vnu and the scheduler tests soft_default,  pass, 191 s with the reduced lane libraries
+                               fallback_default, odd_codes, back_to_back, abort, token, kill_sweep,
+                               iterations, layer_stop and random on its three seeds
+``make test-cnu-reduced``      the model test test_ems_cnu at message length 4, then the check-node            merge length 5, 0 outputs differ, 36 s with
+                               testbench on the reduced lane                                                   its build
+=============================  ==============================================================================  ===========================================
+
+The times were measured on two cores of a loaded eight-core machine. ``make test-reduced`` runs the fast-path, syndrome and scheduler targets above in one sub-make (``BUILD=$(BUILD)/reduced``, RTL and C++ built with BGN_REDUCED), so the reduced model and lane libraries are built once. test-cnu-reduced reads the reduced message length from the size header and builds the model with ``BGN_MODEL_NM`` set to it.
+
+test_ems_cnu is also part of ``make test-model`` at the full length. It compares the model's check node with a reference written out again from the algorithm specification, 79,802 checks at any message length. Its first seed (0xC4EC) draws distinct input symbols, as the variable node sends them, and the second (0xC4ED) repeats them, which leaves few symbols for compaction and reaches its fill.
+
+The reduced tests use ``dv/tests/cases/reduced_code.txt``, a 2 x 32 code at Z = 32 that ``dv/model/gen_default_code.py --reduced`` writes from seed 0x42474E32. It keeps girth 8 and an invertible parity block. It does not keep the coefficient rule against weight-4 codewords, which a five-minute search did not satisfy, nor the soft engine's turnaround rule, which two groups per layer cannot hold. The scheduler therefore stalls at every layer turnaround on this code, and its cycle counts say nothing about throughput. The scheduler's abort test draws its kill points from 20 cycles after the first page read to a limit that shrinks with the code length, 9,000 cycles on the default code and 1,500 at Z = 32.
+
+Not exercised at the reduced size:
+
+- drain_wait, which needs a circulant that is not a multiple of 16,
+- the split slot write of a window that wraps at Z, because 32 is a multiple of 16,
+- the throughput figure, which needs the default code,
+- fast-path lanes at or above the code's Z, because the reduced build loads only Z = 32.
 
 Formal
 ------
@@ -513,12 +543,12 @@ rtl/common/bgn_gf_inv.v        12,15-23,25-27,30,34,36-43                  const
 rtl/llr/bgn_llr_sym.v          26,28-35,43,46-56,58,66,68-76,171,173-187   constant functions cand_count, cand_pos, cand_table and incomparable_mask, evaluated only at elaboration
 rtl/sch/bgn_sch_v2c_lane.v     35,37-42                                    constant function width_of, evaluated only at elaboration
 rtl/sch/bgn_sch_vnu_lane.v     71,73-78                                    constant function width_of, evaluated only at elaboration
-rtl/enc/bgn_enc_disp.v         391                                         default arm of a case that names every state
-rtl/enc/bgn_enc_solve.v        375                                         default arm of a case that names every state
-rtl/hdd/bgn_hdd.v              397                                         default arm of a case that names every state
-rtl/hdd/bgn_hdd_out.v          188                                         default arm of a case that names every state
+rtl/enc/bgn_enc_disp.v         396                                         default arm of a case that names every state
+rtl/enc/bgn_enc_solve.v        377                                         default arm of a case that names every state
+rtl/hdd/bgn_hdd.v              399                                         default arm of a case that names every state
+rtl/hdd/bgn_hdd_out.v          190                                         default arm of a case that names every state
 rtl/sch/bgn_sch_ctl.v          231                                         default arm of a case that names every state
-rtl/enc/bgn_enc_disp.v         387                                         branch point: a dropped encode job that waits to write its record. The dispatcher is the only writer of the frame-order FIFO and takes a job only while the FIFO has room, and a dropped job has written no record before, so the record is taken in its first cycle
+rtl/enc/bgn_enc_disp.v         392                                         branch point: a dropped encode job that waits to write its record. The dispatcher is the only writer of the frame-order FIFO and takes a job only while the FIFO has room, and a dropped job has written no record before, so the record is taken in its first cycle
 rtl/reg/bgn_reg_stats.v        102                                         saturation of a 32-bit statistics counter (branch point only); it needs 2^32 counts, and a write clears a counter but cannot preset it
 =============================  ==========================================  =====================================================================================
 
@@ -536,7 +566,7 @@ Two branch points that the run before the one above left open are reached by dir
 file                   line  test                                       case
 =====================  ====  =========================================  ==================================================================================
 rtl/sch/bgn_sch_ctl.v  222   drain_wait (``make test-sch``)             branch point: the drain state entered while the decision writer still holds writes
-rtl/dma/bgn_dma.v      366   write_queue_full (``make test-top-soft``)  branch point: a fast result with data ends its CRC pass while the write queue is full
+rtl/dma/bgn_dma.v      369   write_queue_full (``make test-top-soft``)  branch point: a fast result with data ends its CRC pass while the write queue is full
 =====================  ====  =========================================  ==================================================================================
 
 Whether the first could happen was not settled before. A kill empties the decision queue at once, but a normal end reaches it when Z is not a multiple of 16 and many windows of the last check of the final layer wrap at Z. Each such window takes two slot writes, so the decision writer falls one cycle behind per window while the check's c2v messages leave the CNU, and the stop test (3 cycles) and the 16 flush cycles do not cover the 36 cycles of backlog of the code below. drain_wait uses an Nb = 36 staircase code at Z = 184 whose shifts put every window of the last group of each layer across Z (group 2 of layer 0 and group 4 of layer 1, from starting groups 3 and 5). Five codewords at one to four iterations, soft and fallback, with and without early stop, each waited 18 cycles in the drain state, and all their results and decisions matched the model. The testbench top reads the controller's state and the writer's idle flag through the hierarchy (``tb_drain_wait``).
@@ -574,7 +604,7 @@ event.write_bursts_outstanding_16                                   completion_r
 code.encode.nb36, dram_error.read.decerr                            encode_stop_late, random_traffic
 ==================================================================  ===========================================================================
 
-The full-parity code with loop shift d = 0 (full_parity_loop_zero) is the only test that reaches lines 359-361 and 424-426 of ``bgn_enc_disp.v`` and the L = 1 arm of line 349 of ``bgn_enc_solve.v``. Two soft closure tests are likewise the only ones that reach their lines:
+The full-parity code with loop shift d = 0 (full_parity_loop_zero) is the only test that reaches lines 364-366 and 429-431 of ``bgn_enc_disp.v`` and the L = 1 arm of line 351 of ``bgn_enc_solve.v``. Two soft closure tests are likewise the only ones that reach their lines:
 
 =======================  ==============================  =============================================================================
 test                     lines                           case
@@ -713,7 +743,9 @@ scheduler random       every seed of ``make test-sch-long``                the d
 
 ``make regress`` fails on a seed that no group lists.
 
-Lint and elab each check a module once at the parameters it has in bgn_top. Every unit and lane sits in bgn_top at its default parameters, so ``make lint`` has one build of the top, which reads each of them with its own sources, and a build of each shared primitive at its defaults. The units have no lint build of their own. The units that bgn_top holds without parameter overrides (bgn_reg, bgn_dma, bgn_enc, bgn_hdd and bgn_syn) have no elab run of their own either, because the top's elab flattens them with the same checks. The lanes are black boxes in the top's elab and are elaborated alone.
+At full size, lint and elab each check a module once at the parameters it has in bgn_top. Every unit and lane sits in bgn_top at its default parameters, so ``make lint`` has one build of the top, which reads each of them with its own sources, and a build of each shared primitive at its defaults. The units have no full-size lint build of their own. The units that bgn_top holds without parameter overrides (bgn_reg, bgn_dma, bgn_enc, bgn_hdd and bgn_syn) have no full-size elab run of their own either, because the top's elab flattens them with the same checks. The lanes are black boxes in the top's elab and are elaborated alone.
+
+Both targets also check the reduced configuration. bgn_top, bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch are each linted and elaborated from ``rtl/bgn_top_reduced.f`` (BGN_REDUCED), with the lanes as black boxes as in the full-size top. bgn_cnu_lane and bgn_cnu are linted from ``rtl/cnu/cnu_reduced.f`` (BGN_REDUCED_NM), and the lane is elaborated from it.
 
 Mutants
 -------
@@ -737,6 +769,8 @@ not run                the group's copy failed one of its tests with no fault se
 =====================  ==========================================================================================
 
 A line moved by later edits is followed when its old text occurs exactly once in the file. The run fails on any survivor that is not waived in ``dv/mutants/waivers.tsv``, on more than two waivers, and on any row that did not run.
+
+The edits that gave the units named widths for the reduced configuration moved the lines of M02, M11, M12, M21 and M32, and those rows now carry the new line numbers. M02's old and new text also changed, because the step compare on its line now takes its width from BGN_NM_W. Each of the five keeps the same fault on the same line.
 
 Rows by feature
 ~~~~~~~~~~~~~~~
