@@ -80,6 +80,23 @@ hard plane     36 x 1,152 bits, 1R1W  initialization pass (S5)          output s
 
 A state word holds the 192 decisions (6 bits each) in the column word layout, followed by the 192 reliabilities (2 bits each). Lanes at Z and above hold zero decisions, because the page lanes there are zero and their votes always agree. Both memories sit behind bgn_ram_1r1w.
 
+Reduced configuration
+---------------------
+
+The figures above are those of the full-size build. For layout, the same RTL is also built with BGN_REDUCED, which sets the largest circulant to 32. Every width that follows the largest circulant is taken from the size header (bgn_size.vh), so the full-size build does not change. The code loader then accepts only Z = 32, so every lane is live.
+
+=======================================  ==============  ===========
+item                                     full size       reduced
+=======================================  ==============  ===========
+cmd_pg_rd_data, hdd_slot_wr_data         1,152 bits      192 bits
+state memory                             36 x 1,536      36 x 256
+hard-plane memory                        36 x 1,152      36 x 192
+check counters per layer                 192             32
+flip count of one column                 11 bits         8 bits
+=======================================  ==============  ===========
+
+The other ports, the pass length and the result word are the same in both builds.
+
 Throughput
 ----------
 
@@ -116,7 +133,7 @@ We traced one remaining failure at 1e-4, and it started with a wrong flip in the
 bgn_syn
 -------
 
-The stream part takes the column words on cmd_col_* as the command unit writes them. A column may arrive in every cycle, and pages may follow back to back. The descriptor is requested in the cycle the column arrives, and the column enters bgn_col_acc one cycle later. The zero count of a column is 6Z minus its ones, since lanes at Z and above are zero. The threshold (reg_erased_thr) is sampled with the first column of each page. The answer on syn_page_* is valid 5 cycles after the page's last column:
+The stream part takes the column words on cmd_col_* as the command unit writes them. A column may arrive in every cycle, and pages may follow back to back. bgn_top addresses the column's descriptor in bgn_reg with the command unit's code and index (cmd_col_code, cmd_col_idx), so the lookup does not pass through bgn_syn, and the descriptor (reg_syn_col_desc) arrives one cycle after the column, when the column enters bgn_col_acc. bgn_syn has no output that follows an input without a register. The zero count of a column is 6Z minus its ones, since lanes at Z and above are zero. The threshold (reg_erased_thr) is sampled with the first column of each page. The answer on syn_page_* is valid 5 cycles after the page's last column:
 
 ===============  ====================================================
 output           meaning
@@ -126,11 +143,11 @@ syn_page_zero    both layer syndromes are zero
 syn_page_erased  zero bits among the 6N codeword bits <= threshold
 ===============  ====================================================
 
-The columns of a page must arrive in order, starting at column 0 with cmd_col_first and ending with cmd_col_last, all with the same page and code. A page starts only after the previous one has ended. The bound checker bgn_syn_chk asserts these rules, one answer for every page at the stated latency, and the framing of the CRC stream below.
+The columns of a page must arrive in order, starting at column 0 with cmd_col_first and ending with cmd_col_last, all with the same page and code. A page starts only after the previous one has ended. The bound checker bgn_syn_chk asserts these rules, a known descriptor in the cycle after every column, one answer for every page at the stated latency, and the framing of the CRC stream below.
 
 The CRC part takes 1 to 32 bytes a beat on syn_crc_in_*, with no gaps required. A stream opens with syn_crc_in_first and closes with syn_crc_in_last, and the next one may open in the following cycle. It runs the CRC-32C over all D data bytes, including the four stored CRC bytes, and compares the register with the residue 0xB798B438. That value remains exactly when the stored CRC matches the CRC of bytes 0 to D-5, so the stored bytes need no alignment to a beat. syn_crc_done is a one-cycle pulse 2 cycles after the beat with syn_crc_in_last, and syn_crc_ok is valid with it and held until the next answer.
 
-``make test-syn`` runs bgn_syn with its checker against the model. It sends 300 pages on eight codes (codewords, words with one symbol error, random words and nearly erased pages, back to back or with gaps) and 200 CRC streams of 24 to 5,023 bytes (about half of them with a matching stored CRC), and resets the unit once in the middle of a page and a stream.
+``make test-syn`` runs bgn_syn with its checker against the model. It sends 400 pages on eight codes (codewords, words with one symbol error, random words and nearly erased pages, back to back or with gaps) and 200 CRC streams of 24 to 5,023 bytes (about half of them with a matching stored CRC). The testbench answers the descriptor lookup as bgn_reg does, from the column code and index it drives. It resets the unit 17 times: once in the middle of a page and a stream, and 16 times in the middle of a page or 0 to 3 cycles after a page's last column, with the next page starting 0 to 3 cycles after the release.
 
 Synthesis
 ---------

@@ -107,3 +107,95 @@ proc bgn_clock_output {module port} {
   }
   return 0
 }
+
+# PORT-TO-PORT PATHS
+# A path from an input of a unit to one of its outputs with no register on it
+# crosses both shares of a port pair and has no time left, so the RTL registers
+# it. A path that stays by design is listed here as a pair of buses with the
+# unit's share of the cycle in picoseconds and its reason. The unit run times it
+# against that share on top of the port delays, and the driving and receiving
+# units keep the rest of the cycle between them. The run fails on a path that
+# has no entry and on an entry that no path uses.
+set bgn_port_paths {}
+
+proc bgn_port_path {module input output unit_ps reason} {
+  global bgn_clock_ps bgn_port_paths
+  if {![string is integer -strict $unit_ps] || $unit_ps <= 0 || $unit_ps >= $bgn_clock_ps} {
+    error "port path $module $input -> $output: share $unit_ps is not between 0 and $bgn_clock_ps ps"
+  }
+  if {[string trim $reason] eq ""} {
+    error "port path $module $input -> $output has no reason"
+  }
+  if {[llength [bgn_port_path_budget $module $input $output]] > 0} {
+    error "port path $module $input -> $output is listed twice"
+  }
+  lappend bgn_port_paths [list $module $input $output $unit_ps $reason]
+}
+
+# Share and reason of a path (input and output by their bus names), or an empty list
+proc bgn_port_path_budget {module input output} {
+  global bgn_port_paths
+  foreach entry $bgn_port_paths {
+    lassign $entry entry_module entry_input entry_output unit_ps reason
+    if {$entry_module eq $module && $entry_input eq $input && $entry_output eq $output} {
+      return [list $unit_ps $reason]
+    }
+  }
+  return {}
+}
+
+# bgn_dma
+bgn_port_path bgn_dma cmd_kill_mask dma_cpl_data 500 \
+  "the offered completion word reads the kill marks, so a kill while it waits sets its status"
+bgn_port_path bgn_dma cmd_kill_timeout dma_cpl_data 500 \
+  "the offered completion word reads the timeout marks beside the kill marks"
+bgn_port_path bgn_dma cmd_kill_mask dma_fast_end_valid 500 \
+  "a fast job killed at its CRC result is completed, not handed to the soft engine"
+bgn_port_path bgn_dma cmd_fallback_mask dma_fast_end_valid 500 \
+  "the fallback mark of the tag is read as the CRC result is pushed"
+bgn_port_path bgn_dma cmd_dma_cpl_ready dma_fast_end_valid 300 \
+  "a fast completion ends its job in the cycle it is accepted, and a hand-over waits for a cycle without one"
+bgn_port_path bgn_dma cmd_dma_cpl_ready dma_fast_end_tag 300 \
+  "the tag of a fast completion is reported in the cycle it is accepted"
+bgn_port_path bgn_dma cmd_dma_cpl_ready dma_fast_end_fallback 300 \
+  "an accepted fast completion is reported as an end without fallback"
+bgn_port_path bgn_dma cmd_dma_cpl_ready dma_pg_free_mask 300 \
+  "the pages of a completion are freed in the cycle it is accepted"
+
+# bgn_cmd
+bgn_port_path bgn_cmd s_cmd_tdata s_cmd_tready 500 \
+  "a header's opcode decides how many free pages it waits for, as the stream allows"
+bgn_port_path bgn_cmd s_cmd_tdata cmd_hdr_fire 500 \
+  "the power unit sees a header taken in the closing cycle, and the opcode decides whether it is taken"
+bgn_port_path bgn_cmd s_cmd_tdata cmd_code_busy 700 \
+  "a header accepted in this cycle already marks its code busy, so the code cannot be cleared under it"
+bgn_port_path bgn_cmd s_cmd_tvalid cmd_hdr_fire 300 \
+  "a header is reported to the power unit in the cycle it is taken"
+bgn_port_path bgn_cmd s_cmd_tvalid cmd_code_busy 500 \
+  "a header accepted in this cycle already marks its code busy"
+bgn_port_path bgn_cmd pwr_cmd_close s_cmd_tready 200 \
+  "a Q-channel close holds the header from the cycle the power unit asks for it"
+bgn_port_path bgn_cmd pwr_cmd_close cmd_hdr_fire 300 \
+  "no header is taken once the power unit closes the stream"
+bgn_port_path bgn_cmd pwr_cmd_close cmd_code_busy 500 \
+  "no header marks its code busy once the power unit closes the stream"
+bgn_port_path bgn_cmd rst_n s_cmd_tready 200 \
+  "the synchronized reset holds the stream closed, so no header is taken before the second edge after release"
+bgn_port_path bgn_cmd rst_n cmd_hdr_fire 300 \
+  "no header is taken while the synchronized reset holds the stream closed"
+bgn_port_path bgn_cmd rst_n cmd_code_busy 500 \
+  "no header marks its code busy while the synchronized reset holds the stream closed"
+bgn_port_path bgn_cmd dma_cpl_valid cmd_dma_cpl_ready 300 \
+  "the output path and the encoder take turns at the completion queue when both offer"
+bgn_port_path bgn_cmd dma_cpl_valid cmd_enc_cpl_ready 300 \
+  "the encoder's completion waits while the output path offers one on its turn"
+bgn_port_path bgn_cmd enc_cpl_valid cmd_dma_cpl_ready 300 \
+  "the output path's completion waits while the encoder offers one on its turn"
+bgn_port_path bgn_cmd enc_cpl_valid cmd_enc_cpl_ready 300 \
+  "the output path and the encoder take turns at the completion queue when both offer"
+bgn_port_path bgn_cmd m_cpl_tready cmd_cpl_fire 200 \
+  "a tag is freed and counted in the cycle its completion is accepted on the port"
+
+# bgn_top
+bgn_port_path bgn_top s_cmd_tdata s_cmd_tready 500 \
+  "a header's opcode decides how many free pages it waits for, as the stream allows"

@@ -30,7 +30,6 @@ read_verilog $out/netlist.v
 link_design $top
 
 # CONSTRAINTS
-# Resets are left untimed because they are not buffered before placement
 # A unit without a clock is timed from inputs to outputs against a virtual one
 if {[llength [get_ports -quiet clk]] > 0} {
   create_clock -name clk -period $clock_ps [get_ports clk]
@@ -38,14 +37,12 @@ if {[llength [get_ports -quiet clk]] > 0} {
   create_clock -name clk -period $clock_ps
 }
 foreach port [all_inputs] {
-  set name [get_full_name $port]
-  if {$name eq "rst_n"} {
-    set_false_path -from $port
-  } elseif {$name ne "clk"} {
+  if {[get_full_name $port] ne "clk"} {
     set_input_delay $io_delay -clock clk $port
   }
 }
 set_output_delay $io_delay -clock clk [all_outputs]
+source syn/port_budgets.tcl
 
 # PATH SLACK
 # Least slack of a list of paths, INF for none
@@ -88,7 +85,6 @@ proc budget_port {module name direction object where} {
 set budget_counts [dict create]
 set budget_objects [dict create]
 if {$budgets eq "lane"} {
-  source syn/port_budgets.tcl
   foreach port [concat [all_inputs] [all_outputs]] {
     set name [get_full_name $port]
     if {$name eq "clk" || $name eq "rst_n"} {
@@ -131,7 +127,6 @@ if {$budgets eq "lane"} {
     }
   }
 } elseif {$budgets eq "boxes"} {
-  source syn/port_budgets.tcl
   foreach module $boxes {
     set cells [get_cells -quiet -hierarchical -filter "ref_name == $module"]
     if {[llength $cells] == 0} {
@@ -149,6 +144,120 @@ if {$budgets eq "lane"} {
   }
 } elseif {$budgets ne ""} {
   error "SYN_BUDGETS is $budgets, not lane or boxes"
+}
+
+# PORT-TO-PORT PATHS
+# A path from an input port to an output port with no register on it gets no time from
+# the two port shares, so each one needs an entry of its own in port_budgets.tcl. The run
+# lists them in sta_port_paths.txt, one line per pair of buses, and times each against
+# its entry's share on top of the port delays. A path without an entry, or an entry of
+# this module that no path uses, fails the run once every report is written. rst_n is
+# timed like any input here and only made a false path below.
+proc port_base {name} {
+  regsub {\[[0-9]+\]$} $name {} base
+  return $base
+}
+
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ne "clk"} {
+    lappend data_inputs $port
+  }
+}
+set outputs [all_outputs]
+
+# Outputs that some input reaches without a register
+set port_ends {}
+if {[llength $data_inputs] > 0 && [llength $outputs] > 0} {
+  foreach path [find_timing_paths -from $data_inputs -to $outputs -path_delay max \
+      -group_path_count 10000000 -endpoint_path_count 1] {
+    lappend port_ends [get_full_name [get_property $path endpoint]]
+  }
+}
+
+# Bit pairs from the fan-in of each such output, grouped by pair of buses
+set port_pairs [dict create]
+foreach output_name $port_ends {
+  foreach object [get_fanin -to [get_ports $output_name] -flat -startpoints_only -trace_arcs enabled] {
+    set name [get_full_name $object]
+    set port [get_ports -quiet $name]
+    if {[llength $port] == 1 && $name ne "clk" && [get_property $port direction] eq "input"} {
+      dict lappend port_pairs [list [port_base $name] [port_base $output_name]] [list $name $output_name]
+    }
+  }
+}
+
+# Worst delay through the unit for each pair of buses, and the port delays on either side
+set port_timing [dict create]
+set ends_seen [dict create]
+foreach key [dict keys $port_pairs] {
+  set input_names {}
+  set output_names {}
+  foreach bit [dict get $port_pairs $key] {
+    lappend input_names [lindex $bit 0]
+    lappend output_names [lindex $bit 1]
+  }
+  set paths [find_timing_paths -from [get_ports [lsort -unique $input_names]] \
+    -to [get_ports [lsort -unique $output_names]] -path_delay max -group_path_count 10000000 \
+    -endpoint_path_count 1]
+  if {[llength $paths] == 0} {
+    dict unset port_pairs $key
+    continue
+  }
+  set worst_ps 0.0
+  foreach path $paths {
+    set points [get_property $path points]
+    set start_ps [get_property [lindex $points 0] arrival]
+    set end_ps [get_property [lindex $points end] arrival]
+    if {$end_ps - $start_ps >= $worst_ps} {
+      set worst_ps [expr {$end_ps - $start_ps}]
+      set port_delays [expr {$start_ps + $clock_ps - [get_property $path slack] - $end_ps}]
+    }
+    dict set ends_seen [get_full_name [get_property $path endpoint]] 1
+  }
+  dict set port_timing $key [list $worst_ps $port_delays \
+    [get_ports [lsort -unique $input_names]] [get_ports [lsort -unique $output_names]]]
+}
+foreach name $port_ends {
+  if {![dict exists $ends_seen $name]} {
+    error "output $name has a path from an input, but no input in its fan-in has one"
+  }
+}
+
+set unbudgeted 0
+set unused 0
+set f [open $out/sta_port_paths.txt w]
+puts $f "module input output bit_pairs delay_ps budget_ps slack_ps reason"
+foreach key [lsort [dict keys $port_pairs]] {
+  lassign $key input_base output_base
+  lassign [dict get $port_timing $key] worst_ps port_delays inputs outputs
+  set bits [llength [lsort -unique [dict get $port_pairs $key]]]
+  set budget [bgn_port_path_budget $top $input_base $output_base]
+  if {[llength $budget] > 0} {
+    lassign $budget share reason
+    set_max_delay [expr {$port_delays + $share}] -from $inputs -to $outputs
+    puts $f [format "%s %s %s %d %.1f %d %.1f %s" $top $input_base $output_base $bits $worst_ps \
+      $share [expr {$share - $worst_ps}] $reason]
+  } else {
+    puts $f [format "%s %s %s %d %.1f none none unbudgeted" $top $input_base $output_base $bits $worst_ps]
+    incr unbudgeted
+  }
+}
+foreach entry $bgn_port_paths {
+  lassign $entry module input_base output_base share reason
+  if {$module eq $top && ![dict exists $port_pairs [list $input_base $output_base]]} {
+    puts $f "$module $input_base $output_base 0 none $share none $reason"
+    incr unused
+  }
+}
+puts $f "paths [dict size $port_pairs] unbudgeted $unbudgeted unused $unused"
+close $f
+set port_path_failures {}
+if {$unbudgeted > 0} {
+  lappend port_path_failures "$unbudgeted port-to-port paths of $top have no budget in port_budgets.tcl"
+}
+if {$unused > 0} {
+  lappend port_path_failures "$unused port-to-port budgets of $top in port_budgets.tcl match no path"
 }
 
 # Worst slack on each side of every lane port, for choosing the shares
@@ -170,6 +279,12 @@ if {$budgets ne ""} {
     puts $f "$module $name $direction $group [llength $objects] $slack"
   }
   close $f
+}
+
+# RESET
+# rst_n is left untimed because it is not buffered before placement
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  set_false_path -from [get_ports rst_n]
 }
 
 # The synchronized reset reaches every asynchronous set and reset pin through an unbuffered
@@ -231,4 +346,9 @@ if {[info exists ::env(SYN_KEEP)] && [llength $::env(SYN_KEEP)] > 0} {
     puts $f "$inst [get_property $cell ref_name] [llength $leaves] [worst_slack $ends]"
   }
   close $f
+}
+
+# A port-to-port failure ends the run only here, so that every report above is written
+if {[llength $port_path_failures] > 0} {
+  error "[join $port_path_failures {, }], see $out/sta_port_paths.txt"
 }

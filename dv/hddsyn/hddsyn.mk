@@ -20,3 +20,8 @@ TEST_MODEL_test-syn := $(SYN_TB_BIN)
 
 # The fast-path testbench fragment is read just before this one
 TEST_MODEL_test-hdd := $(HDD_TB_BIN)
+
+# Reduced configuration, see the fast-path fragment
+.PHONY: test-syn-reduced
+test-syn-reduced:
+	$(TB_REDUCED_MAKE) test-syn

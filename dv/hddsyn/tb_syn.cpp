@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <deque>
 #include <memory>
@@ -10,6 +11,19 @@
 #include "verilated.h"
 
 using namespace bgn;
+
+// BUILD SIZE
+// The reduced build holds circulants up to 32 only, so its codes are drawn at Z = 32 and the
+// reduced code takes the place of the default code.
+#ifdef BGN_REDUCED
+static constexpr int kZLargest = 32;
+#else
+static constexpr int kZLargest = 192;
+#endif
+static constexpr int kColWords = kZLargest * 6 / 32;
+static_assert(sizeof(Vbgn_syn::cmd_col_data) == kColWords * sizeof(uint32_t), "column port does not match the build size");
+
+static int fit_z(int z) { return std::min(z, kZLargest); }
 
 static Code random_code(std::mt19937_64& rng, int z, int nb, bool full) {
   for (;;) {
@@ -45,8 +59,13 @@ int main(int argc, char** argv) {
   const int kPages = 400;
   Code codes[8];
   codes[0] = default_code();
+  if (codes[0].z > kZLargest && !(read_code_table("dv/tests/cases/reduced_code.txt", codes[0]) &&
+                                  check_code(codes[0]).empty() && codes[0].z <= kZLargest)) {
+    std::printf("FAIL: cannot read or use dv/tests/cases/reduced_code.txt\n");
+    return 1;
+  }
   for (int k = 1; k < 8; ++k)
-    codes[k] = random_code(rng, k == 1 ? 32 : 32 + rng() % 161, k == 2 ? 3 : 3 + rng() % 34, k & 1);
+    codes[k] = random_code(rng, k == 1 ? 32 : fit_z(32 + rng() % 161), k == 2 ? 3 : 3 + rng() % 34, k & 1);
   uint64_t z = 0;
   for (int k = 0; k < 8; ++k) z |= uint64_t(codes[k].z) << (8 * k);
   top->reg_code_z = z;
@@ -110,7 +129,7 @@ int main(int argc, char** argv) {
       top->cmd_col_idx = rng() % 36;
       top->cmd_col_page = rng() % 8;
       top->cmd_col_code = rng() % 8;
-      for (int w = 0; w < 36; ++w) top->cmd_col_data[w] = rng();
+      for (int w = 0; w < kColWords; ++w) top->cmd_col_data[w] = rng();
       for (int w = 0; w < 8; ++w) top->syn_crc_in_data[w] = rng();
       top->syn_crc_in_bytes = 1 + rng() % 32;
       top->syn_crc_in_first = rng() & 1;
@@ -195,7 +214,7 @@ int main(int argc, char** argv) {
       top->cmd_col_idx = col;
       top->cmd_col_page = pg.idx;
       top->cmd_col_code = pg.code;
-      for (int w = 0; w < 36; ++w) top->cmd_col_data[w] = 0;
+      for (int w = 0; w < kColWords; ++w) top->cmd_col_data[w] = 0;
       for (int l = 0; l < c.z; ++l) {
         uint32_t v = pg.sym[col * c.z + l];
         int bit = 6 * l;
@@ -224,7 +243,8 @@ int main(int argc, char** argv) {
 
     top->clk = 0;
     top->eval();
-    int col_code = top->syn_col_code, col_idx = top->syn_col_idx;
+    // The descriptor lookup of bgn_reg sees the command unit's column code and index
+    int col_code = top->cmd_col_code, col_idx = top->cmd_col_idx;
     // outputs are registered, so they are checked before the edge
     if (top->syn_page_valid) {
       if (expect.empty()) {

@@ -1,30 +1,32 @@
 // Stream syndrome, zero count and erased test of hard planes, and the output CRC check.
+`include "bgn_size.vh"
+
 module bgn_syn (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          cmd_col_valid,
-    input  wire          cmd_col_first,
-    input  wire          cmd_col_last,
-    input  wire [   5:0] cmd_col_idx,
-    input  wire [   2:0] cmd_col_page,
-    input  wire [   2:0] cmd_col_code,
-    input  wire [1151:0] cmd_col_data,
-    input  wire [  63:0] reg_code_z,
-    input  wire [  15:0] reg_erased_thr,
-    output wire [   2:0] syn_col_code,
-    output wire [   5:0] syn_col_idx,
-    input  wire [  29:0] reg_syn_col_desc,
-    output reg           syn_page_valid,
-    output reg  [   2:0] syn_page_idx,
-    output reg           syn_page_zero,
-    output reg           syn_page_erased,
-    input  wire          syn_crc_in_valid,
-    input  wire [ 255:0] syn_crc_in_data,
-    input  wire [   5:0] syn_crc_in_bytes,
-    input  wire          syn_crc_in_first,
-    input  wire          syn_crc_in_last,
-    output reg           syn_crc_done,
-    output reg           syn_crc_ok
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          cmd_col_valid,
+    input  wire                          cmd_col_first,
+    input  wire                          cmd_col_last,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                   5:0] cmd_col_idx,       // read by the bound checker
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                   2:0] cmd_col_page,
+    input  wire [                   2:0] cmd_col_code,
+    input  wire [`BGN_SIZE_COL_BITS-1:0] cmd_col_data,
+    input  wire [                  63:0] reg_code_z,
+    input  wire [                  15:0] reg_erased_thr,
+    input  wire [                  29:0] reg_syn_col_desc,
+    output reg                           syn_page_valid,
+    output reg  [                   2:0] syn_page_idx,
+    output reg                           syn_page_zero,
+    output reg                           syn_page_erased,
+    input  wire                          syn_crc_in_valid,
+    input  wire [                 255:0] syn_crc_in_data,
+    input  wire [                   5:0] syn_crc_in_bytes,
+    input  wire                          syn_crc_in_first,
+    input  wire                          syn_crc_in_last,
+    output reg                           syn_crc_done,
+    output reg                           syn_crc_ok
 );
 
   `undef BGN_DEFS_VH
@@ -44,7 +46,8 @@ module bgn_syn (
   localparam [CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
 
   // COLUMN INPUT (S1)
-  // The descriptor is requested with the column and returns one cycle later
+  // The descriptor arrives one cycle after its column, from the lookup that
+  // bgn_top addresses with the command unit's column code and index
   reg                     valid_s1;
   reg                     first_s1;
   reg                     last_s1;
@@ -55,9 +58,6 @@ module bgn_syn (
   reg  [       COL_W-1:0] data_s1;
 
   wire [BGN_ZCOUNT_W-1:0] col_thr = cmd_col_first ? reg_erased_thr : page_thr_q;
-
-  assign syn_col_code = cmd_col_code;
-  assign syn_col_idx  = cmd_col_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -3,24 +3,25 @@ module bgn_syn_chk #(
     parameter int PAGE_LATENCY = 5,
     parameter int CRC_LATENCY  = 2
 ) (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       cmd_col_valid,
-    input wire       cmd_col_first,
-    input wire       cmd_col_last,
-    input wire [5:0] cmd_col_idx,
-    input wire [2:0] cmd_col_page,
-    input wire [2:0] cmd_col_code,
-    input wire       syn_page_valid,
-    input wire [2:0] syn_page_idx,
-    input wire       syn_page_zero,
-    input wire       syn_page_erased,
-    input wire       syn_crc_in_valid,
-    input wire [5:0] syn_crc_in_bytes,
-    input wire       syn_crc_in_first,
-    input wire       syn_crc_in_last,
-    input wire       syn_crc_done,
-    input wire       syn_crc_ok
+    input wire        clk,
+    input wire        rst_n,
+    input wire        cmd_col_valid,
+    input wire        cmd_col_first,
+    input wire        cmd_col_last,
+    input wire [ 5:0] cmd_col_idx,
+    input wire [ 2:0] cmd_col_page,
+    input wire [ 2:0] cmd_col_code,
+    input wire [29:0] reg_syn_col_desc,
+    input wire        syn_page_valid,
+    input wire [ 2:0] syn_page_idx,
+    input wire        syn_page_zero,
+    input wire        syn_page_erased,
+    input wire        syn_crc_in_valid,
+    input wire [ 5:0] syn_crc_in_bytes,
+    input wire        syn_crc_in_first,
+    input wire        syn_crc_in_last,
+    input wire        syn_crc_done,
+    input wire        syn_crc_ok
 );
 
   localparam int NB_MAX = 36;
@@ -74,6 +75,12 @@ module bgn_syn_chk #(
 
   a_col_idx_range :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_col_valid |-> cmd_col_idx < 6'(NB_MAX));
+
+  // bgn_top addresses the descriptor lookup with the column, and it answers one cycle later
+  a_col_desc_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_col_valid |=> !$isunknown(
+      reg_syn_col_desc
+  ));
 
   // A page is at least three columns long, so its first column is never its last
   a_col_last_not_first :
@@ -156,6 +163,7 @@ bind bgn_syn bgn_syn_chk u_bgn_syn_chk (
     .cmd_col_idx     (cmd_col_idx),
     .cmd_col_page    (cmd_col_page),
     .cmd_col_code    (cmd_col_code),
+    .reg_syn_col_desc(reg_syn_col_desc),
     .syn_page_valid  (syn_page_valid),
     .syn_page_idx    (syn_page_idx),
     .syn_page_zero   (syn_page_zero),

@@ -172,8 +172,6 @@ module bgn_top (
   wire hdd_res_valid;
   wire [BGN_RES_W-1:0] hdd_res_data;
   wire hdd_idle;
-  wire [BGN_CODE_IDX_W-1:0] syn_col_code;
-  wire [BGN_COL_W-1:0] syn_col_idx;
   wire syn_page_valid;
   wire [BGN_PAGE_W-1:0] syn_page_idx;
   wire syn_page_zero;
@@ -225,7 +223,6 @@ module bgn_top (
   wire [BGN_LANES*BGN_MSG_W-1:0] cnu_out_c2v;
   wire [BGN_LANES*BGN_MSG_W-1:0] cnu_out_v2c;
   wire sch_llr_cfg_load;
-  wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] sch_llr_cfg_table;
   wire sch_llr_in_valid;
   wire sch_llr_in_soft;
   wire [BGN_LANES*3*BGN_GF_BITS-1:0] sch_llr_in_bits;
@@ -276,8 +273,8 @@ module bgn_top (
       .reg_code_z        (reg_code_z),
       .reg_code_nb       (reg_code_nb),
       .reg_code_start    (reg_code_start),
-      .syn_col_code      (syn_col_code),
-      .syn_col_idx       (syn_col_idx),
+      .syn_col_code      (cmd_col_code),
+      .syn_col_idx       (cmd_col_idx),
       .reg_syn_col_desc  (reg_syn_col_desc),
       .hdd_col_code      (hdd_col_code),
       .hdd_col_idx       (hdd_col_idx),
@@ -429,8 +426,6 @@ module bgn_top (
       .cmd_col_data    (cmd_col_data),
       .reg_code_z      (reg_code_z),
       .reg_erased_thr  (reg_erased_thr),
-      .syn_col_code    (syn_col_code),
-      .syn_col_idx     (syn_col_idx),
       .reg_syn_col_desc(reg_syn_col_desc),
       .syn_page_valid  (syn_page_valid),
       .syn_page_idx    (syn_page_idx),
@@ -617,7 +612,6 @@ module bgn_top (
       .sch_col_idx        (sch_col_idx),
       .reg_sch_col_desc   (reg_sch_col_desc),
       .sch_llr_die        (sch_llr_die),
-      .reg_llr_table      (reg_llr_table),
       .sch_pg_rd_en       (sch_pg_rd_en),
       .sch_pg_rd_pages    (sch_pg_rd_pages),
       .sch_pg_rd_col      (sch_pg_rd_col),
@@ -635,7 +629,6 @@ module bgn_top (
       .cnu_out_c2v        (cnu_out_c2v),
       .cnu_out_v2c        (cnu_out_v2c),
       .sch_llr_cfg_load   (sch_llr_cfg_load),
-      .sch_llr_cfg_table  (sch_llr_cfg_table),
       .sch_llr_in_valid   (sch_llr_in_valid),
       .sch_llr_in_soft    (sch_llr_in_soft),
       .sch_llr_in_bits    (sch_llr_in_bits),
@@ -680,7 +673,7 @@ module bgn_top (
       .clk          (top_soft_clk),
       .rst_n        (top_rst_n),
       .llr_cfg_load (sch_llr_cfg_load),
-      .llr_cfg_table(sch_llr_cfg_table),
+      .llr_cfg_table(reg_llr_table),
       .llr_in_valid (sch_llr_in_valid),
       .llr_in_soft  (sch_llr_in_soft),
       .llr_in_bits  (sch_llr_in_bits),
