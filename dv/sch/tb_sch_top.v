@@ -94,7 +94,6 @@ module tb_sch_top (
   wire [      BGN_LANES*BGN_MSG_W-1:0] cnu_out_v2c;
 
   wire                                 sch_llr_cfg_load;
-  wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] sch_llr_cfg_table;
   wire                                 sch_llr_in_valid;
   wire                                 sch_llr_in_soft;
   wire [                        287:0] sch_llr_in_bits;
@@ -132,7 +131,6 @@ module tb_sch_top (
       .sch_col_idx        (sch_col_idx),
       .reg_sch_col_desc   (reg_sch_col_desc),
       .sch_llr_die        (sch_llr_die),
-      .reg_llr_table      (reg_llr_table),
       .sch_pg_rd_en       (sch_pg_rd_en),
       .sch_pg_rd_pages    (sch_pg_rd_pages),
       .sch_pg_rd_col      (sch_pg_rd_col),
@@ -150,7 +148,6 @@ module tb_sch_top (
       .cnu_out_c2v        (cnu_out_c2v),
       .cnu_out_v2c        (cnu_out_v2c),
       .sch_llr_cfg_load   (sch_llr_cfg_load),
-      .sch_llr_cfg_table  (sch_llr_cfg_table),
       .sch_llr_in_valid   (sch_llr_in_valid),
       .sch_llr_in_soft    (sch_llr_in_soft),
       .sch_llr_in_bits    (sch_llr_in_bits),
@@ -196,7 +193,7 @@ module tb_sch_top (
       .clk          (clk),
       .rst_n        (rst_n),
       .llr_cfg_load (sch_llr_cfg_load),
-      .llr_cfg_table(sch_llr_cfg_table),
+      .llr_cfg_table(reg_llr_table),
       .llr_in_valid (sch_llr_in_valid),
       .llr_in_soft  (sch_llr_in_soft),
       .llr_in_bits  (sch_llr_in_bits),

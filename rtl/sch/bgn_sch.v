@@ -14,7 +14,6 @@ module bgn_sch (
     sch_col_idx,
     reg_sch_col_desc,
     sch_llr_die,
-    reg_llr_table,
     sch_pg_rd_en,
     sch_pg_rd_pages,
     sch_pg_rd_col,
@@ -32,7 +31,6 @@ module bgn_sch (
     cnu_out_c2v,
     cnu_out_v2c,
     sch_llr_cfg_load,
-    sch_llr_cfg_table,
     sch_llr_in_valid,
     sch_llr_in_soft,
     sch_llr_in_bits,
@@ -69,7 +67,6 @@ module bgn_sch (
   output wire [5:0] sch_col_idx;
   input wire [29:0] reg_sch_col_desc;
   output wire [3:0] sch_llr_die;
-  input wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] reg_llr_table;
   output wire sch_pg_rd_en;
   output wire [8:0] sch_pg_rd_pages;
   output wire [5:0] sch_pg_rd_col;
@@ -89,7 +86,6 @@ module bgn_sch (
   input wire [BGN_LANES*BGN_MSG_W-1:0] cnu_out_c2v;
   input wire [BGN_LANES*BGN_MSG_W-1:0] cnu_out_v2c;
   output wire sch_llr_cfg_load;
-  output wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] sch_llr_cfg_table;
   output wire sch_llr_in_valid;
   output wire sch_llr_in_soft;
   output wire [287:0] sch_llr_in_bits;
@@ -156,9 +152,7 @@ module bgn_sch (
       .sch_col_idx        (sch_col_idx),
       .reg_sch_col_desc   (reg_sch_col_desc),
       .sch_llr_die        (sch_llr_die),
-      .reg_llr_table      (reg_llr_table),
       .sch_llr_cfg_load   (sch_llr_cfg_load),
-      .sch_llr_cfg_table  (sch_llr_cfg_table),
       .cmd_kill_mask      (cmd_kill_mask),
       .cmd_kill_timeout   (cmd_kill_timeout),
       .dma_soft_slot_free (dma_soft_slot_free),

@@ -14,9 +14,7 @@ module bgn_sch_ctl (
     sch_col_idx,
     reg_sch_col_desc,
     sch_llr_die,
-    reg_llr_table,
     sch_llr_cfg_load,
-    sch_llr_cfg_table,
     cmd_kill_mask,
     cmd_kill_timeout,
     dma_soft_slot_free,
@@ -71,9 +69,7 @@ module bgn_sch_ctl (
   output wire [5:0] sch_col_idx;
   input wire [29:0] reg_sch_col_desc;
   output wire [3:0] sch_llr_die;
-  input wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] reg_llr_table;
   output wire sch_llr_cfg_load;
-  output wire [BGN_LLR_ENTRIES*BGN_LLR_W-1:0] sch_llr_cfg_table;
   input wire [31:0] cmd_kill_mask;
   input wire [31:0] cmd_kill_timeout;
   input wire [1:0] dma_soft_slot_free;
@@ -370,7 +366,6 @@ module bgn_sch_ctl (
 
   assign sch_llr_die       = job_q[BGN_JOB_DIE_LSB+:BGN_DIE_W];
   assign sch_llr_cfg_load  = llr_cfg_load_q;
-  assign sch_llr_cfg_table = reg_llr_table;
 
   // TOKEN
   // After a kill while waiting, the request stays up until the grant comes and

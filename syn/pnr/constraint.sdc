@@ -40,3 +40,27 @@ foreach port [concat $inputs $outputs] {
     set_output_delay -max [expr {$bgn_clock_ps - [bgn_lane_drive_ps $group output]}] -clock clk $port
   }
 }
+
+# PORT-TO-PORT PATHS
+# A budgeted path from an input to an output with no register on it gets its share of the
+# cycle on top of the two port delays, as in the unit synthesis
+foreach entry $bgn_port_paths {
+  lassign $entry module input output share reason
+  if {$module ne $::env(DESIGN_NAME)} {
+    continue
+  }
+  set from {}
+  set to {}
+  foreach port [concat $inputs $outputs] {
+    regsub {\[[0-9]+\]$} [get_full_name $port] {} base
+    if {$base eq $input} {
+      lappend from $port
+    } elseif {$base eq $output} {
+      lappend to $port
+    }
+  }
+  if {[llength $from] == 0 || [llength $to] == 0} {
+    error "port path $module $input -> $output names a port that the design does not have"
+  }
+  set_max_delay [expr {$bgn_input_delay_max + $share + $bgn_output_delay_max}] -from $from -to $to
+}
