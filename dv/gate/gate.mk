@@ -68,21 +68,85 @@ gate: gate-units gate-top
 # the cells as Yosys imports them from the Liberty functions, because it cannot read the
 # platform's primitive tables, and the soft and power groups are left out (tb_gate_groups.cpp).
 # gate-top-mixed builds bgn_top from its RTL with the units of GATE_MIXED_UNITS as the netlists
-# of their own synthesis runs, for a machine on which the whole netlist does not fit.
+# of their own synthesis runs, for a machine on which the whole netlist does not fit. A lane of
+# GATE_MIXED_LANES stands as its netlist in all sixteen instances. GATE_REDUCED=1 builds the RTL
+# and every netlist with BGN_REDUCED and loads code 0 from GATE_REDUCED_CODE, because the default
+# code's circulant does not fit that configuration.
 GATE_TOP_NETLIST ?= $(BUILD)/synth-top-rest/netlist.v
 GATE_TOP_TEST    ?= correctable:seed_light_errors
 GATE_MIXED_UNITS ?= hdd
+GATE_MIXED_LANES ?=
+GATE_REDUCED     ?=
+GATE_REDUCED_CODE ?= dv/tests/cases/reduced_code.txt
+GATE_VERILATOR_FLAGS ?=
 GATE_TOP_SRCS    := $(filter-out dv/top/tb_power.cpp dv/top/tb_soft.cpp,$(sort $(wildcard dv/top/*.cpp))) \
                     dv/gate/tb_gate_groups.cpp
 GATE_TOP_LANES   := $(foreach lane,$(LANE_MODULES),$(BUILD)/lane-$(lane)/$(lane).sv)
 GATE_TOP_MODELS  := dv/gate/gate_icg.v $(GATE_MACROS)
+
+# REDUCED CONFIGURATION
+# make synth-<unit>-reduced synthesizes a unit with BGN_REDUCED into a folder of its own
+GATE_REDUCED_SUFFIX := $(if $(filter 1,$(GATE_REDUCED)),-reduced)
+GATE_REDUCED_DEFINES := $(if $(GATE_REDUCED_SUFFIX),-DBGN_REDUCED)
+GATE_REDUCED_ARGS := $(if $(GATE_REDUCED_SUFFIX),+code_table=$(abspath $(GATE_REDUCED_CODE)))
+
+define gate_reduced_unit
+SYN_TOP_$(1)-reduced = $$(SYN_TOP_$(1))
+SYN_FILELISTS_$(1)-reduced = $$(SYN_FILELISTS_$(1))
+SYN_DEFINES_$(1)-reduced = $$(SYN_DEFINES_$(1)) BGN_REDUCED
+SYN_BLACKBOX_$(1)-reduced = $$(SYN_BLACKBOX_$(1))
+SYN_KEEP_$(1)-reduced = $$(SYN_KEEP_$(1))
+SYN_BUDGETS_$(1)-reduced = $$(SYN_BUDGETS_$(1))
+SYN_INPUT_MACROS_$(1)-reduced = $$(SYN_INPUT_MACROS_$(1))
+endef
+$(foreach unit,$(GATE_UNITS),$(eval $(call gate_reduced_unit,$(unit))))
+
+# LANES AND LIBRARIES
+# A netlisted lane is Verilated once as a library, like the RTL lanes, and linked into all sixteen
+# instances. A unit of GATE_MIXED_LIBRARIES is Verilated alone in the same way, so that a large
+# netlist is built and compiled once for every run that holds it. bgn_sch cannot be one, because
+# its netlist holds the lanes as black boxes.
+GATE_MIXED_LIBRARIES ?=
+GATE_LANE_NAMES   := $(patsubst bgn_%,%,$(LANE_MODULES))
+GATE_LIB_UNITS    := $(filter-out cnu sch $(GATE_LANE_NAMES),$(GATE_UNITS))
+# The check-node lane is the top of the cnu synthesis run
+GATE_SYNTH_cnu_lane := cnu
+gate_lib_dir = $(BUILD)/gate-lib$(GATE_REDUCED_SUFFIX)/bgn_$(1)
+gate_rtl_lane_dir = $(if $(GATE_REDUCED_SUFFIX),$(BUILD)/gate-reduced/lane-$(1),$(BUILD)/lane-$(1))
+gate_lane_dir = $(if $(filter $(patsubst bgn_%,%,$(1)),$(GATE_MIXED_LANES)),$(call gate_lib_dir,$(patsubst bgn_%,%,$(1))),$(call gate_rtl_lane_dir,$(1)))
+GATE_MIXED_STUBS = $(foreach lane,$(LANE_MODULES),$(call gate_lane_dir,$(lane))/$(lane).sv) \
+                   $(foreach unit,$(GATE_MIXED_LIBRARIES),$(call gate_lib_dir,$(unit))/bgn_$(unit).sv)
+GATE_MIXED_LIBS  = $(foreach lane,$(LANE_MODULES),$(call gate_lane_dir,$(lane))/lib$(lane).a) \
+                   $(foreach unit,$(GATE_MIXED_LIBRARIES),$(call gate_lib_dir,$(unit))/libbgn_$(unit).a)
+
+define gate_lib_rule
+$(call gate_lib_dir,$(1))/libbgn_$(1).a: $(BUILD)/gate-flat/$(or $(GATE_SYNTH_$(1)),$(1))$(GATE_REDUCED_SUFFIX).v $(GATE_TOP_MODELS)
+	@mkdir -p $$(@D)
+	$$(VERILATOR) $$(VFLAGS_LIB) -Wno-lint -Wno-style -Wno-MULTIDRIVEN $$(GATE_VERILATOR_FLAGS) --top-module bgn_$(1) \
+	  --lib-create bgn_$(1) --Mdir $$(@D) $$< $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
+	  > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; echo "$$@: build failed"; exit 1; }
+endef
+$(foreach part,$(GATE_LANE_NAMES) $(GATE_LIB_UNITS),$(eval $(call gate_lib_rule,$(part))))
+
+define gate_reduced_lane_rule
+$(BUILD)/gate-reduced/lane-$(1)/lib$(1).a: $(LANE_DEPS)
+	@mkdir -p $$(@D)
+	$$(VERILATOR) $$(VFLAGS_LIB) -DBGN_REDUCED --top-module $(1) --lib-create $(1) --Mdir $$(@D) $$(LANE_INPUTS_$(1)) \
+	  > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
+endef
+$(foreach lane,$(LANE_MODULES),$(eval $(call gate_reduced_lane_rule,$(lane))))
+
+# MIXED BUILD
 # Only the file of each unit's top module gives way to its netlist, because other units share some
 # of its modules (bgn_dma takes the population count of bgn_hdd), and the netlist is flat.
+GATE_MIXED_FLAT   = $(filter-out $(GATE_MIXED_LIBRARIES),$(GATE_MIXED_UNITS))
 GATE_MIXED_RTL    = $(filter-out $(LANE_SRCS) $(foreach unit,$(GATE_MIXED_UNITS),rtl/$(unit)/$(SYN_TOP_$(unit)).v), \
                       $(call flist_files,rtl/bgn_top.f))
-GATE_MIXED_NETLISTS = $(foreach unit,$(GATE_MIXED_UNITS),$(BUILD)/synth-$(unit)/netlist.v)
-# Each set of units builds in a folder of its own, so that a model of another set is never reused
-GATE_MIXED_DIR     = $(BUILD)/gate-top-mixed/$(subst $(eval) ,-,$(strip $(GATE_MIXED_UNITS)))
+GATE_MIXED_NETLISTS = $(foreach unit,$(GATE_MIXED_FLAT),$(BUILD)/gate-flat/$(unit)$(GATE_REDUCED_SUFFIX).v)
+# Each set of units and lanes builds in a folder of its own, so that a model of another set is never reused
+GATE_MIXED_PARTS   = $(foreach unit,$(GATE_MIXED_UNITS),$(if $(filter $(unit),$(GATE_MIXED_LIBRARIES)),$(unit).lib,$(unit))) \
+                     $(GATE_MIXED_LANES)
+GATE_MIXED_DIR     = $(BUILD)/gate-top-mixed$(GATE_REDUCED_SUFFIX)/$(subst $(eval) ,-,$(strip $(GATE_MIXED_PARTS)))
 
 # Cells as Yosys imports them from the Liberty files of the synthesis runs. Each function is mapped
 # to simple gates, because the imported sum of products takes a quarter more memory in Verilator.
@@ -93,21 +157,34 @@ $(BUILD)/gate-cells/cells.v: | $(BUILD)/synth-pwr/netlist.v
 	  abc -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT,MUX; opt_clean -purge; write_verilog -noattr $@" \
 	  || { echo "gate: cell import failed"; exit 1; }
 
-# Verilated top-level model: directory, then the Verilog sources
+# Yosys flattens each netlist onto the imported cells before Verilator reads it. Verilator's own
+# inlining of the cell instances ran for over half an hour on one check-node lane (216,000 cells)
+# without finishing. RAM macros, clock gates and the black-box lanes of bgn_sch stay instances.
+$(BUILD)/gate-flat/%.v: $(BUILD)/synth-%/netlist.v $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS)
+	@mkdir -p $(@D)
+	$(YOSYS) -q -l $(@D)/$*.log -p "read_verilog -lib $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
+	  $(if $(SYN_BLACKBOX_$*),$(BUILD)/synth-$*/boxes.v); read_verilog $(BUILD)/gate-cells/cells.v $<; \
+	  hierarchy -check -top $(SYN_TOP_$*); proc; flatten; opt_clean -purge; write_verilog -noattr $@" \
+	  || { echo "$@: flattening failed, see $(@D)/$*.log"; exit 1; }
+
+# Both are reached only through patterns, so make would delete them as intermediate files
+.PRECIOUS: $(BUILD)/synth-%/netlist.v $(BUILD)/gate-flat/%.v
+
+# Verilated top-level model: directory, Verilog sources, library stubs, libraries, defines
 define gate_top_build
 	@mkdir -p $(1)
-	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN --top-module bgn_top -Irtl/include \
-	  $(GATE_TOP_LANES) $(2) $(BUILD)/gate-cells/cells.v $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
-	  $(abspath $(LANE_LIBS)) --Mdir $(1)/obj -o $(abspath $(1))/Vbgn_top \
+	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN $(GATE_VERILATOR_FLAGS) --top-module bgn_top -Irtl/include $(5) \
+	  $(3) $(2) $(BUILD)/gate-cells/cells.v $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
+	  $(abspath $(4)) --Mdir $(1)/obj -o $(abspath $(1))/Vbgn_top \
 	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath dv/top)" -LDFLAGS "$(abspath $(MODEL_LIB))" \
 	  $(abspath $(GATE_TOP_SRCS)) > $(1)/build.log 2>&1 \
 	  || { tail -n 40 $(1)/build.log; echo "$(1): build failed"; exit 1; }
 endef
 
-# Runs GATE_TOP_TEST on the model in directory $(1)
+# Runs GATE_TOP_TEST on the model in directory $(1) with the plusargs $(2)
 define gate_top_run
 	@start=$$(date +%s); test=$(firstword $(subst :, ,$(GATE_TOP_TEST))); seed=$(lastword $(subst :, ,$(GATE_TOP_TEST))); \
-	$(1)/Vbgn_top +verilator+rand+reset+2 +test=$$test +seed=$$seed > $(1)/$$test.log 2>&1; rc=$$?; \
+	$(1)/Vbgn_top +verilator+rand+reset+2 $(2) +test=$$test +seed=$$seed > $(1)/$$test.log 2>&1; rc=$$?; \
 	grep -E '^(PASS|FAIL)' $(1)/$$test.log; \
 	test $$rc -eq 0 && grep -q '^PASS' $(1)/$$test.log || { echo "$(1): failed, see $(1)/$$test.log"; exit 1; }; \
 	echo "$(1): $$(( $$(date +%s) - start )) s"
@@ -115,15 +192,29 @@ endef
 
 $(BUILD)/gate-top/Vbgn_top: $(GATE_TOP_NETLIST) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) $(GATE_TOP_SRCS) \
                             $(wildcard dv/top/*.h) $(LANE_LIBS) $(MODEL_LIB)
-	$(call gate_top_build,$(BUILD)/gate-top,$(GATE_TOP_NETLIST))
+	$(call gate_top_build,$(BUILD)/gate-top,$(GATE_TOP_NETLIST),$(GATE_TOP_LANES),$(LANE_LIBS))
 
 $(GATE_MIXED_DIR)/Vbgn_top: $(GATE_MIXED_NETLISTS) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) \
-                                  $(GATE_TOP_SRCS) $(wildcard dv/top/*.h) $(LANE_LIBS) $(MODEL_LIB) $(LANE_DEPS)
-	$(call gate_top_build,$(GATE_MIXED_DIR),$(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS))
+                                  $(GATE_TOP_SRCS) $(wildcard dv/top/*.h) $(GATE_MIXED_LIBS) $(MODEL_LIB) $(LANE_DEPS)
+	$(call gate_top_build,$(GATE_MIXED_DIR),$(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS),$(GATE_MIXED_STUBS),$(GATE_MIXED_LIBS),$(GATE_REDUCED_DEFINES))
 
-.PHONY: gate-top gate-top-mixed
+# A name that matches no unit or lane would leave that part as RTL and pass unnoticed. The
+# check-node unit's netlist is its lane, so it is given as the lane cnu_lane.
+.PHONY: gate-top gate-top-mixed gate-mixed-names
+gate-mixed-names:
+	@for unit in $(GATE_MIXED_UNITS); do case " $(filter-out cnu $(GATE_LANE_NAMES),$(GATE_UNITS)) " in *" $$unit "*) ;; \
+	  *) echo "gate-top-mixed: $$unit cannot stand as a netlist in GATE_MIXED_UNITS (lanes, cnu_lane among them, go in GATE_MIXED_LANES)"; exit 1;; esac; done
+	@for unit in $(GATE_MIXED_LIBRARIES); do case " $(filter $(GATE_LIB_UNITS),$(GATE_MIXED_UNITS)) " in *" $$unit "*) ;; \
+	  *) echo "gate-top-mixed: $$unit of GATE_MIXED_LIBRARIES is not in GATE_MIXED_UNITS or cannot be a library"; exit 1;; esac; done
+	@for lane in $(GATE_MIXED_LANES); do case " $(GATE_LANE_NAMES) " in *" $$lane "*) ;; \
+	  *) echo "gate-top-mixed: $$lane is not one of the lanes $(GATE_LANE_NAMES)"; exit 1;; esac; done
+	@test -n "$(strip $(GATE_MIXED_UNITS) $(GATE_MIXED_LANES))" || { echo "gate-top-mixed: no unit or lane as netlist"; exit 1; }
+	@case "$(GATE_REDUCED)" in ""|1) ;; *) echo "gate-top-mixed: GATE_REDUCED is 1 or empty"; exit 1;; esac
+	@test -z "$(GATE_REDUCED_SUFFIX)" -o -f "$(GATE_REDUCED_CODE)" || { echo "gate-top-mixed: no code table $(GATE_REDUCED_CODE)"; exit 1; }
+
 gate-top: $(BUILD)/gate-top/Vbgn_top
 	$(call gate_top_run,$(BUILD)/gate-top)
 
-gate-top-mixed: $(GATE_MIXED_DIR)/Vbgn_top
-	$(call gate_top_run,$(GATE_MIXED_DIR))
+gate-top-mixed: gate-mixed-names
+	@$(MAKE) --no-print-directory $(GATE_MIXED_DIR)/Vbgn_top
+	$(call gate_top_run,$(GATE_MIXED_DIR),$(GATE_REDUCED_ARGS))

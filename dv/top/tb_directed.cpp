@@ -1,5 +1,7 @@
 #include <algorithm>
 #include <cstdio>
+#include <cstring>
+#include <fstream>
 #include <string>
 #include <vector>
 
@@ -9,8 +11,24 @@
 namespace tb {
 
 // COMMON SETUP
+// A reduced build holds no circulant of 192, so +code_table=<file> loads code 0 from a code table
+// (the model's plain format, '#' to the end of a line ignored) in place of the default code.
+static bgn::Code setup_code(Env& env) {
+  const std::string arg = env.context->commandArgsPlusMatch("code_table=");
+  if (arg.empty()) return bgn::default_code();
+  const std::string path = arg.substr(std::strlen("+code_table="));
+  std::ifstream file(path);
+  if (!file) env.fail("cannot read the code table " + path);
+  std::string text, line;
+  while (std::getline(file, line)) text += line.substr(0, line.find('#')) + '\n';
+  bgn::Code code;
+  if (!bgn::parse_code_table(text, code)) env.fail("code table " + path + " does not parse");
+  env.note("code 0 from " + path + ", Z = " + std::to_string(code.z));
+  return code;
+}
+
 void setup_default(Env& env, bool early_stop_disable) {
-  env.load_code(0, bgn::default_code());
+  env.load_code(0, setup_code(env));
   env.set_ctrl(early_stop_disable, env.soft_engine);
 }
 
@@ -223,7 +241,7 @@ static void test_clean_codeword(Env& env) {
 
 static void test_correctable(Env& env) {
   setup_default(env, false);
-  for (int errors : {1, 2, 3, 4, 6, 8, 12, 16}) env.decode_job(0, env.take_tag(), false, light_channel(bgn::default_code(), errors));
+  for (int errors : {1, 2, 3, 4, 6, 8, 12, 16}) env.decode_job(0, env.take_tag(), false, light_channel(env.code(0), errors));
   env.finish();
   int ok = 0;
   for (const Job& job : env.sb.jobs()) ok += job.status_seen == bgn::kStOkFast && job.expect.iterations > 0;
