@@ -547,7 +547,7 @@ rtl/enc/bgn_enc_disp.v         396                                         defau
 rtl/enc/bgn_enc_solve.v        377                                         default arm of a case that names every state
 rtl/hdd/bgn_hdd.v              399                                         default arm of a case that names every state
 rtl/hdd/bgn_hdd_out.v          190                                         default arm of a case that names every state
-rtl/sch/bgn_sch_ctl.v          231                                         default arm of a case that names every state
+rtl/sch/bgn_sch_ctl.v          227                                         default arm of a case that names every state
 rtl/enc/bgn_enc_disp.v         392                                         branch point: a dropped encode job that waits to write its record. The dispatcher is the only writer of the frame-order FIFO and takes a job only while the FIFO has room, and a dropped job has written no record before, so the record is taken in its first cycle
 rtl/reg/bgn_reg_stats.v        102                                         saturation of a 32-bit statistics counter (branch point only); it needs 2^32 counts, and a write clears a counter but cannot preset it
 =============================  ==========================================  =====================================================================================
@@ -565,7 +565,7 @@ Two branch points that the run before the one above left open are reached by dir
 =====================  ====  =========================================  ==================================================================================
 file                   line  test                                       case
 =====================  ====  =========================================  ==================================================================================
-rtl/sch/bgn_sch_ctl.v  222   drain_wait (``make test-sch``)             branch point: the drain state entered while the decision writer still holds writes
+rtl/sch/bgn_sch_ctl.v  218   drain_wait (``make test-sch``)             branch point: the drain state entered while the decision writer still holds writes
 rtl/dma/bgn_dma.v      369   write_queue_full (``make test-top-soft``)  branch point: a fast result with data ends its CRC pass while the write queue is full
 =====================  ====  =========================================  ==================================================================================
 
@@ -610,7 +610,7 @@ The full-parity code with loop shift d = 0 (full_parity_loop_zero) is the only t
 test                     lines                           case
 =======================  ==============================  =============================================================================
 soft_cut_in_plane_a      ``bgn_cmd_pool.v`` 184-185      deferred page release of a soft frame cut before the syndrome answer for its hard plane (count 8, as many as cut frames)
-soft_kill_slot_wait      ``bgn_sch_ctl.v`` 198-199       soft job killed while it waits for an output slot
+soft_kill_slot_wait      ``bgn_sch_ctl.v`` 194-195       soft job killed while it waits for an output slot
 =======================  ==============================  =============================================================================
 
 After the testbench took the stage of a stop at the edge where it landed, stop.abort.parser.queued and stop.timeout.parser.queued are reached only by encode frames with stray data beats (encode_stop_late). The testbench names the stage of an encode job by its reads, so a parser-path stop of such a frame counts as queued. For decode frames stop_at_last_beat shows that a stop landing at or after the last beat is reported by the fast path, so the parser holds no loaded decode job.
