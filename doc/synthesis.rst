@@ -97,6 +97,32 @@ The lane side of a registered port gets more than a flip-flop delay because in l
 
 The timing run fails when a lane port or black-box pin has no group, and when a registered port passes any cell other than a buffer or inverter on its way to or from its flip-flop. Each run writes sta_budgets.txt with the worst slack on its side of every port group, which is what the shares are chosen from. The layout flow reads the same file for its own constraints.
 
+Port-to-port paths
+------------------
+
+A port takes 1,250 ps on each side, so a path from an input of a unit to one of its outputs with no register on it has no time left inside the unit. We register such paths in the RTL. A path that stays by design has its own entry in syn/port_budgets.tcl (bgn_port_path). The entry gives the unit, the input and output buses, the unit's share of the cycle in picoseconds and the reason, and the units on either side share the rest of the cycle.
+
+The timing run searches these paths before rst_n is made a false path, so the reset is searched like any other input. It writes sta_port_paths.txt with one line per pair of buses: the connected bit pairs, the worst delay through the unit, the share, the slack against it and the reason. A budgeted path is timed with a maximum delay of its share on top of the port delays, so its slack counts in the worst slack of the run. A path from rst_n keeps its entry but stays untimed with the rest of the reset. The target fails when a path has no entry, when an entry of the unit matches no path, or when the report is missing, has a line that does not parse or disagrees with its closing count. The layout SDC applies the same entries as maximum delays, rst_n included, because the layout times the reset.
+
+==================  ==============  ==============  ========================================  =====
+make target         cells (macros)  run time, peak  worst setup slack (ps)                    paths
+==================  ==============  ==============  ========================================  =====
+synth-reg           21,945 (15)     29 s, 0.3 GB    +1,158.2                                  0
+synth-pwr           142             4 s, 0.2 GB     +1,237.1                                  0
+synth-syn           129,905         156 s, 0.9 GB   +1,336.4                                  0
+synth-cmd           124,856 (144)   106 s, 1.0 GB   +109.8 budgeted, +970.9 from registers    16
+synth-hdd           329,434 (42)    562 s, 2.1 GB   +1,067.4                                  0
+synth-enc           262,912 (4)     341 s, 1.7 GB   +977.3                                    0
+synth-llr           205,040         647 s, 3.4 GB   +802.1                                    0
+synth-dma           519,985 (84)    717 s, 3.4 GB   +111.4 budgeted, +1,017.8 from registers  8
+synth-sch           395,555 (659)   about 20 min    +200.0 budgeted, +882.1 in u_mem          1
+synth-cnu           215,729 (8)     317 s, 1.6 GB   +500.7                                    0
+synth-sch_v2c_lane  12,119          26 s, 0.2 GB    +29.0                                     0
+synth-sch_vnu_lane  28,613          53 s, 0.3 GB    +199.9                                    0
+==================  ==============  ==============  ========================================  =====
+
+These runs were made one at a time on two cores of the shared machine. The bgn_sch row is from before its die table moved to bgn_top. Its one path was that table passing through the unit as wires, and synth-sch has not been run since. bgn_cmd keeps 16 budgeted pairs of buses (header acceptance, the Q-channel close and the completion arbitration, each in the cycle it happens) and bgn_dma 8 (the kill and fallback marks read as a completion is offered, and pages freed in the cycle a completion is accepted). bgn_top has one entry, the command data to TREADY, which no whole-instance run has checked yet.
+
 Two runs were made first on the instance with the soft engine. The rest run took 4,614 s and 4,746 s on a shared machine.
 
 =========  ===========  ======  ================  =================  ==========================================
@@ -163,6 +189,31 @@ rest run, OpenSTA             26 min      14.5 GB
 
 The first OpenSTA run of the rest netlist was stopped by the kernel at 12.4 GB when other work held the remaining memory, and ``make sta-top-rest`` repeated the timing step on the same netlist. A rest run must therefore be planned with about 15 GB free for its timing step, and no layout beside it.
 
+A fourth run was made on commit 5543a00, with bgn_reg's registered APB response and its table writes kept away from ``cmd_code_busy``. It meets 400 MHz at the slow corner on every timed path:
+
+=========  ===========  ======  ================  =================  =========================  ===========
+run        cells        macros  cell area (um2)   macro area (um2)   worst setup slack (ps)     TNS (ps)
+=========  ===========  ======  ================  =================  =========================  ===========
+fourth     6,097,657    1,076   805,799.8         267,657.8          +29.0 (v2c lane)           0
+=========  ===========  ======  ================  =================  =========================  ===========
+
+=========  ===========  ======  ======================
+unit       cells        macros  worst setup slack (ps)
+=========  ===========  ======  ======================
+bgn_reg    21,776       15      +169.7
+bgn_cmd    124,638      144     +851.1
+bgn_pwr    135          0       +1,272.9
+bgn_syn    129,900      0       +1,335.3
+bgn_hdd    329,035      42      +1,093.7
+bgn_dma    518,798      84      +975.5
+bgn_enc    262,198      4       +951.5
+bgn_sch    1,050,087    659     +29.0 (v2c lane)
+bgn_cnu    3,451,679    128     +500.7 (lane)
+bgn_llr    209,405      0       +722.8
+=========  ===========  ======  ======================
+
+The lane runs give +500.7 ps for bgn_cnu_lane (215,729 cells), +29.0 ps for bgn_sch_v2c_lane (12,119 cells) and +199.9 ps for bgn_sch_vnu_lane (28,613 cells). The CNU lane's figure is that of its registered outputs against their 600 ps share. The run took 1 h 36 min of wall time on the eight-core machine beside other work: 83 minutes of Yosys for the rest run, 7 minutes held before the timing step to keep memory free for a layout beside it, and about 15 minutes of OpenSTA, at 14.5 GB, the peak of the run. Later commits gave the units named widths for the reduced configuration and moved the column lookup of bgn_reg from bgn_syn to bgn_top. At full size they change no logic, and the whole instance was not synthesized again after them.
+
 Layout
 ======
 
@@ -215,13 +266,15 @@ unit              commit   stage   cells    area      util  WC setup  WC hold  B
 ================  =======  ======  =======  ========  ====  ========  =======  ========  =======  ===========  ========
 bgn_pwr           036906c  routed  425      34.2      8.7   +831.9    +8.2     +1,060.3  +1.3     +2,128.8     0
 bgn_sch_v2c_lane  3184959  routed  15,282   1,850.0   53.3  +29.2     +52.8    +156.9    +16.4    +595.2       0
+bgn_llr_sym       125c89f  routed  17,030   1,973.4   51.4  +99.6     +73.2    +734.8    +30.1    +767.3       0
+bgn_reg           48df58b  routed  31,654   7,705.4   37.2  +104.8    +58.9    +709.1    +25.5    +978.2       0
 bgn_cnu_lane      a25830e  placed  264,791  35,145.1  44.8  +92.8     +72.1    +439.0    -1.5     +92.8        unrouted
 bgn_syn           a25830e  placed  133,678  15,419.8  49.7  -48.4     +0.0     -24.7     +0.0     +780.6       unrouted
 ================  =======  ======  =======  ========  ====  ========  =======  ========  =======  ===========  ========
 
 The last two rows are placed units (``PNR_TARGET=place_repair_timing``): their timing is taken with an ideal clock and wires estimated from placement, after the flow's design repair and its timing repair on the placed design, which also repairs hold. They are described under Placed units below.
 
-The two routed units have no macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 5 to 18. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs. The first run of the variable-node lane was terminated before its routing step wrote that figure, so its entry is the largest resident size seen with ps. The runs below the first three ran on this release, two at a time: the variable-node lane on cores 4 to 7, and the three bgn_reg runs one after another on cores 2 and 3 (the first two stopped by the flow in global routing, the third terminated in detailed routing). They are described under Units not taken through the flow.
+The two routed units have no macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 5 to 18. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs. The first run of the variable-node lane was terminated before its routing step wrote that figure, so its entry is the largest resident size seen with ps. The runs below the first three and above the last four ran on the previous release, two at a time: the variable-node lane on cores 4 to 7, and the three bgn_reg runs one after another on cores 2 and 3 (the first two stopped by the flow in global routing, the third terminated in detailed routing). They are described under Units not taken through the flow.
 
 ================  =========  =========================  ===================
 unit              NUM_CORES  wall time                  peak memory
@@ -237,6 +290,10 @@ bgn_cnu_lane      2          1 h 20 min                 3.6 GB
 bgn_cmd           2          stopped at 32 min          2.8 GB
 bgn_syn           2          25 min                     1.9 GB
 bgn_cmd           2          terminated at 1 h 3 min    at least 3.0 GB
+bgn_llr_sym       2          1 h 21 min                 5.2 GB
+bgn_reg           4          killed at 40 min           8.8 GB
+bgn_reg           4          56 min                     11.9 GB
+bgn_cnu_lane      4          stopped at 42 min          at least 11.4 GB
 ================  =========  =========================  ===================
 
 bgn_pwr is routed, DRC clean and has no negative slack at either corner (make pnr UNIT=bgn_pwr). Its enable paths now end at the clock gates inside the unit, and the gates' enable checks are part of the setup figures. An earlier run with the gates in place but without the clock-output entries of syn/port_budgets.tcl showed -94.5 ps, which was the clock edge at the gated clock outputs timed as data against the 1,250 ps output delay. Before the gates moved, the unit failed by 234.9 ps on its port-to-port enable paths.
@@ -252,16 +309,31 @@ The hold repair padded the lane inputs heavily in these runs. Every input had a 
 Placed units
 ------------
 
-The units too large to route here stop after placement with ``PNR_TARGET=place_repair_timing``. On this release they ran one after another with NUM_CORES=2 on two cores of their own (``taskset -c 0,1``), beside other work on the remaining six, in the order bgn_cnu_lane, bgn_cmd, bgn_syn and bgn_cmd again. Wall time and peak memory are those of /usr/bin/time -v around the make run, less the 19 minutes 31 s for which the second bgn_cmd run was held stopped to keep the machine free for a CI measurement.
+The units too large to route here stop after placement with ``PNR_TARGET=place_repair_timing``. On the previous release they ran one after another with NUM_CORES=2 on two cores of their own (``taskset -c 0,1``), beside other work on the remaining six, in the order bgn_cnu_lane, bgn_cmd, bgn_syn and bgn_cmd again. Wall time and peak memory are those of /usr/bin/time -v around the make run, less the 19 minutes 31 s for which the second bgn_cmd run was held stopped to keep the machine free for a CI measurement.
 
 * bgn_cnu_lane (make pnr UNIT=bgn_cnu_lane PNR_TARGET=place_repair_timing) meets setup at both corners. Its worst setup path (+92.8 ps at the slow corner) runs from the sequencer's read pointer into the message register of a merge slot. One registered output, ``cnu_out_v2c[85]``, misses its 100 ps hold share by 1.5 ps at the fast corner behind one hold buffer. That check has an ideal clock, and the clock tree will add its insertion delay to the launch, so we expect it to pass after CTS, but the run does not show it.
-* bgn_syn (make pnr UNIT=bgn_syn PNR_TARGET=place_repair_timing) misses setup by 48.4 ps at the slow corner and 24.7 ps at the fast corner, on paths from the input ``cmd_col_code`` to the output ``syn_col_code`` (and likewise ``cmd_col_idx`` to ``syn_col_idx``) through two buffers. bgn_syn passes the column's code and index on to the descriptor lookup of bgn_reg without a register, and with 1,250 ps before the unit and 1,250 ps after it, a wire through the unit has no time at all. Register to register it has +780.6 ps. The fix we expect is to connect the command unit's column code and index to bgn_reg in bgn_top and take the two outputs off bgn_syn. It was not made in this release.
-* bgn_cmd's first run (commit a25830e, 35% utilization) stopped in detailed placement, which found no legal site within its default reach (500 sites and 100 rows) for 1,919 buffers of the placement repair among the 144 page macros. The design then held 172,573 cells at a standard-cell utilization of 16.8%, so the failure was one of reach, not of room. syn/pnr/config.mk now gives bgn_cmd a reach of 3,000 sites and 600 rows and 30% utilization. Its second run (commit 3807b0f) held 178,480 cells at a standard-cell utilization of 13.9% after the placement repair. The flow reads that reach in microns, so detailed placement searched up to 55,555 sites and 2,222 rows, and it had run for 26 minutes without a result when the run was stopped from outside at the end of this release's layout time. bgn_cmd therefore has no placed figures. A reach given in microns of about 30 by 6 is the next thing to try.
+* bgn_syn (make pnr UNIT=bgn_syn PNR_TARGET=place_repair_timing) misses setup by 48.4 ps at the slow corner and 24.7 ps at the fast corner, on paths from the input ``cmd_col_code`` to the output ``syn_col_code`` (and likewise ``cmd_col_idx`` to ``syn_col_idx``) through two buffers. bgn_syn passes the column's code and index on to the descriptor lookup of bgn_reg without a register, and with 1,250 ps before the unit and 1,250 ps after it, a wire through the unit has no time at all. Register to register it has +780.6 ps. bgn_top now connects the command unit's column code and index to bgn_reg, and bgn_syn has no port-to-port path left (make synth-syn). The unit has not been laid out again.
+* bgn_cmd's first run (commit a25830e, 35% utilization) stopped in detailed placement, which found no legal site within its default reach (500 sites and 100 rows) for 1,919 buffers of the placement repair among the 144 page macros. The design then held 172,573 cells at a standard-cell utilization of 16.8%, so the failure was one of reach, not of room. syn/pnr/config.mk now gives bgn_cmd a reach of 3,000 sites and 600 rows and 30% utilization. Its second run (commit 3807b0f) held 178,480 cells at a standard-cell utilization of 13.9% after the placement repair. The flow reads that reach in microns, so detailed placement searched up to 55,555 sites and 2,222 rows, and it had run for 26 minutes without a result when the run was stopped from outside at the end of that release's layout time. bgn_cmd therefore has no placed figures. A reach given in microns of about 30 by 6 is the next thing to try.
+
+Reduced configuration
+---------------------
+
+Six units and the CNU lane hold 125,000 to 520,000 cells each in synthesis, and detailed routing here takes 9 to 12 GB for 20,000 to 30,000 cells, so they are laid out at a reduced size of the same RTL. syn/pnr/config.mk sets BGN_REDUCED (largest circulant 32, column word 192 bits, two soft groups per column) for bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch, and BGN_REDUCED_NM (four message entries) for bgn_cnu_lane. The full-size build is the product. The reduced lane synthesizes to 21,133 cells and 2 macros (make synth-cnu_reduced), against 215,729 cells at sixteen entries and 62,597 at eight. bgn_llr has no size parameter, so its symbol block bgn_llr_sym, sixteen of which make the unit, is laid out on its own (make pnr UNIT=bgn_llr_sym). Its ports take the 1,250 ps shares like a unit's, although inside bgn_llr its inputs come from the die table lookup and its outputs go to registers of the unit.
+
+Runs of this release
+--------------------
+
+The whole-instance synthesis ran first, and the layouts beside it, each with its own copy of the tree and a core set of its own. The machine was shared with other builds throughout.
+
+* bgn_llr_sym (commit 125c89f, NUM_CORES=2) is routed, DRC clean and meets setup and hold at both corners. Detailed routing took four passes (2,406, 5,808, 945 and 0 violations at their last reports). Its worst setup path at the slow corner (+99.6 ps) is an output against its 1,250 ps share, and register to register it has +767.3 ps.
+* bgn_reg (commit 48df58b, NUM_CORES=4) is routed, DRC clean and meets setup and hold at both corners, with the APB response and the die table registered and the APB inputs off the client copies of the code table. Its first run of this release was killed by the kernel for memory at 20% of its first detailed-routing pass (8.8 GB), beside the whole-instance timing step. The second reached detailed routing 12 minutes after its start, and detailed routing took 31 minutes and 11.9 GB, from 1,113 violations in the first pass to none. Its controlling make was stopped from outside during detailed routing by mistake, so the last stages were started again on the same results with make pnr UNIT=bgn_reg, which took 2 min 51 s.
+* bgn_cnu_lane at four message entries (commit 48df58b, NUM_CORES=4) reached detailed routing and was stopped from outside in its second pass (7,492 violations at 20% of that pass, 11.4 GB), to free memory for bgn_reg. Its detailed routing was started again from the global route on two cores, and has no result in this release.
+* bgn_sch_vnu_lane, and the reduced bgn_syn, bgn_cmd, bgn_hdd, bgn_enc, bgn_dma and bgn_sch, were not run. The time went to the runs above, and the memory of detailed routing allows two layouts of this size at a time only when nothing else runs.
 
 Units not taken through the flow
 --------------------------------
 
-A 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB, so layouts run one at a time, except that the variable-node lane and bgn_reg (about 52,000 cells between them) ran side by side on this release:
+A 60,000-cell ASAP7 layout takes about 18 GB of the machine's 23 GB, so layouts run one at a time, except that the variable-node lane and bgn_reg (about 52,000 cells between them) ran side by side on the previous release:
 
 * bgn_sch_vnu_lane (28,613 cells in synthesis) was started after the v2c lane and was terminated from outside the run in its third pass of detailed routing, 2 h 24 min after its start, with 12,030 routing violations left. For about 25 minutes of that time its processes had been held stopped. Detailed routing alone had run for 1 h 55 min, and its resident memory had reached 10.8 GB, about twice the peak of the v2c lane. Its second run, with the hold budget and 40% utilization, is described above. That run (commit 4c1c602, NUM_CORES=4 on cores 4 to 7) was stopped from outside after 4 h 0 min, in its 19th pass of detailed routing, which had started 3 h 34 min before. The passes had taken the violations from 21,306 to 11,250, 10,185 and 2,376, then to 13, 2 and 1, and the last four passes had not removed that one. Its peak memory was 11.3 GB. It has no routed figures, and make pnr-report fails on it.
 * bgn_reg (about 22,400 cells and 15 macros) was run three times on two cores (NUM_CORES=2, taskset -c 2,3) beside the variable-node lane. The first run (commit 4c1c602) placed 29,747 cells and met hold after CTS, but missed setup by -496.1 ps on 94 endpoints, every one a combinational path from an input to an output: ``reg_pready``, ``reg_pslverr`` and ``reg_prdata`` from the APB inputs and ``cmd_code_busy``, and the die table output from ``llr_die``. With the driver's 1,250 ps before the unit and the receiver's 1,250 ps after it, such a path has no time at all. The timing repair after global routing then worked on those paths, and the incremental route inside it overflowed one gcell by one track (GRT-0232), which stops the flow (49 min 40 s, 1.1 GB). The second run, with the layer adjustment cut from 25% to 20% (syn/pnr/fastroute.tcl), stopped in the same way (45 min 35 s, 1.1 GB). bgn_reg now answers APB from registers and registers its die table port (see the interface specification, Registers), and its third run (commit 7c83ad6) skips the repair after global routing. It met setup and hold after CTS. After global routing, with no repair, two paths miss setup by 19.6 ps. They start at ``reg_psel``, pass about 260 ps of hold buffers that the repair put on that input, run through the APB write decode and end at the read enable of a code-table macro of a client copy. Its detailed routing on two threads had run 32 minutes and was halfway through its first pass, with 1,649 violations and 9.0 GB, when it was stopped from outside the run, 1 h 45 min after its start, so it has no routed figures and make pnr-report fails on it. Since that run, bgn_reg completes an APB access on its response register alone and takes the code of a table write from its access register, and the host copy of the code table has no collision buffer, so no APB input reaches a client copy or a write pin. make synth-reg lists the input ports that reach a macro pin (sta_input_macros.txt). Of the APB inputs only ``reg_psel`` and ``reg_paddr`` do, into the read enable and address of the host copy, which the bus reads in the setup phase of an entry access. With an input delay of 1,250 ps (make sta-reg SYN_IO_DELAY_PS=1250) their worst slack is +587.1 ps, and the column ports of the client copies keep at least +531.2 ps. The unit has not been laid out again.

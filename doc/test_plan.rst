@@ -722,6 +722,22 @@ In the first run, synth-reg took 51 s (22,232 cells), synth-pwr 9 s (142 cells) 
 
 The last two rows ran on two cores (``JOBS=2``, ``taskset -c 4,5``) with a placement and other runs on the other cores, and their wall time includes the synthesis of the listed units. With bgn_reg, bgn_pwr and bgn_cmd on the current RTL the test passed again, in 672 s. The run that added bgn_syn and bgn_hdd (about 606,000 cells of netlist) first failed to build, because the mixed build left out every file of a netlisted unit, among them the population count that bgn_dma also instantiates. It now leaves out only the file of each unit's top module. The second try was stopped after 2,912 s, still in Verilator's front end at 5.4 GB, to free its cores for a CI measurement. bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have therefore still not carried a top-level test as gates.
 
+Options of ``make gate-top-mixed``, all off by default:
+
+* GATE_MIXED_LANES names lanes (``cnu_lane``, ``sch_v2c_lane``, ``sch_vnu_lane``) whose netlist stands in all sixteen instances.
+* GATE_MIXED_LIBRARIES names listed units (not bgn_sch, whose netlist holds the lanes as black boxes) that are Verilated on their own as libraries, like the lanes.
+* GATE_REDUCED=1 builds the RTL, the lane libraries and the netlists with BGN_REDUCED, takes each unit netlist from ``make synth-<unit>-reduced`` and runs the test with ``+code_table=`` and the reduced code (``dv/tests/cases/reduced_code.txt``), whose expected values come from the model like those of any other code.
+* GATE_VERILATOR_FLAGS passes options to Verilator.
+
+Every netlist is first flattened by Yosys onto the imported cells. Verilator's inlining step had spent over 35 minutes on the netlist of bgn_cnu_lane, and after the flattening the lane library took about 2 minutes in Verilator and 3 in compilation, at up to 3.3 GB for the flattening of a 200,000-cell netlist. A unit that bgn_top instantiates with a parameter override cannot stand as a netlist, because a netlist has no parameters, and the build fails on the pin. This holds for bgn_llr (``USER_W``, set to its default of 8).
+
+The runs of this release used two cores beside layouts and other builds, from copies of commit 48df58b:
+
+* ``make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"`` passes (3,470 cycles, 8 of 8 completions matched, 6 min 41 s, 4.0 GB for the run as a whole).
+* ``make gate-top-mixed GATE_MIXED_UNITS="llr" GATE_MIXED_LIBRARIES="llr" GATE_MIXED_LANES="cnu_lane"`` passes only with a Verilator waiver of bgn_llr's ``USER_W`` pin given on the command line (3 min 31 s with the libraries already built, 3.2 GB). Without it the build stops on the pin.
+* On both models ``soft_short_outcomes``, ``soft_table_floor``, ``full_parity_loop_zero`` and ``random_soft`` (seed_soft_mix, 20 frames) also pass. ``correctable`` alone decodes every job on the fast path at full size, so it does not exercise the soft engine.
+* bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch did not run as netlists in this release, at full or reduced size, and no run of GATE_REDUCED=1 was made.
+
 CI and regression
 -----------------
 

@@ -71,10 +71,11 @@ Outside CI:
 | `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note). Each finished point is stored in `build/ems/widths_points.tsv` with a fingerprint of the tool's sources, so a stopped run continues where it stopped when it is given again, and a changed model starts afresh. With `WIDTH_THREADS=2` on two cores the increment curves took 76 minutes, the EMS widths 22, the hard-input magnitudes 29 and the NAND scale 59, and the log-domain rows at 4.6 dB took 52 minutes with `WIDTH_THREADS=4` on four cores |
 | `make fer` | error-rate curves of the bit-exact and float EMS on AWGN and the NAND read model (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
-| `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl` |
-| `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners |
+| `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl`. A unit run fails on a path from an input to an output with no register on it unless that path has a budget of its own there (sta_port_paths.txt). `make synth-cnu_reduced` synthesizes the reduced check-node lane |
+| `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners. bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch are laid out at the reduced size (BGN_REDUCED, largest circulant 32) and bgn_cnu_lane at four message entries (BGN_REDUCED_NM), because they do not route on this machine at full size. bgn_llr_sym is the demapper's symbol block, sixteen of which make bgn_llr |
+| `make test-reduced`, `make test-cnu-reduced` | the testbenches of bgn_hdd, bgn_syn and bgn_sch (test-hdd-reduced, test-syn-reduced, test-sch-reduced) built with BGN_REDUCED on Z = 32 codes, and the check-node testbench built with BGN_REDUCED_NM against the model at four entries; on two cores of a loaded machine they took 23 s, 14 s, 191 s and 36 s with their builds |
 | `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 45 minutes of Icarus time together in their last runs, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
-| `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS as their own netlists and every other unit and the lanes as RTL. `make gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd"` passes in 11 minutes on two cores (`JOBS=2`), synthesis included, with 3.1 GB in its largest process. gate-top has not run (see Known issues) |
+| `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS and the lanes of GATE_MIXED_LANES as their own netlists, and GATE_REDUCED=1 for the reduced configuration with a Z = 32 code (see the test plan, Gate-level checks). `make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"` passes in 6 min 41 s on two cores with 4.0 GB. gate-top has not run, because the whole netlist does not fit in Verilator or Icarus here (see Known issues) |
 
 The synthesis and layout flows read the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
 
@@ -100,12 +101,12 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | hard-input EMS across die-table magnitudes, BSC at 0.14% and 0.11% | no worse than float within the 95% band from 8 to 24 | met from 6 to 24; 31 loses (FER 4.9e-1 against 1.1e-1 for float at 0.14%, 50 frame errors or 5,000 frames per point) | widths (hard) |
 | soft NAND decode with the die table scaled by 0.75 and 1.5 | within 0.1 dB of the unscaled table | -0.028 dB and +0.045 dB (50 frame errors or 5,000 frames per point) | widths (nand) |
 | bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 395,119 cells, 659 macros, slack +935.0 ps | synth-sch |
-| bgn_cmd | 400 MHz, slow corner | 124,880 cells, slack +970.9 ps | synth-cmd |
+| bgn_cmd | 400 MHz, slow corner | 124,856 cells, slack +109.8 ps on a budgeted port-to-port path, +970.9 ps from registers | synth-cmd |
 | bgn_reg | 400 MHz, slow corner | 21,945 cells, slack +1,158.2 ps | synth-reg |
-| one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +200.7 ps | synth-cnu |
-| whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,135 cells, 1,076 macros, slack -239.9 ps (one path into bgn_reg, fixed in the RTL since, not rerun); every other unit and lane positive, least +29.0 ps (v2c lane) | synth-top |
+| one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +500.7 ps (registered outputs against their 600 ps share) | synth-cnu |
+| whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,097,657 cells, 1,076 macros, slack +29.0 ps (v2c lane), no failing path; every unit positive, least outside the lanes +169.7 ps (bgn_reg), on commit 5543a00 | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
-| top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_reg, bgn_pwr and bgn_cmd as netlists (146,967 cells), every other unit and the lanes as RTL; a run with bgn_syn and bgn_hdd added was stopped in Verilator's front end after 48 minutes; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd" |
+| top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_pwr and bgn_reg as netlists and the v2c and variable-node lanes as netlists in all sixteen instances (commit 48df58b, 6 min 41 s, 4.0 GB), and with bgn_llr and bgn_cnu_lane as netlists (commit 48df58b, with a waiver of bgn_llr's parameter pin given on the command line, see Known issues); bgn_cmd passed on an older commit; bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch were not run; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane" |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
 | CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 3,382 s (56 minutes) on two cores (`taskset -c 6,7`, a placement and make regress on other cores): top model 474 s, then make test 2,241 s, make mutants 2,449 s and make coverage 2,904 s side by side; 1,072 s (18 minutes) on eight cores with the placement run held stopped: top model 173 s, make test 517 s, make mutants 714 s, make coverage 896 s; both `7 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
@@ -121,12 +122,24 @@ Fast-path frame error rate on the default code with the model, 10,000 frames per
 
 Layout with make pnr (OpenROAD flow on ASAP7, slow corner WC and fast corner BC, port budgets of `syn/port_budgets.tcl`). Figures from make pnr-report. A placed unit is timed with an ideal clock and wires estimated from placement, after the flow's timing repair:
 
-| unit | stage | cells | util | WC setup / hold (ps) | BC setup / hold (ps) | DRC | make target |
-|---|---|---|---|---|---|---|---|
-| bgn_pwr | routed | 425 | 8.7% | +831.9 / +8.2 | +1,060.3 / +1.3 | 0 | pnr UNIT=bgn_pwr |
-| bgn_sch_v2c_lane | routed | 15,282 | 53.3% | +29.2 / +52.8 | +156.9 / +16.4 | 0 | pnr UNIT=bgn_sch_v2c_lane |
-| bgn_cnu_lane | placed | 264,791 | 44.8% | +92.8 / +72.1 | +439.0 / -1.5 | not routed | pnr UNIT=bgn_cnu_lane PNR_TARGET=place_repair_timing |
-| bgn_syn | placed | 133,678 | 49.7% | -48.4 / +0.0 | -24.7 / +0.0 | not routed | pnr UNIT=bgn_syn PNR_TARGET=place_repair_timing |
+| unit | configuration | cells at full size (synthesis) | stage | cells laid out | util | WC setup / hold (ps) | BC setup / hold (ps) | DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|
+| bgn_pwr | full | 142 | routed | 425 | 8.7% | +831.9 / +8.2 | +1,060.3 / +1.3 | 0 | pnr UNIT=bgn_pwr |
+| bgn_sch_v2c_lane | full | 12,119 | routed | 15,282 | 53.3% | +29.2 / +52.8 | +156.9 / +16.4 | 0 | pnr UNIT=bgn_sch_v2c_lane |
+| bgn_llr_sym (one of the sixteen symbol blocks of bgn_llr) | full | 205,040 for bgn_llr | routed | 17,030 | 51.4% | +99.6 / +73.2 | +734.8 / +30.1 | 0 | pnr UNIT=bgn_llr_sym |
+| bgn_reg | full | 21,945 | routed | 31,654 | 37.2% | +104.8 / +58.9 | +709.1 / +25.5 | 0 | pnr UNIT=bgn_reg |
+| bgn_cnu_lane | four message entries (BGN_REDUCED_NM) | 215,729 | stopped in detailed routing | 21,133 in synthesis | | | | | pnr UNIT=bgn_cnu_lane |
+| bgn_sch_vnu_lane | full | 28,613 | not run again (earlier run stopped with one violation left) | | | | | | pnr UNIT=bgn_sch_vnu_lane |
+| bgn_syn | largest circulant 32 (BGN_REDUCED) | 129,905 | not run (earlier full-size placement, -48.4 ps on the feed-through since removed) | | | | | | pnr UNIT=bgn_syn |
+| bgn_cmd | largest circulant 32 | 124,856 | not run | | | | | | pnr UNIT=bgn_cmd |
+| bgn_hdd | largest circulant 32 | 329,434 | not run | | | | | | pnr UNIT=bgn_hdd |
+| bgn_enc | largest circulant 32 | 262,912 | not run | | | | | | pnr UNIT=bgn_enc |
+| bgn_dma | largest circulant 32 | 519,985 | not run | | | | | | pnr UNIT=bgn_dma |
+| bgn_sch (lanes as blocks) | largest circulant 32 | 395,555 without its lanes | not run | | | | | | pnr UNIT=bgn_sch |
+| bgn_cnu (sixteen lanes) | | 3,451,679 | not run, stands as bgn_cnu_lane | | | | | | |
+| bgn_llr (sixteen symbol blocks) | | 205,040 | not run as a whole, stands as bgn_llr_sym | | | | | | |
+
+The full-size cell counts come from make synth-<unit> on the current RTL (bgn_cnu from make synth-top). A routed unit is timed with its propagated clock and extracted parasitics.
 
 Synthesis is before placement and without wire load, and the reset distribution is not timed there. Paths that cross a lane port are timed on both sides with the shares of `syn/port_budgets.tcl` (see the synthesis note).
 
@@ -152,11 +165,13 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
-- The elementary check node's ports and the demapper's symbol sort keep numbered widths, so a build with a wider message cost or bit LLR must edit them too. A wider posterior or increment is a change of one localparam.
-- make synth-top misses 400 MHz by -239.9 ps (TNS -26,516.3 ps) on one path, from the command unit's per-code busy reduction (`cmd_code_busy`) through the register unit's write check into the write address of the host code-table macro. That is the fifth run of the whole instance and the third to finish. The path is cut in the RTL since that run, and the unit run confirms it, but the whole instance was not synthesized again, because a run takes about two hours and 15 GB. Every other unit and every lane meets 400 MHz in that run (least margin +29.0 ps in the v2c lane, +162.7 ps at the rest side of its `lane_c2v` input), and every lane port is timed on both sides. See the synthesis note for the figures.
+- The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
-- Layout: make pnr runs every unit and lane from one config and SDC. bgn_pwr is routed, DRC clean and meets setup and hold at both corners, since its clock gates moved into it. bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners with the driver's share of `lane_post` cut to 1,050 ps (+29.2 ps at the slow corner, on a registered `lane_msg` output). The minimum input and output delays now split a 100 ps hold budget between the two sides of a port, where 0 ps had made the hold repair pad every input to the unit's whole fast-corner clock insertion delay. bgn_sch_vnu_lane, laid out again with that budget and 40% utilization (make pnr UNIT=bgn_sch_vnu_lane), met setup (+234.4 ps) and hold after global routing with 953 hold buffers instead of 4,493, but its detailed routing, after 3 h 34 min and 19 passes, had brought 21,306 violations down to one and was still on that one when it was stopped for lack of time (peak 11.3 GB), so it has no routed figures. bgn_reg (make pnr UNIT=bgn_reg) missed setup by about 497 ps on 94 paths that ran from its inputs to its outputs (the APB response and the die table), which the two 1,250 ps shares leave no time for. Its APB response and die table now leave it from registers, and after CTS it met setup and hold. The incremental route of the timing repair after global routing overflowed one gcell by one track twice (layer adjustment 25% and 20%), so bgn_reg skips that repair. Its third run missed setup by 19.6 ps after global routing, on two paths from `reg_psel` through the write decode into the read enable of a code-table macro, behind 260 ps of hold buffers on `reg_psel`, and its detailed routing was stopped for lack of time halfway through its first pass (1,649 violations at that point, 9.0 GB), so it has no routed figures. The RTL has since taken the APB inputs off that path, so that no APB input reaches a client copy of the code table (make synth-reg, sta_input_macros.txt), but the unit has not been laid out again. bgn_cnu_lane and bgn_syn are placed (make pnr UNIT=<unit> PNR_TARGET=place_repair_timing). bgn_cnu_lane meets setup at both corners, and one registered output misses its 100 ps hold share by 1.5 ps at the fast corner, timed with an ideal clock. bgn_syn misses setup by 48.4 ps at the slow corner on paths from `cmd_col_code` and `cmd_col_idx` straight to `syn_col_code` and `syn_col_idx`, which feed the descriptor lookup of bgn_reg. Such a wire through the unit gets no time from the two 1,250 ps shares. The fix we expect is to connect the command unit to bgn_reg in bgn_top and take the two outputs off bgn_syn, and it was not made. bgn_cmd's first placement stopped in detailed placement, which found no site within its default reach for 1,919 repair buffers among the 144 page macros. A second run with a wider reach and 30% utilization was stopped in detailed placement after 26 minutes of that step, so bgn_cmd has no placed figures. bgn_llr, bgn_enc, bgn_hdd and bgn_dma were queued behind these runs and not reached, so their placement is not shown. bgn_cnu (sixteen lanes, about 3.5 million cells) and bgn_sch with its lanes are beyond a flat layout on this machine and have no reduced-size parameter.
-- Gate-level checks (make gate): the netlists of bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch and the three lanes leave reset from X with every listed control output known and keep them known through random traffic. In bgn_cmd no random frame reached the column stream. No soft job started in bgn_sch in its 165 cycles of random traffic, so its soft-path outputs were checked known only while idle, and bgn_dma issued read bursts but no write burst, so its random B beats never met a write burst outstanding. bgn_cmd passes only with a model of the responses it takes from other units. bgn_reg, bgn_cmd, bgn_sch, bgn_dma and bgn_enc were synthesized and checked again on their current RTL (bgn_reg's APB completion from its response register and statistics read bypass, the tracker's count of every ignored abort, bgn_sch's registered copy of the die table, bgn_dma's dropping of stray B and R beats and read resync, and bgn_enc's drop of a job killed before its first read), and all five pass (make gate-dma 133 s at 5.2 GB, the largest, see the test plan). The rest run's netlist of the whole instance (about 2.0 million cells without the lanes) is too large for Verilator or Icarus on this machine, so make gate-top has not run. make gate-top-mixed passes the top-level test `correctable` with bgn_reg, bgn_pwr and bgn_cmd as netlists taken before those changes of bgn_reg and bgn_cmd, while every other unit and the lanes stood as RTL, so the netlists of bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not passed a top-level test. Verilator's front end spent about 20 minutes on the run with bgn_cmd, so a larger set is limited by build time as well as memory.
+- Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. The bgn_top entry (command data to TREADY) has not been checked by a whole-instance run, and make synth-sch was not run after the die table moved (the only path it found was that wire).
+- make synth-top on commit 5543a00 meets 400 MHz (+29.0 ps, v2c lane). The later commits of this release give the units named widths, move bgn_reg's column lookup and the die table to bgn_top and add the port-path budgets. At full size they are meant to change no logic (the width changes that did more than rename a literal were proved equivalent module by module with Yosys, and the moved connections were tested), but the whole instance was not synthesized again, and the run was not made alone on the machine.
+- The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. The reduced encoder and the reduced top were simulated only outside the repository, and make lint and make elab check their build in CI.
+- Layout: make pnr runs every unit and lane from one config and SDC, both corners. Routed, DRC clean and without negative setup or hold slack at WC and BC: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size (+104.8 ps at WC, 31,654 cells, on its fifth run, the first to finish). The reduced check-node lane (four message entries, 21,133 cells in synthesis) was started and stopped from outside in its second pass of detailed routing to free memory, so it has no figures. bgn_sch_vnu_lane was not laid out again after its last run stalled on one violation, and bgn_syn, bgn_cmd, bgn_hdd, bgn_enc, bgn_dma and bgn_sch were not laid out at the reduced size, because a 20,000 to 30,000-cell layout takes about an hour and 9 to 12 GB of memory in detailed routing here and the time went to the runs above. bgn_llr was not assembled from its symbol blocks, and bgn_cnu stands as its lane. None of these has had its two attempts, so none is listed as a miss. The layout SDC now applies the port-to-port budgets of `syn/port_budgets.tcl` (checked on the synthesized bgn_cmd with OpenSTA, not yet in a layout), and the earlier full-size placement of bgn_syn missed by 48.4 ps on the column lookup that now bypasses the unit. See the synthesis note for every run.
+- Netlists in a top-level test (make gate-top-mixed): the whole netlist does not fit in Verilator or Icarus here, so each unit's netlist stands in a run with the rest as RTL. bgn_pwr and bgn_reg, with the v2c and variable-node lanes as netlists in all sixteen instances, pass `correctable` on commit 48df58b. bgn_llr and bgn_cnu_lane as netlists pass it too, but only with a Verilator waiver of the parameter pin `USER_W` that bgn_top sets on bgn_llr (equal to its default) given on the command line, because a netlist has no parameters and the make target has no such waiver. bgn_cmd passed on an older commit. bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch have not passed a top-level test as netlists, at full or reduced size, because their synthesis and flattening (about 3.5 GB and up to 30 minutes each) did not fit beside the layouts in this release. The run of the reduced configuration (GATE_REDUCED=1 with `dv/tests/cases/reduced_code.txt`) has not run. `correctable` decodes every job on the fast path at full size, so the soft engine's netlists are not exercised by it. The same models also passed soft_short_outcomes, soft_table_floor, full_parity_loop_zero and random_soft (seed_soft_mix, 20 frames). Each unit's netlist also leaves reset from X in Icarus with every listed control output known (make gate-<unit>, 12 of 12 on the RTL before this release's width changes).
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive bursts one beat short, without RLAST and one beat long (with pauses of up to 200 cycles after the extra beat), and a stray R beat on a full read buffer, and all five pass.
 - A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. The top-level test rlast_missing shows this for a burst without RLAST, and a reset then lets the next jobs read. This is the price of never reading while the slave may still send beats of an earlier burst.
 - A stray R beat with RID 0 and RLAST that arrives while a read burst is outstanding cannot be told from a burst cut short. That burst is filled with error beats and the resync ends with no RLAST owed. If the slave then pauses until the next read burst has been accepted before it sends the cut burst's own beats, those beats are taken as the next burst's data with RLAST in place, so an encode job can complete OK_ENCODE with another job's sector. A compliant slave never sends such a beat, and no test drives one (the stray beats of stray_axi_responses come only while the slave holds no read burst).
