@@ -327,7 +327,7 @@ The whole-instance synthesis ran first, and the layouts beside it, each with its
 
 * bgn_llr_sym (commit 125c89f, NUM_CORES=2) is routed, DRC clean and meets setup and hold at both corners. Detailed routing took four passes (2,406, 5,808, 945 and 0 violations at their last reports). Its worst setup path at the slow corner (+99.6 ps) is an output against its 1,250 ps share, and register to register it has +767.3 ps.
 * bgn_reg (commit 48df58b, NUM_CORES=4) is routed, DRC clean and meets setup and hold at both corners, with the APB response and the die table registered and the APB inputs off the client copies of the code table. Its first run of this release was killed by the kernel for memory at 20% of its first detailed-routing pass (8.8 GB), beside the whole-instance timing step. The second reached detailed routing 12 minutes after its start, and detailed routing took 31 minutes and 11.9 GB, from 1,113 violations in the first pass to none. Its controlling make was stopped from outside during detailed routing by mistake, so the last stages were started again on the same results with make pnr UNIT=bgn_reg, which took 2 min 51 s.
-* bgn_cnu_lane at four message entries (commit 48df58b, NUM_CORES=4) reached detailed routing and was stopped from outside in its second pass (7,492 violations at 20% of that pass, 11.4 GB), to free memory for bgn_reg. Its detailed routing was started again from the global route on two cores, and has no result in this release.
+* bgn_cnu_lane at four message entries (commit 48df58b, NUM_CORES=4) reached detailed routing and was stopped from outside in its second pass (7,492 violations at 20% of that pass, 11.4 GB), to free memory for bgn_reg. Its detailed routing was started again from the global route on two cores, finished its first pass with 8,514 violations after about 20 minutes, and was stopped at the end of this release's layout time, so the lane has no layout figures.
 * bgn_sch_vnu_lane, and the reduced bgn_syn, bgn_cmd, bgn_hdd, bgn_enc, bgn_dma and bgn_sch, were not run. The time went to the runs above, and the memory of detailed routing allows two layouts of this size at a time only when nothing else runs.
 
 Units not taken through the flow
