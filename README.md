@@ -108,7 +108,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_pwr and bgn_reg as netlists and the v2c and variable-node lanes as netlists in all sixteen instances (commit 48df58b, 6 min 41 s, 4.0 GB), and with bgn_llr and bgn_cnu_lane as netlists (commit 48df58b, with a waiver of bgn_llr's parameter pin given on the command line, see Known issues); bgn_cmd passed on an older commit; bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch were not run; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane" |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
-| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 3,382 s (56 minutes) on two cores (`taskset -c 6,7`, a placement and make regress on other cores): top model 474 s, then make test 2,241 s, make mutants 2,449 s and make coverage 2,904 s side by side; 1,072 s (18 minutes) on eight cores with the placement run held stopped: top model 173 s, make test 517 s, make mutants 714 s, make coverage 896 s; both `7 passed, 0 failed` | .ci/run |
+| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 3,692 s (62 minutes) on two cores (`taskset -c 2,3`, other CI runs and a layout on the other cores): top model 672 s, then make test 2,302 s, make mutants 2,530 s and make coverage 3,015 s side by side; 1,424 s (24 minutes) on six cores (`taskset -c 0,1,4-7`, beside the two-core run), so eight cores take less; 2,053 s on four cores; all three `7 passed, 0 failed`. The eight-core run was not measured | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines and reachable branch points 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
 | cover bins of the test plan, CI tests | every cover point hit | 130 of 132 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit | coverage |
@@ -181,4 +181,4 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Of the 58 rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 56 are killed. M01 (check-node unit) and M32 (scheduler) survive and are waived with their traced reasons in `dv/mutants/waivers.tsv`. No equivalence proof is run for either row, so both waivers rest on the trace of the RTL alone.
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) and kill_sweep (a scheduler test that kills a job every few cycles) run only for their mutant rows, not in CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
-- CI time has about two fifths of its limit to spare on two cores and two fifths on eight, with coverage as its seventh phase. Coverage is the longest phase on both (2,904 s on two cores, 896 s on eight), and the top-level mutant group build the longest single step of the mutants (1,360 s on two cores, with two compile jobs), so a larger top model lengthens CI there first.
+- CI time has about two fifths of its limit to spare on two cores (3,692 s of 6,000) and a fifth on six cores (1,424 s of 1,800, eight cores not measured), with coverage the longest phase on both. The reduced builds added to make lint and make elab lengthened those phases (666 s of lint on two cores), and the top-level mutant group build is still the longest single step of the mutants, so a larger top model lengthens CI there first.
