@@ -79,8 +79,10 @@ PNR_UTIL_bgn_cmd = 30
 PNR_UTIL_bgn_sch = 35
 PNR_UTIL_bgn_hdd = 40
 PNR_UTIL_bgn_dma = 40
-PNR_UTIL_bgn_cnu_lane = 45
-PNR_UTIL_bgn_sch_vnu_lane = 40
+# The variable-node lane stalled on one violation at 40% and the reduced check-node lane kept
+# thousands of violations in its early passes at 45%, so both get more room between their cells.
+PNR_UTIL_bgn_cnu_lane = 35
+PNR_UTIL_bgn_sch_vnu_lane = 30
 export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),50)
 
 # DETAILED PLACEMENT
