@@ -61,21 +61,24 @@ flist_files = $(shell awk 'function walk(file, line, word) { \
 # Lanes whose first source file the given lists hold
 lanes_in = $(foreach lane,$(LANE_MODULES),$(if $(filter $(firstword $(LANE_SRCS_$(lane))),$(2)),$(lane)))
 
-# Verilator inputs for file lists, with each lane they hold replaced by its stub and library
-lane_sources = $(foreach lane,$(call lanes_in,,$(call flist_files,$(1))),$(BUILD)/lane-$(lane)/$(lane).sv) \
+# Verilator inputs for file lists, with each lane they hold replaced by its stub and library,
+# taken from the build folder or from the folder given second
+lane_sources = $(foreach lane,$(call lanes_in,,$(call flist_files,$(1))),$(or $(2),$(BUILD))/lane-$(lane)/$(lane).sv) \
                $(filter-out $(LANE_SRCS),$(call flist_files,$(1))) \
-               $(foreach lane,$(call lanes_in,,$(call flist_files,$(1))),$(abspath $(BUILD)/lane-$(lane)/lib$(lane).a))
+               $(foreach lane,$(call lanes_in,,$(call flist_files,$(1))),$(abspath $(or $(2),$(BUILD))/lane-$(lane)/lib$(lane).a))
 
 # Library prerequisites of the given file lists
 lane_libs = $(foreach lane,$(call lanes_in,,$(call flist_files,$(1))),$(BUILD)/lane-$(lane)/lib$(lane).a)
 
+# Library of lane $(1) in folder $(2), built with the Verilator defines $(3). A configuration
+# other than the default takes a folder of its own.
 define lane_rule
-$(BUILD)/lane-$(1)/lib$(1).a: $(LANE_DEPS)
+$(2)/lane-$(1)/lib$(1).a: $(LANE_DEPS)
 	@mkdir -p $$(@D)
-	$$(VERILATOR) $$(VFLAGS_LIB) --top-module $(1) --lib-create $(1) --Mdir $$(@D) $$(LANE_INPUTS_$(1)) \
+	$$(VERILATOR) $$(VFLAGS_LIB) $(3) --top-module $(1) --lib-create $(1) --Mdir $$(@D) $$(LANE_INPUTS_$(1)) \
 	  > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
 endef
-$(foreach lane,$(LANE_MODULES),$(eval $(call lane_rule,$(lane))))
+$(foreach lane,$(LANE_MODULES),$(eval $(call lane_rule,$(lane),$(BUILD))))
 
 # Each unit's fragment appends to these.
 TEST_TARGETS  :=

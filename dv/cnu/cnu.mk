@@ -24,7 +24,6 @@ TEST_MODEL_test-cnu := $(CNU_TB_BIN)
 # CI. The model takes the message length from the reduced branch of the size header, which
 # must stay a plain number there.
 CNU_RED_DIR   := $(BUILD)/test-cnu-reduced
-CNU_RED_LANE  := $(CNU_RED_DIR)/lane
 CNU_RED_BIN   := $(CNU_RED_DIR)/Vbgn_cnu
 CNU_RED_CHECK := $(CNU_RED_DIR)/test_ems_cnu
 CNU_RED_NM    := $(shell awk '$$1 == "`ifdef" && $$2 == "BGN_REDUCED_NM" { inside = 1; next } \
@@ -37,17 +36,13 @@ cnu-reduced-size:
 	@[[ "$(CNU_RED_NM)" =~ ^[0-9]+$$ ]] || \
 	  { echo "test-cnu-reduced: cannot read the reduced message length from bgn_size.vh ($(CNU_RED_NM))"; exit 1; }
 
-$(CNU_RED_LANE)/libbgn_cnu_lane.a: $(LANE_DEPS) | cnu-reduced-size
-	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_LIB) +define+BGN_REDUCED_NM --top-module bgn_cnu_lane --lib-create bgn_cnu_lane --Mdir $(@D) \
-	  $(LANE_INPUTS_bgn_cnu_lane) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+$(eval $(call lane_rule,bgn_cnu_lane,$(CNU_RED_DIR),+define+BGN_REDUCED_NM))
 
-$(CNU_RED_BIN): $(CNU_TB_SRC) dv/model/ems.h dv/common/tb_unit.h $(CNU_RED_LANE)/libbgn_cnu_lane.a $(LANE_DEPS) | cnu-reduced-size
+$(CNU_RED_BIN): $(CNU_TB_SRC) dv/model/ems.h dv/common/tb_unit.h $(CNU_RED_DIR)/lane-bgn_cnu_lane/libbgn_cnu_lane.a \
+                $(LANE_DEPS) | cnu-reduced-size
 	@mkdir -p $(CNU_RED_DIR)
 	$(VERILATOR) $(VFLAGS) +define+BGN_REDUCED_NM --top-module bgn_cnu --Mdir $(CNU_RED_DIR) -o Vbgn_cnu \
-	  $(CNU_RED_LANE)/bgn_cnu_lane.sv \
-	  $(filter-out $(LANE_SRCS),$(call flist_files,rtl/cnu/cnu_lint.f rtl/cnu/cnu_chk.f)) \
-	  $(abspath $(CNU_RED_LANE)/libbgn_cnu_lane.a) \
+	  $(call lane_sources,rtl/cnu/cnu_lint.f rtl/cnu/cnu_chk.f,$(CNU_RED_DIR)) \
 	  -CFLAGS "-I$(abspath dv/model) -I$(abspath dv/common) $(CNU_RED_DEFS)" $(abspath $(CNU_TB_SRC)) \
 	  > $(CNU_RED_DIR)/build.log 2>&1 || { tail -n 40 $(CNU_RED_DIR)/build.log; exit 1; }
 

@@ -128,13 +128,7 @@ $(call gate_lib_dir,$(1))/libbgn_$(1).a: $(BUILD)/gate-flat/$(or $(GATE_SYNTH_$(
 endef
 $(foreach part,$(GATE_LANE_NAMES) $(GATE_LIB_UNITS),$(eval $(call gate_lib_rule,$(part))))
 
-define gate_reduced_lane_rule
-$(BUILD)/gate-reduced/lane-$(1)/lib$(1).a: $(LANE_DEPS)
-	@mkdir -p $$(@D)
-	$$(VERILATOR) $$(VFLAGS_LIB) -DBGN_REDUCED --top-module $(1) --lib-create $(1) --Mdir $$(@D) $$(LANE_INPUTS_$(1)) \
-	  > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
-endef
-$(foreach lane,$(LANE_MODULES),$(eval $(call gate_reduced_lane_rule,$(lane))))
+$(foreach lane,$(LANE_MODULES),$(eval $(call lane_rule,$(lane),$(BUILD)/gate-reduced,-DBGN_REDUCED)))
 
 # MIXED BUILD
 # Only the file of each unit's top module gives way to its netlist, because other units share some
