@@ -58,7 +58,7 @@ A fragment syn/<unit>.mk sets SYN_TOP_<unit> and SYN_FILELISTS_<unit> (root-rela
 Results
 -------
 
-The figures below come from the run named in the first column on the current RTL, except synth-llr and synth-col_acc, whose RTL has not changed since their runs. A run takes several minutes for a large unit, so we run them outside CI.
+The figures below come from the run named in the first column. synth-cmd and synth-reg were run again on commit ad0f1e2 (see Port-to-port paths) with 124,856 and 21,945 cells, and synth-llr and synth-col_acc were not run again after the size header changed. A run takes several minutes for a large unit, so we run them outside CI.
 
 ================  ============  ========  ============  ======================  ========
 make target       top           cells     area (um2)    worst setup slack (ps)  run time
@@ -104,24 +104,28 @@ A port takes 1,250 ps on each side, so a path from an input of a unit to one of 
 
 The timing run searches these paths before rst_n is made a false path, so the reset is searched like any other input. It writes sta_port_paths.txt with one line per pair of buses: the connected bit pairs, the worst delay through the unit, the share, the slack against it and the reason. A budgeted path is timed with a maximum delay of its share on top of the port delays, so its slack counts in the worst slack of the run. A path from rst_n keeps its entry but stays untimed with the rest of the reset. The target fails when a path has no entry, when an entry of the unit matches no path, or when the report is missing, has a line that does not parse or disagrees with its closing count. The layout SDC applies the same entries as maximum delays, rst_n included, because the layout times the reset.
 
-==================  ==============  ==============  ========================================  =====
-make target         cells (macros)  run time, peak  worst setup slack (ps)                    paths
-==================  ==============  ==============  ========================================  =====
-synth-reg           21,945 (15)     29 s, 0.3 GB    +1,158.2                                  0
-synth-pwr           142             4 s, 0.2 GB     +1,237.1                                  0
-synth-syn           129,905         156 s, 0.9 GB   +1,336.4                                  0
-synth-cmd           124,856 (144)   106 s, 1.0 GB   +109.8 budgeted, +970.9 from registers    16
-synth-hdd           329,434 (42)    562 s, 2.1 GB   +1,067.4                                  0
-synth-enc           262,912 (4)     341 s, 1.7 GB   +977.3                                    0
-synth-llr           205,040         647 s, 3.4 GB   +802.1                                    0
-synth-dma           519,985 (84)    717 s, 3.4 GB   +111.4 budgeted, +1,017.8 from registers  8
-synth-sch           395,555 (659)   about 20 min    +200.0 budgeted, +882.1 in u_mem          1
-synth-cnu           215,729 (8)     317 s, 1.6 GB   +500.7                                    0
-synth-sch_v2c_lane  12,119          26 s, 0.2 GB    +29.0                                     0
-synth-sch_vnu_lane  28,613          53 s, 0.3 GB    +199.9                                    0
-==================  ==============  ==============  ========================================  =====
+The runs of the table below were made on commit ad0f1e2, one at a time on two cores of the shared machine. Run time and peak memory are those of /usr/bin/time -v around the make target. The working tree also held an uncommitted change of the size header that takes the lane count (16) and the bank address width (9) from defines of the same values, so the full-size logic is that of the commit. bgn_hdd, bgn_llr and bgn_dma were not run again and keep their earlier rows, whose commit was not recorded. Their RTL, like that of every unit, has changed since the fourth whole-instance run (the size header, and named widths in bgn_hdd and bgn_dma).
 
-These runs were made one at a time on two cores of the shared machine. The bgn_sch row is from before its die table moved to bgn_top. Its one path was that table passing through the unit as wires, and synth-sch has not been run since. bgn_cmd keeps 16 budgeted pairs of buses (header acceptance, the Q-channel close and the completion arbitration, each in the cycle it happens) and bgn_dma 8 (the kill and fallback marks read as a completion is offered, and pages freed in the cycle a completion is accepted). bgn_top has one entry, the command data to TREADY, which no whole-instance run has checked yet.
+==================  =======  ==============  ==============  ========================================  =====
+make target         commit   cells (macros)  run time, peak  worst setup slack (ps)                    paths
+==================  =======  ==============  ==============  ========================================  =====
+synth-pwr           ad0f1e2  142             4 s, 0.2 GB     +1,237.1                                  0
+synth-reg           ad0f1e2  21,945 (15)     19 s, 0.3 GB    +1,158.2                                  0
+synth-sch_v2c_lane  ad0f1e2  12,119          20 s, 0.2 GB    +29.0                                     0
+synth-sch_vnu_lane  ad0f1e2  28,613          38 s, 0.3 GB    +199.9                                    0
+synth-cmd           ad0f1e2  124,856 (144)   63 s, 1.0 GB    +109.8 budgeted                           16
+synth-syn           ad0f1e2  129,905         150 s, 0.9 GB   +1,336.4                                  0
+synth-cnu           ad0f1e2  215,729 (8)     182 s, 1.6 GB   +500.7                                    0
+synth-enc           ad0f1e2  262,912 (4)     339 s, 1.7 GB   +977.3                                    0
+synth-sch           ad0f1e2  396,204 (659)   357 s, 3.1 GB   +911.5 (u_mem)                            0
+synth-hdd           earlier  329,434 (42)    562 s, 2.1 GB   +1,067.4                                  0
+synth-llr           earlier  205,040         647 s, 3.4 GB   +802.1                                    0
+synth-dma           earlier  519,985 (84)    717 s, 3.4 GB   +111.4 budgeted, +1,017.8 from registers  8
+==================  =======  ==============  ==============  ========================================  =====
+
+Every unit that was run passes the port-to-port check and meets 400 MHz at the slow corner. bgn_syn has no port-to-port path since the column lookup of bgn_reg left it, and neither has bgn_sch since the die table left it (before, its one path was that table passing through as wires, +200.0 ps against its budget). bgn_sch without its lanes grew from 395,555 to 396,204 cells and its worst path is in u_mem. bgn_cmd keeps 16 budgeted pairs of buses (header acceptance, the Q-channel close and the completion arbitration, each in the cycle it happens), the least slack being +109.8 ps from ``pwr_cmd_close`` to ``cmd_hdr_fire`` against 300 ps. The figure of bgn_cmd from registers was not taken from this run. bgn_dma keeps 8 (the kill and fallback marks read as a completion is offered, and pages freed in the cycle a completion is accepted). synth-col_acc and synth-cnu_reduced were not run again either.
+
+bgn_top has one entry of its own, the command data to TREADY, which no whole-instance run has checked yet. The path is real. bgn_top wires ``s_cmd_tdata`` and ``s_cmd_tready`` straight to bgn_cmd, and there the parser decodes the opcode of the offered header to choose between three free pages (soft) and one (hard) before it raises TREADY, as the interface specification requires (Command stream). In synth-cmd it is 4 bit pairs with 294.8 ps through the unit, +205.2 ps against its 500 ps share. The AXI4-Stream handshake allows it, but it puts a combinational path from the transmitter's data to its ready input. It could only be removed by deciding on an opcode registered in the previous cycle. A header would then be taken no earlier than its second cycle on the port, one cycle more per job, which changes the interface specification, so the RTL is unchanged.
 
 Two runs were made first on the instance with the soft engine. The rest run took 4,614 s and 4,746 s on a shared machine.
 

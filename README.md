@@ -100,7 +100,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | c2v increment width, bit-exact EMS at FER 1e-2, AWGN | (reported only) | 3 bits 4.584 dB, 4 bits (chosen) 4.621 dB, 5 bits 4.638 dB (5,000 frames per point) | widths (inc) |
 | hard-input EMS across die-table magnitudes, BSC at 0.14% and 0.11% | no worse than float within the 95% band from 8 to 24 | met from 6 to 24; 31 loses (FER 4.9e-1 against 1.1e-1 for float at 0.14%, 50 frame errors or 5,000 frames per point) | widths (hard) |
 | soft NAND decode with the die table scaled by 0.75 and 1.5 | within 0.1 dB of the unscaled table | -0.028 dB and +0.045 dB (50 frame errors or 5,000 frames per point) | widths (nand) |
-| bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 395,119 cells, 659 macros, slack +935.0 ps | synth-sch |
+| bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 396,204 cells, 659 macros, slack +911.5 ps, no port-to-port path (commit ad0f1e2) | synth-sch |
 | bgn_cmd | 400 MHz, slow corner | 124,856 cells, slack +109.8 ps on a budgeted port-to-port path, +970.9 ps from registers | synth-cmd |
 | bgn_reg | 400 MHz, slow corner | 21,945 cells, slack +1,158.2 ps | synth-reg |
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +500.7 ps (registered outputs against their 600 ps share) | synth-cnu |
@@ -167,7 +167,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
 - The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
-- Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. The bgn_top entry (command data to TREADY) has not been checked by a whole-instance run, and make synth-sch was not run after the die table moved (the only path it found was that wire).
+- Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) has not been checked by a whole-instance run. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
 - make synth-top on commit 5543a00 meets 400 MHz (+29.0 ps, v2c lane). The later commits of this release give the units named widths, move bgn_reg's column lookup and the die table to bgn_top and add the port-path budgets. At full size they are meant to change no logic (the width changes that did more than rename a literal were proved equivalent module by module with Yosys, and the moved connections were tested), but the whole instance was not synthesized again, and the run was not made alone on the machine.
 - The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. The reduced encoder and the reduced top were simulated only outside the repository, and make lint and make elab check their build in CI.
 - Layout: make pnr runs every unit and lane from one config and SDC, both corners. Routed, DRC clean and without negative setup or hold slack at WC and BC: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size (+104.8 ps at WC, 31,654 cells, on its fifth run, the first to finish). The reduced check-node lane (four message entries, 21,133 cells in synthesis) was stopped from outside in its second pass of detailed routing to free memory, and its rerun from the global route (8,514 violations after the first pass on two cores) was stopped at the end of this release's layout time, so it has no figures. bgn_sch_vnu_lane was not laid out again after its last run stalled on one violation, and bgn_syn, bgn_cmd, bgn_hdd, bgn_enc, bgn_dma and bgn_sch were not laid out at the reduced size, because a 20,000 to 30,000-cell layout takes about an hour and 9 to 12 GB of memory in detailed routing here and the time went to the runs above. bgn_llr was not assembled from its symbol blocks, and bgn_cnu stands as its lane. None of these has had its two attempts, so none is listed as a miss. The layout SDC now applies the port-to-port budgets of `syn/port_budgets.tcl` (checked on the synthesized bgn_cmd with OpenSTA, not yet in a layout), and the earlier full-size placement of bgn_syn missed by 48.4 ps on the column lookup that now bypasses the unit. See the synthesis note for every run.
