@@ -128,11 +128,11 @@ Layout with make pnr (OpenROAD flow on ASAP7, slow corner WC and fast corner BC,
 | bgn_sch_v2c_lane | full | 12,119 | routed | 15,282 | 53.3% | +29.2 / +52.8 | +156.9 / +16.4 | 0 | pnr UNIT=bgn_sch_v2c_lane |
 | bgn_llr_sym (one of the sixteen symbol blocks of bgn_llr) | full | 205,040 for bgn_llr | routed | 17,030 | 51.4% | +99.6 / +73.2 | +734.8 / +30.1 | 0 | pnr UNIT=bgn_llr_sym |
 | bgn_reg | full | 21,945 | routed | 31,654 | 37.2% | +104.8 / +58.9 | +709.1 / +25.5 | 0 | pnr UNIT=bgn_reg |
-| bgn_cnu_lane | four message entries (BGN_REDUCED_NM) | 215,729 | stopped in detailed routing, twice | 21,133 in synthesis | | | | | pnr UNIT=bgn_cnu_lane |
-| bgn_sch_vnu_lane | full | 28,613 | not run again (earlier run stopped with one violation left) | | | | | | pnr UNIT=bgn_sch_vnu_lane |
-| bgn_syn | largest circulant 32 (BGN_REDUCED) | 129,905 | not run (earlier full-size placement, -48.4 ps on the feed-through since removed) | | | | | | pnr UNIT=bgn_syn |
+| bgn_cnu_lane | four message entries (BGN_REDUCED_NM) | 215,729 | stopped in detailed routing three times (last run at 35% killed by the kernel for memory in its first pass) | 21,133 in synthesis | | | | | pnr UNIT=bgn_cnu_lane |
+| bgn_sch_vnu_lane | full | 28,613 | not routed clean after two attempts, best 1 violation (40%); 131 violations at 30% | | 30% | | | 131 | pnr UNIT=bgn_sch_vnu_lane |
+| bgn_syn | largest circulant 32 (BGN_REDUCED) | 129,905 | routed | 27,025 | 53.2% | +797.0 / +39.1 | +1,068.4 / +25.7 | 0 | pnr UNIT=bgn_syn |
 | bgn_cmd | largest circulant 32 | 124,856 | not run | | | | | | pnr UNIT=bgn_cmd |
-| bgn_hdd | largest circulant 32 | 329,434 | not run | | | | | | pnr UNIT=bgn_hdd |
+| bgn_hdd | largest circulant 32 | 329,434 | killed by the kernel for memory in its first pass of detailed routing (13.2 GB beside another layout) | | 42% after CTS | | | | pnr UNIT=bgn_hdd |
 | bgn_enc | largest circulant 32 | 262,912 | not run | | | | | | pnr UNIT=bgn_enc |
 | bgn_dma | largest circulant 32 | 519,985 | not run | | | | | | pnr UNIT=bgn_dma |
 | bgn_sch (lanes as blocks) | largest circulant 32 | 395,555 without its lanes | not run | | | | | | pnr UNIT=bgn_sch |
