@@ -69,7 +69,8 @@ gate: gate-units gate-top
 # platform's primitive tables, and the soft and power groups are left out (tb_gate_groups.cpp).
 # gate-top-mixed builds bgn_top from its RTL with the units of GATE_MIXED_UNITS as the netlists
 # of their own synthesis runs, for a machine on which the whole netlist does not fit. A lane of
-# GATE_MIXED_LANES stands as its netlist in all sixteen instances. GATE_REDUCED=1 builds the RTL
+# GATE_MIXED_LANES stands as its netlist in all sixteen instances. GATE_TOP_TEST is a list of
+# test:seed pairs, run one after another on the same model. GATE_REDUCED=1 builds the RTL
 # and every netlist with BGN_REDUCED and loads code 0 from GATE_REDUCED_CODE, because the default
 # code's circulant does not fit that configuration.
 GATE_TOP_NETLIST ?= $(BUILD)/synth-top-rest/netlist.v
@@ -125,6 +126,7 @@ $(call gate_lib_dir,$(1))/libbgn_$(1).a: $(BUILD)/gate-flat/$(or $(GATE_SYNTH_$(
 	$$(VERILATOR) $$(VFLAGS_LIB) -Wno-lint -Wno-style -Wno-MULTIDRIVEN $$(GATE_VERILATOR_FLAGS) --top-module bgn_$(1) \
 	  --lib-create bgn_$(1) --Mdir $$(@D) $$< $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
 	  > $$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; echo "$$@: build failed"; exit 1; }
+	$$(PYTHON) dv/gate/gate_params.py --ast $$(<:.v=.params.json) --top bgn_$(1) $$(@D)/bgn_$(1).sv || { rm -f $$@; exit 1; }
 endef
 $(foreach part,$(GATE_LANE_NAMES) $(GATE_LIB_UNITS),$(eval $(call gate_lib_rule,$(part))))
 
@@ -154,12 +156,25 @@ $(BUILD)/gate-cells/cells.v: | $(BUILD)/synth-pwr/netlist.v
 # Yosys flattens each netlist onto the imported cells before Verilator reads it. Verilator's own
 # inlining of the cell instances ran for over half an hour on one check-node lane (216,000 cells)
 # without finishing. RAM macros, clock gates and the black-box lanes of bgn_sch stay instances.
-$(BUILD)/gate-flat/%.v: $(BUILD)/synth-%/netlist.v $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS)
+# A netlist has no parameters, so an override on its instance (bgn_top sets USER_W of bgn_llr)
+# would fail the build. slang elaborates the top module alone as the synthesis run read it, and
+# every parameter it can take from outside is declared in the flat netlist with that value and a
+# $fatal for any other, which GATE_PARAMETER_CHECK makes an error.
+GATE_PARAMETER_CHECK := -Werror-USERFATAL
+gate_top_file = $(filter %/$(SYN_TOP_$(1)).v,$(call flist_files,$(SYN_FILELISTS_$(1))))
+
+$(BUILD)/gate-flat/%.v: $(BUILD)/synth-%/netlist.v $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) dv/gate/gate_params.py
 	@mkdir -p $(@D)
+	@test -n "$(call gate_top_file,$*)" || { echo "$@: no file $(SYN_TOP_$*).v in $(SYN_FILELISTS_$*)"; exit 1; }
+	$(SLANG) -q -DSYNTHESIS -DBGN_ICG_CELL -DBGN_RAM_MACROS $(addprefix -D,$(SYN_DEFINES_$*)) -Irtl/include \
+	  --ignore-unknown-modules --top $(SYN_TOP_$*) $(call gate_top_file,$*) \
+	  --ast-json $(@D)/$*.params.json --ast-json-scope $(SYN_TOP_$*) \
+	  || { echo "$@: slang could not elaborate $(SYN_TOP_$*)"; exit 1; }
 	$(YOSYS) -q -l $(@D)/$*.log -p "read_verilog -lib $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
 	  $(if $(SYN_BLACKBOX_$*),$(BUILD)/synth-$*/boxes.v); read_verilog $(BUILD)/gate-cells/cells.v $<; \
-	  hierarchy -check -top $(SYN_TOP_$*); proc; flatten; opt_clean -purge; write_verilog -noattr $@" \
+	  hierarchy -check -top $(SYN_TOP_$*); proc; flatten; opt_clean -purge; write_verilog -noattr $@.tmp" \
 	  || { echo "$@: flattening failed, see $(@D)/$*.log"; exit 1; }
+	$(PYTHON) dv/gate/gate_params.py --ast $(@D)/$*.params.json --top $(SYN_TOP_$*) $@.tmp && mv $@.tmp $@
 
 # Both are reached only through patterns, so make would delete them as intermediate files
 .PRECIOUS: $(BUILD)/synth-%/netlist.v $(BUILD)/gate-flat/%.v
@@ -167,7 +182,7 @@ $(BUILD)/gate-flat/%.v: $(BUILD)/synth-%/netlist.v $(BUILD)/gate-cells/cells.v $
 # Verilated top-level model: directory, Verilog sources, library stubs, libraries, defines
 define gate_top_build
 	@mkdir -p $(1)
-	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN $(GATE_VERILATOR_FLAGS) --top-module bgn_top -Irtl/include $(5) \
+	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN $(GATE_PARAMETER_CHECK) $(GATE_VERILATOR_FLAGS) --top-module bgn_top -Irtl/include $(5) \
 	  $(3) $(2) $(BUILD)/gate-cells/cells.v $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
 	  $(abspath $(4)) --Mdir $(1)/obj -o $(abspath $(1))/Vbgn_top \
 	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath dv/top)" -LDFLAGS "$(abspath $(MODEL_LIB))" \
@@ -175,13 +190,16 @@ define gate_top_build
 	  || { tail -n 40 $(1)/build.log; echo "$(1): build failed"; exit 1; }
 endef
 
-# Runs GATE_TOP_TEST on the model in directory $(1) with the plusargs $(2)
+# Runs each test:seed of GATE_TOP_TEST on the model in directory $(1) with the plusargs $(2), and
+# fails at the end if any of them failed
 define gate_top_run
-	@start=$$(date +%s); test=$(firstword $(subst :, ,$(GATE_TOP_TEST))); seed=$(lastword $(subst :, ,$(GATE_TOP_TEST))); \
-	$(1)/Vbgn_top +verilator+rand+reset+2 $(2) +test=$$test +seed=$$seed > $(1)/$$test.log 2>&1; rc=$$?; \
-	grep -E '^(PASS|FAIL)' $(1)/$$test.log; \
-	test $$rc -eq 0 && grep -q '^PASS' $(1)/$$test.log || { echo "$(1): failed, see $(1)/$$test.log"; exit 1; }; \
-	echo "$(1): $$(( $$(date +%s) - start )) s"
+	@failed=0; for case in $(GATE_TOP_TEST); do \
+	  start=$$(date +%s); test=$${case%%:*}; seed=$${case#*:}; \
+	  $(1)/Vbgn_top +verilator+rand+reset+2 $(2) +test=$$test +seed=$$seed > $(1)/$$test.log 2>&1; rc=$$?; \
+	  grep -E '^(PASS|FAIL)' $(1)/$$test.log; \
+	  if test $$rc -eq 0 && grep -q '^PASS' $(1)/$$test.log; then echo "$(1): $$test $$(( $$(date +%s) - start )) s"; \
+	  else echo "$(1): $$test failed, see $(1)/$$test.log"; failed=1; fi; \
+	done; test $$failed -eq 0
 endef
 
 $(BUILD)/gate-top/Vbgn_top: $(GATE_TOP_NETLIST) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) $(GATE_TOP_SRCS) \
@@ -203,6 +221,7 @@ gate-mixed-names:
 	@for lane in $(GATE_MIXED_LANES); do case " $(GATE_LANE_NAMES) " in *" $$lane "*) ;; \
 	  *) echo "gate-top-mixed: $$lane is not one of the lanes $(GATE_LANE_NAMES)"; exit 1;; esac; done
 	@test -n "$(strip $(GATE_MIXED_UNITS) $(GATE_MIXED_LANES))" || { echo "gate-top-mixed: no unit or lane as netlist"; exit 1; }
+	@test -n "$(strip $(GATE_TOP_TEST))" || { echo "gate-top-mixed: no test in GATE_TOP_TEST"; exit 1; }
 	@case "$(GATE_REDUCED)" in ""|1) ;; *) echo "gate-top-mixed: GATE_REDUCED is 1 or empty"; exit 1;; esac
 	@test -z "$(GATE_REDUCED_SUFFIX)" -o -f "$(GATE_REDUCED_CODE)" || { echo "gate-top-mixed: no code table $(GATE_REDUCED_CODE)"; exit 1; }
 
