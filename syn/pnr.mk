@@ -1,6 +1,11 @@
 # LAYOUT
 # make pnr UNIT=<unit> runs the OpenROAD flow on one unit, outside CI. PNR_TARGET picks the
-# last flow stage (finish by default, place_repair_timing for the units too large to route here).
+# last flow stage (finish by default, place_repair_timing for the units too large to route here,
+# netlist for the flow's Yosys run alone). A unit with BLOCKS in syn/pnr/config.mk first takes
+# every block through finish and its abstract, whatever PNR_TARGET is, except for netlist.
+# The abstract has a timing model per corner, and the flow's rule for a block also names a
+# <block>_typ.lib that it never writes, so the slow-corner model is copied there to keep the
+# unit's flow from running the block again.
 UNIT       ?= bgn_pwr
 PNR_TARGET ?= finish
 PNR_WORK   := $(abspath $(BUILD))/pnr
@@ -11,18 +16,35 @@ PNR_STAGE_place_repair_timing := 3_6_place_repair_timing 3_place
 PNR_STAGE_cts                 := 4_cts 4_cts
 PNR_STAGE_route               := 5_route 5_route
 PNR_STAGE_finish              := 6_final 6_final
-PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
-              DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) UNIT=$(UNIT) \
-              $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
+PNR_STAGE_netlist             :=
+PNR_FLOW_BASE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+                DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_WORK) \
+                $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
+PNR_FLOW      = $(PNR_FLOW_BASE) UNIT=$(UNIT)
+PNR_CORNERS   = run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=bgn_corners > /dev/null
 
 .PHONY: pnr pnr-clean pnr-report
 pnr:
-	@test -n "$(PNR_STAGE_$(PNR_TARGET))" || { echo "pnr: no target $(PNR_TARGET)" >&2; exit 1; }
+	@test -n "$(PNR_STAGE_$(PNR_TARGET))$(filter netlist,$(PNR_TARGET))" || { echo "pnr: no target $(PNR_TARGET)" >&2; exit 1; }
 	@mkdir -p $(PNR_WORK)/logs
 	@echo "$(UNIT) $(PNR_TARGET) $$(git rev-parse HEAD) $$(date -u +%FT%TZ)" >> $(PNR_WORK)/runs.txt
+ifeq ($(PNR_TARGET),netlist)
+	TMPDIR=/tmp $(PNR_FLOW) $(PNR_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v
+else
+	blocks=$$($(PNR_FLOW) print-BLOCKS) || exit 1; \
+	blocks=$$(echo "$$blocks" | sed -n 's/^BLOCKS: *//p'); \
+	for block in $$blocks; do \
+	  block_flow="$(PNR_FLOW_BASE) UNIT=$$block DESIGN_NICKNAME=$(UNIT)_$$block"; \
+	  echo "$(UNIT)_$$block finish $$(git rev-parse HEAD) $$(date -u +%FT%TZ)" >> $(PNR_WORK)/runs.txt; \
+	  TMPDIR=/tmp $$block_flow generate_abstract || exit 1; \
+	  block_dir=$(PNR_WORK)/results/asap7/$(UNIT)_$$block/base; \
+	  cp $$block_dir/$${block}_WC.lib $$block_dir/$${block}_typ.lib || exit 1; \
+	  PNR_STAGE=6_final PNR_SDC=6_final $$block_flow $(PNR_CORNERS) || exit 1; \
+	done
 	TMPDIR=/tmp $(PNR_FLOW) $(PNR_TARGET)
 	PNR_STAGE=$(word 1,$(PNR_STAGE_$(PNR_TARGET))) PNR_SDC=$(word 2,$(PNR_STAGE_$(PNR_TARGET))) \
-	  $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr/corners.tcl RUN_LOG_NAME_STEM=bgn_corners > /dev/null
+	  $(PNR_FLOW) $(PNR_CORNERS)
+endif
 
 pnr-clean:
 	$(PNR_FLOW) clean_all

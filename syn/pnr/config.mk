@@ -44,12 +44,24 @@ PNR_SIZE_bgn_dma      = -DBGN_REDUCED
 PNR_SIZE_bgn_enc      = -DBGN_REDUCED
 PNR_SIZE_bgn_sch      = -DBGN_REDUCED
 PNR_SIZE_bgn_cnu_lane = -DBGN_REDUCED_NM
+PNR_SIZE_bgn_cnu      = -DBGN_REDUCED_NM
 
 export VERILOG_FILES        = $(addprefix $(BGN_ROOT)/,$(PNR_FILES))
 export VERILOG_INCLUDE_DIRS = $(BGN_ROOT)/rtl/include
 export VERILOG_DEFINES      = -DBGN_ICG_CELL -DBGN_RAM_MACROS $(PNR_SIZE_$(UNIT))
 export SDC_FILE             = $(BGN_ROOT)/syn/pnr/constraint.sdc
 export BGN_PORT_BUDGETS     = $(BGN_ROOT)/syn/port_budgets.tcl
+
+# HIERARCHICAL UNITS
+# The lanes and symbol blocks of these units are laid out first, each once with its own settings
+# above, and the unit places their abstracts as hard macros. A block run takes the block's name as
+# UNIT and the flow's name <unit>_<block> as DESIGN_NICKNAME, so its results are where the flow's
+# BLOCKS looks for them, and make pnr runs the blocks before the unit.
+PNR_BLOCKS_bgn_llr = bgn_llr_sym
+PNR_BLOCKS_bgn_cnu = bgn_cnu_lane
+PNR_BLOCKS_bgn_sch = bgn_sch_v2c_lane bgn_sch_vnu_lane
+export BLOCKS           = $(PNR_BLOCKS_$(UNIT))
+export SYNTH_BLACKBOXES = $(BLOCKS)
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND    = slang
@@ -63,7 +75,6 @@ PNR_MACROS   := $(sort $(basename $(notdir $(wildcard $(PNR_PLATFORM)/lef/fakera
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PNR_PLATFORM)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_PLATFORM)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
 # The macro libraries have one corner only, so the same files are read at both
@@ -71,6 +82,17 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The abstract of a block has one timing model per corner (<block>_WC.lib, <block>_BC.lib), but
+# the flow adds a <block>_typ.lib that is never written to ADDITIONAL_LIBS, which every corner and
+# the synthesis read. ADDITIONAL_LIBS is therefore held at the RAM macros, and each corner reads
+# its own model of every block. Synthesis black-boxes the blocks by name (SYNTH_BLACKBOXES).
+ifneq ($(BLOCKS),)
+  PNR_BLOCK_LIBS = $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(UNIT)_$(block)/base/$(block)_$(1).lib)
+  override ADDITIONAL_LIBS := $(ADDITIONAL_LIBS)
+  export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call PNR_BLOCK_LIBS,WC)
+  export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call PNR_BLOCK_LIBS,BC)
+endif
 
 # FLOORPLAN
 PNR_UTIL_bgn_pwr = 5
@@ -84,6 +106,14 @@ PNR_UTIL_bgn_dma = 40
 PNR_UTIL_bgn_cnu_lane = 35
 PNR_UTIL_bgn_sch_vnu_lane = 30
 export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),50)
+
+# MACRO HALO
+# RAM macros get 2 um on every side. A unit of blocks gets 5 um, so that two neighbouring blocks
+# leave a channel of 10 um for the nets to their pins and the parent's own cells stay out of it.
+PNR_HALO_bgn_llr = 5 5
+PNR_HALO_bgn_cnu = 5 5
+PNR_HALO_bgn_sch = 5 5
+export MACRO_PLACE_HALO = $(or $(PNR_HALO_$(UNIT)),2 2)
 
 # DETAILED PLACEMENT
 # Among bgn_cmd's 144 page macros, detailed placement found no legal site within its default reach

@@ -14,7 +14,8 @@ STAGES = [
 ]
 UNITS = ["bgn_reg", "bgn_cmd", "bgn_enc", "bgn_llr", "bgn_llr_sym", "bgn_hdd", "bgn_cnu", "bgn_sch",
          "bgn_syn", "bgn_dma", "bgn_pwr", "bgn_cnu_lane", "bgn_sch_v2c_lane",
-         "bgn_sch_vnu_lane"]
+         "bgn_sch_vnu_lane", "bgn_llr_bgn_llr_sym", "bgn_cnu_bgn_cnu_lane",
+         "bgn_sch_bgn_sch_v2c_lane", "bgn_sch_bgn_sch_vnu_lane"]
 
 
 class ReportError(Exception):
