@@ -170,7 +170,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) has not been checked by a whole-instance run. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
 - make synth-top on commit 5543a00 meets 400 MHz (+29.0 ps, v2c lane). The later commits of this release give the units named widths, move bgn_reg's column lookup and the die table to bgn_top and add the port-path budgets. At full size they are meant to change no logic (the width changes that did more than rename a literal were proved equivalent module by module with Yosys, and the moved connections were tested), but the whole instance was not synthesized again, and the run was not made alone on the machine.
 - The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. The reduced encoder and the reduced top were simulated only outside the repository, and make lint and make elab check their build in CI.
-- Layout: make pnr runs every unit and lane from one config and SDC, both corners. Routed, DRC clean and without negative setup or hold slack at WC and BC: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size (+104.8 ps at WC, 31,654 cells, on its fifth run, the first to finish). The reduced check-node lane (four message entries, 21,133 cells in synthesis) was stopped from outside in its second pass of detailed routing to free memory, and its rerun from the global route (8,514 violations after the first pass on two cores) was stopped at the end of this release's layout time, so it has no figures. bgn_sch_vnu_lane was not laid out again after its last run stalled on one violation, and bgn_syn, bgn_cmd, bgn_hdd, bgn_enc, bgn_dma and bgn_sch were not laid out at the reduced size, because a 20,000 to 30,000-cell layout takes about an hour and 9 to 12 GB of memory in detailed routing here and the time went to the runs above. bgn_llr was not assembled from its symbol blocks, and bgn_cnu stands as its lane. None of these has had its two attempts, so none is listed as a miss. The layout SDC now applies the port-to-port budgets of `syn/port_budgets.tcl` (checked on the synthesized bgn_cmd with OpenSTA, not yet in a layout), and the earlier full-size placement of bgn_syn missed by 48.4 ps on the column lookup that now bypasses the unit. See the synthesis note for every run.
+- Layout: make pnr runs every unit and lane from one config and SDC, both corners. Routed, DRC clean and without negative setup or hold slack at WC and BC: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, and bgn_syn at the reduced size (27,025 cells, +797.0 ps at WC, commit 9d41cba, 34 min and 7.7 GB on three cores). bgn_sch_vnu_lane misses after two attempts: at 40% utilization its detailed routing stalled on one violation for four passes, and at 30% (commit 9d41cba) it was stopped from outside after 16 passes and 3 h 32 min with 131 violations left, at 11.9 GB. Its best figure is therefore one router violation at 40%, with setup and hold not timed after routing. The reduced bgn_hdd (42% after CTS) and the reduced check-node lane (35%) were both killed by the kernel for memory in their first pass of detailed routing, at 13.2 GB and 8.0 GB, while another layout and other builds ran beside them. Those kills say nothing about routability, so neither counts as an attempt. bgn_cmd, bgn_enc and bgn_dma were not laid out at the reduced size, and bgn_llr, bgn_cnu and bgn_sch were not assembled from their blocks (the flow's block method is set up in the config, see the synthesis note), because detailed routing of a 20,000 to 60,000-cell unit takes 8 to 14 GB here and two such runs do not fit together. The layout SDC applies the port-to-port budgets of `syn/port_budgets.tcl`. See the synthesis note for every run.
 - Netlists in a top-level test (make gate-top-mixed): the whole netlist does not fit in Verilator or Icarus here, so each unit's netlist stands in a run with the rest as RTL. bgn_pwr and bgn_reg, with the v2c and variable-node lanes as netlists in all sixteen instances, pass `correctable` on commit 48df58b. bgn_llr and bgn_cnu_lane as netlists pass it too, but only with a Verilator waiver of the parameter pin `USER_W` that bgn_top sets on bgn_llr (equal to its default) given on the command line, because a netlist has no parameters and the make target has no such waiver. bgn_cmd passed on an older commit. bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch have not passed a top-level test as netlists, at full or reduced size, because their synthesis and flattening (about 3.5 GB and up to 30 minutes each) did not fit beside the layouts in this release. The run of the reduced configuration (GATE_REDUCED=1 with `dv/tests/cases/reduced_code.txt`) has not run. `correctable` decodes every job on the fast path at full size, so the soft engine's netlists are not exercised by it. The same models also passed soft_short_outcomes, soft_table_floor, full_parity_loop_zero and random_soft (seed_soft_mix, 20 frames). Each unit's netlist also leaves reset from X in Icarus with every listed control output known (make gate-<unit>, 12 of 12 on the RTL before this release's width changes).
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive bursts one beat short, without RLAST and one beat long (with pauses of up to 200 cycles after the extra beat), and a stray R beat on a full read buffer, and all five pass.
 - A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. The top-level test rlast_missing shows this for a burst without RLAST, and a reset then lets the next jobs read. This is the price of never reading while the slave may still send beats of an earlier burst.
