@@ -259,6 +259,31 @@ bgn_pwr holds the engine clock gates, so a path from an engine's busy flag to it
 
 syn/pnr/corners.tcl runs after the last stage. It loads the result, reads the extracted parasitics of a routed design (placement estimates otherwise) and writes the worst setup and hold slack at each corner to bgn_corners.txt, with the worst register-to-register setup slack on its own line. The worst paths at both corners go to bgn_paths.txt. syn/pnr/pnr_report.py reads these and the flow's metrics and prints one line per unit. It fails when a unit has no placed result or when a figure is missing.
 
+Hierarchical units
+------------------
+
+bgn_llr, bgn_cnu and bgn_sch are too large to lay out flat, so they use the flow's BLOCKS. syn/pnr/config.mk lists the blocks of each unit (PNR_BLOCKS_<unit>):
+
+==========  ====================================  =====================================
+unit        blocks, sixteen instances of each     size
+==========  ====================================  =====================================
+bgn_llr     bgn_llr_sym                           full
+bgn_cnu     bgn_cnu_lane                          unit and lanes at BGN_REDUCED_NM
+bgn_sch     bgn_sch_v2c_lane, bgn_sch_vnu_lane    unit at BGN_REDUCED, lanes at full size
+==========  ====================================  =====================================
+
+``make pnr UNIT=<unit>`` first takes every block through finish with ``UNIT=<block>`` and writes its abstract (generate_abstract: a LEF and one timing model per corner). A block therefore gets exactly the settings, SDC and port budgets of its own flat run, and its results go to $(BUILD)/pnr under <unit>_<block>, where the flow's BLOCKS looks for them. The unit is then synthesized with the blocks as black boxes (SYNTH_BLACKBOXES), and places every instance as a hard macro, with the slow-corner model of each block read at WC and the fast-corner model at BC. The flow also names a <block>_typ.lib that it never writes, so make pnr copies the slow-corner model there. ``PNR_TARGET=netlist`` runs only the unit's Yosys step and needs no block.
+
+The unit's floorplan is sized by CORE_UTILIZATION, which counts the block area, and each block gets a 5 um halo instead of the 2 um of a RAM macro, so two neighbouring blocks leave a 10 um channel for the nets to their pins and no unit cell is placed in it. The unit's paths into and out of a block are timed against the block's own timing model and not against the budgets of syn/port_budgets.tcl, which close the block side in the block run.
+
+What was run:
+
+* ``make pnr UNIT=bgn_cnu PNR_TARGET=netlist`` and ``UNIT=bgn_llr``: both netlists hold sixteen black-box block instances and nothing of the block logic. bgn_cnu has 15 standard cells of its own (31 cells with the blocks, 4 s, 0.2 GB) and bgn_llr 10,702 (10,718 with the blocks, 22 s, 0.3 GB). Each unit thus has 16 macros.
+* ``make pnr UNIT=bgn_sch PNR_TARGET=netlist`` fails in the flow's Yosys step. At BGN_REDUCED, Yosys infers a 64-row, 121-bit memory (7,744 bits) in bgn_sch that does not go through the RAM wrapper and is above the flow's 4,096-bit SYNTH_MEMORY_MAX_BITS. The flat reduced bgn_sch has the same fault, so neither layout can start until that array is behind the wrapper. Its cell count is not known. The full-size unit without its lanes has 395,555 cells and 659 macros (synth-sch), and it has 32 lane blocks besides its RAM macros.
+* The block mechanism was run end to end on a small test design of two instances of one block. The block was routed and its abstract written (LEF and both corner models). The unit's first run stopped because the flow's rule for the missing <block>_typ.lib started the block again, and the copy described above was added for that. The second run had not finished when this note was written.
+
+No block or unit of bgn_llr, bgn_cnu or bgn_sch has been laid out. The utilization and halo are first settings, not results.
+
 Layout results
 --------------
 
