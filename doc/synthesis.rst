@@ -280,7 +280,7 @@ What was run:
 
 * ``make pnr UNIT=bgn_cnu PNR_TARGET=netlist`` and ``UNIT=bgn_llr``: both netlists hold sixteen black-box block instances and nothing of the block logic. bgn_cnu has 15 standard cells of its own (31 cells with the blocks, 4 s, 0.2 GB) and bgn_llr 10,702 (10,718 with the blocks, 22 s, 0.3 GB). Each unit thus has 16 macros.
 * ``make pnr UNIT=bgn_sch PNR_TARGET=netlist`` fails in the flow's Yosys step. At BGN_REDUCED, Yosys infers a 64-row, 121-bit memory (7,744 bits) in bgn_sch that does not go through the RAM wrapper and is above the flow's 4,096-bit SYNTH_MEMORY_MAX_BITS. The flat reduced bgn_sch has the same fault, so neither layout can start until that array is behind the wrapper. Its cell count is not known. The full-size unit without its lanes has 395,555 cells and 659 macros (synth-sch), and it has 32 lane blocks besides its RAM macros.
-* The block mechanism was run end to end on a small test design of two instances of one block. The block was routed and its abstract written (LEF and both corner models). The unit's first run stopped because the flow's rule for the missing <block>_typ.lib started the block again, and the copy described above was added for that. The second run had not finished when this note was written.
+* The block mechanism was run end to end on a small test design of two instances of one block. The block was routed and its abstract written (LEF and both corner models). The unit's first run stopped because the flow's rule for the missing <block>_typ.lib started the block again, and the copy described above was added for that. In the second run the unit got through synthesis with the block as a black box, floorplan, macro placement and tap cells, and then failed in the power grid (PDN-0233, the grid could not be completed), which the platform's grid script reports when it cannot connect every macro or strap. That run took 1 min 36 s and 0.4 GB, the first 4 min 33 s and 1.2 GB. The power grid over a block is therefore open, and a unit of blocks will not get past its floorplan until it is fixed.
 
 No block or unit of bgn_llr, bgn_cnu or bgn_sch has been laid out. The utilization and halo are first settings, not results.
 
