@@ -705,7 +705,7 @@ The four gated clocks of bgn_pwr are listed as clocks and sampled while ``clk`` 
 
 ``make gate-top`` has not run. The netlist of a ``make synth-top-rest`` run on this release holds 1,995,755 cells without the lanes (bgn_dma 517,590, bgn_sch 399,013, bgn_hdd 328,855, bgn_enc 264,095, bgn_llr 209,209, bgn_syn 129,782, bgn_cmd 124,914, bgn_reg 22,115). Verilator took about 19 KB per cell to read bgn_reg's netlist with the imported cells, so the whole netlist would need about 38 GB, and Icarus about 4 KB per cell, about 8 GB, on a machine of 24 GB that other runs share.
 
-``make gate-top-mixed`` has run instead, first with bgn_reg and bgn_pwr as netlists and then with bgn_cmd added. The units were synthesized for it on this release, before bgn_reg answered APB from registers and before the tracker counted every ignored abort, and every other unit and all the lanes stood as RTL. Both runs passed with 3,470 cycles, and the scoreboard matched all eight completions against the model. So the register file, the clock gates and the command front end have carried a top-level test as gates, but bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have not. The Verilated model is two-state and its flip-flops start at random values (``+verilator+rand+reset+2``), so this test shows that the netlists work, and unknown values after reset are left to the Icarus checks above.
+``make gate-top-mixed`` has run instead, first with bgn_reg and bgn_pwr as netlists and then with bgn_cmd added. The units were synthesized for it on this release, before bgn_reg answered APB from registers and before the tracker counted every ignored abort, and every other unit and all the lanes stood as RTL. Both runs passed with 3,470 cycles, and the scoreboard matched all eight completions against the model. So the register file, the clock gates and the command front end carried a top-level test as gates at full size. The Verilated model is two-state and its flip-flops start at random values (``+verilator+rand+reset+2``), so this test shows that the netlists work, and unknown values after reset are left to the Icarus checks above.
 
 The runs below used four cores (JOBS=4) beside a layout on the other four. Wall time counts the synthesis of the listed units and every other step that the make run found out of date, the Verilated build included. Peak memory is given for the largest process and for the run as a whole, sampled every 5 seconds.
 
@@ -720,23 +720,38 @@ make gate-top-mixed GATE_MIXED_UNITS="reg pwr cmd syn hdd"  606,000  stopped in 
 
 In the first run, synth-reg took 51 s (22,232 cells), synth-pwr 9 s (142 cells) and the cell import 16 s. The front end of Verilator peaked at 1.7 GB, and the largest of the four C++ compile jobs at 2.0 GB. The test itself took 0.5 s. In the second run, synth-cmd took 170 s (124,786 cells, 0.9 GB) and was run on its own first, so its time is added to the 1,615 s of the make run. The front end of Verilator took about 20 minutes of the build, about 15 of them in one step at a steady 1.5 GB, and then rose to 3.1 GB. Its memory grew by about 12 KB per added cell, less than the 19 KB per cell estimated from bgn_reg, but its time grows faster than the cell count, so a larger set is bounded by time as well as memory. An earlier attempt with GATE_MIXED_UNITS = "reg pwr syn" (about 152,000 cells) was stopped for memory before its Verilated build.
 
-The last two rows ran on two cores (``JOBS=2``, ``taskset -c 4,5``) with a placement and other runs on the other cores, and their wall time includes the synthesis of the listed units. With bgn_reg, bgn_pwr and bgn_cmd on the current RTL the test passed again, in 672 s. The run that added bgn_syn and bgn_hdd (about 606,000 cells of netlist) first failed to build, because the mixed build left out every file of a netlisted unit, among them the population count that bgn_dma also instantiates. It now leaves out only the file of each unit's top module. The second try was stopped after 2,912 s, still in Verilator's front end at 5.4 GB, to free its cores for a CI measurement. bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine have therefore still not carried a top-level test as gates.
+The last two rows ran on two cores (``JOBS=2``, ``taskset -c 4,5``) with a placement and other runs on the other cores, and their wall time includes the synthesis of the listed units. With bgn_reg, bgn_pwr and bgn_cmd on the current RTL the test passed again, in 672 s. The run that added bgn_syn and bgn_hdd (about 606,000 cells of netlist) first failed to build, because the mixed build left out every file of a netlisted unit, among them the population count that bgn_dma also instantiates. It now leaves out only the file of each unit's top module. The second try was stopped after 2,912 s, still in Verilator's front end at 5.4 GB, to free its cores for a CI measurement. bgn_hdd, bgn_syn, bgn_dma, bgn_enc and the soft engine carried a top-level test as gates only in the reduced runs below.
 
 Options of ``make gate-top-mixed``, all off by default:
 
 * GATE_MIXED_LANES names lanes (``cnu_lane``, ``sch_v2c_lane``, ``sch_vnu_lane``) whose netlist stands in all sixteen instances.
 * GATE_MIXED_LIBRARIES names listed units (not bgn_sch, whose netlist holds the lanes as black boxes) that are Verilated on their own as libraries, like the lanes.
 * GATE_REDUCED=1 builds the RTL, the lane libraries and the netlists with BGN_REDUCED, takes each unit netlist from ``make synth-<unit>-reduced`` and runs the test with ``+code_table=`` and the reduced code (``dv/tests/cases/reduced_code.txt``), whose expected values come from the model like those of any other code.
+* GATE_TOP_TEST is a list of ``test:seed`` pairs, run one after another on the same model (by default ``correctable:seed_light_errors``). The target fails if any of them fails.
 * GATE_VERILATOR_FLAGS passes options to Verilator.
 
-Every netlist is first flattened by Yosys onto the imported cells. Verilator's inlining step had spent over 35 minutes on the netlist of bgn_cnu_lane, and after the flattening the lane library took about 2 minutes in Verilator and 3 in compilation, at up to 3.3 GB for the flattening of a 200,000-cell netlist. A unit that bgn_top instantiates with a parameter override cannot stand as a netlist, because a netlist has no parameters, and the build fails on the pin. This holds for bgn_llr (``USER_W``, set to its default of 8).
+Every netlist is first flattened by Yosys onto the imported cells. Verilator's inlining step had spent over 35 minutes on the netlist of bgn_cnu_lane, and after the flattening the lane library took about 2 minutes in Verilator and 3 in compilation, at up to 3.3 GB for the flattening of a 200,000-cell netlist. A netlist has no parameters, but bgn_top sets ``USER_W`` of bgn_llr (to its default of 8). When a netlist is flattened, slang elaborates the unit's top module alone with the defines of its synthesis run, and ``dv/gate/gate_params.py`` declares every parameter that the module takes from outside in the flat netlist (and in the stub of a unit library) with that value, together with a ``$fatal`` in a generate branch for any other value. The mixed build makes that ``$fatal`` an error (``-Werror-USERFATAL``), so an override that equals the synthesized value builds and any other stops the build with the parameter's name. bgn_llr is the only unit with such a parameter. With the reduced bgn_llr library, a wrapper that sets ``USER_W`` to 8 passes Verilator's lint and one that sets 4 fails with the message of the check.
 
 The runs of this release used two cores beside layouts and other builds, from copies of commit 48df58b:
 
 * ``make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"`` passes (3,470 cycles, 8 of 8 completions matched, 6 min 41 s, 4.0 GB for the run as a whole).
 * ``make gate-top-mixed GATE_MIXED_UNITS="llr" GATE_MIXED_LIBRARIES="llr" GATE_MIXED_LANES="cnu_lane"`` passes only with a Verilator waiver of bgn_llr's ``USER_W`` pin given on the command line (3 min 31 s with the libraries already built, 3.2 GB). Without it the build stops on the pin.
 * On both models ``soft_short_outcomes``, ``soft_table_floor``, ``full_parity_loop_zero`` and ``random_soft`` (seed_soft_mix, 20 frames) also pass. ``correctable`` alone decodes every job on the fast path at full size, so it does not exercise the soft engine.
-* bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch did not run as netlists in this release, at full or reduced size, and no run of GATE_REDUCED=1 was made.
+* bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch did not run as netlists in those runs.
+
+The reduced configuration then ran with every unit not yet run as a netlist, each synthesized with ``make synth-<unit>-reduced`` (BGN_REDUCED, largest circulant 32) and tested on the reduced code with the rest of bgn_top as reduced RTL. Each run also ran ``soft_short_outcomes`` (seed_one_iteration), whose seven jobs include soft decodes, erased and wrong soft words and a fallback that ends REREAD on the soft path, because ``correctable`` decodes every job on the fast path at full size. The netlists were synthesized on commit ad0f1e2 with the width renaming of bgn_dma and the size header that commit f7a7165 holds (the same widths at both sizes), and the tests took code 0 from ``+code_table`` through testbench edits that were in the tree and not yet committed. Every run used two cores (``taskset -c 6,7``, JOBS=2) beside layouts. Wall time counts the flattening, the reduced lane and unit libraries and the Verilated build, and peak memory is that of the largest process (``/usr/bin/time -v``).
+
+==================================================================================  ========  ==================================  =========  ===========
+command (all with GATE_REDUCED=1 and GATE_TOP_TEST as above)                        cells     result                              wall time  peak memory
+==================================================================================  ========  ==================================  =========  ===========
+``GATE_MIXED_UNITS="syn hdd"``                                                      69,150    both pass                           185 s      1.1 GB
+``GATE_MIXED_UNITS=sch GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"``               375,088   both pass                           826 s      7.0 GB
+``GATE_MIXED_UNITS="dma enc cmd llr" GATE_MIXED_LIBRARIES=llr``                     449,084   both pass, no waiver of ``USER_W``  831 s      3.3 GB
+==================================================================================  ========  ==================================  =========  ===========
+
+In every run ``correctable`` passed with 5,546 cycles and 8 of 8 completions matched against the model, and ``soft_short_outcomes`` with 2,484 cycles and its 7 completions matched and as the test expects. The cells are those of the unit netlists (bgn_syn 23,442, bgn_hdd 45,708, bgn_sch 334,356 with its lanes as black boxes, bgn_dma 122,988, bgn_enc 67,788, bgn_cmd 53,268, bgn_llr 205,040), and the v2c lane (12,119) and the variable-node lane (28,613) each stand in all sixteen instances. The reduced syntheses took 22 s to 64 s each at up to 0.9 GB, but bgn_sch 210 s at 2.5 GB and bgn_llr 596 s at 3.4 GB.
+
+So every unit and the v2c and variable-node lanes have passed ``correctable`` as netlists, bgn_syn, bgn_hdd, bgn_dma, bgn_enc, bgn_cmd, bgn_sch and bgn_llr at the reduced size only, and bgn_cnu_lane at full size only and with the command-line waiver of the earlier run. No netlist failed a test. The full-size netlists of bgn_syn and bgn_enc were not run in a top-level test in this release, for lack of time.
 
 CI and regression
 -----------------

@@ -75,7 +75,7 @@ Outside CI:
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners. bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch are laid out at the reduced size (BGN_REDUCED, largest circulant 32) and bgn_cnu_lane at four message entries (BGN_REDUCED_NM), because they do not route on this machine at full size. bgn_llr_sym is the demapper's symbol block, sixteen of which make bgn_llr |
 | `make test-reduced`, `make test-cnu-reduced` | the testbenches of bgn_hdd, bgn_syn and bgn_sch (test-hdd-reduced, test-syn-reduced, test-sch-reduced) built with BGN_REDUCED on Z = 32 codes, and the check-node testbench built with BGN_REDUCED_NM against the model at four entries; on two cores of a loaded machine they took 23 s, 14 s, 191 s and 36 s with their builds |
 | `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 45 minutes of Icarus time together in their last runs, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
-| `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS and the lanes of GATE_MIXED_LANES as their own netlists, and GATE_REDUCED=1 for the reduced configuration with a Z = 32 code (see the test plan, Gate-level checks). `make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"` passes in 6 min 41 s on two cores with 4.0 GB. gate-top has not run, because the whole netlist does not fit in Verilator or Icarus here (see Known issues) |
+| `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS and the lanes of GATE_MIXED_LANES as their own netlists, and GATE_REDUCED=1 for the reduced configuration with a Z = 32 code (see the test plan, Gate-level checks). `make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"` passes in 6 min 41 s on two cores with 4.0 GB. GATE_TOP_TEST takes a list of test:seed pairs, and `make gate-top-mixed GATE_REDUCED=1 GATE_MIXED_UNITS=sch GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane" GATE_TOP_TEST="correctable:seed_light_errors soft_short_outcomes:seed_one_iteration"` passes in 826 s with 7.0 GB. gate-top has not run, because the whole netlist does not fit in Verilator or Icarus here (see Known issues) |
 
 The synthesis and layout flows read the ASAP7 platform of the OpenROAD flow scripts from FLOW_HOME (default /opt/orfs/flow).
 
@@ -106,7 +106,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +500.7 ps (registered outputs against their 600 ps share) | synth-cnu |
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,097,657 cells, 1,076 macros, slack +29.0 ps (v2c lane), no failing path; every unit positive, least outside the lanes +169.7 ps (bgn_reg), on commit 5543a00 | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
-| top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_pwr and bgn_reg as netlists and the v2c and variable-node lanes as netlists in all sixteen instances (commit 48df58b, 6 min 41 s, 4.0 GB), and with bgn_llr and bgn_cnu_lane as netlists (commit 48df58b, with a waiver of bgn_llr's parameter pin given on the command line, see Known issues); bgn_cmd passed on an older commit; bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch were not run; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane" |
+| top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_pwr and bgn_reg as netlists and the v2c and variable-node lanes as netlists in all sixteen instances (commit 48df58b, 6 min 41 s, 4.0 GB), and with bgn_llr and bgn_cnu_lane as netlists (commit 48df58b, with a waiver of bgn_llr's parameter pin given on the command line, see Known issues); bgn_cmd passed on an older commit; bgn_syn, bgn_hdd, bgn_dma, bgn_enc, bgn_cmd, bgn_sch with its two lanes and bgn_llr (no waiver) pass at the reduced size, with soft_short_outcomes too (three runs, 185 s to 831 s, at most 7.0 GB); bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch not run at full size; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"; gate-top-mixed GATE_REDUCED=1 with the units of the test plan's table |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
 | CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 3,692 s (62 minutes) on two cores (`taskset -c 2,3`, other CI runs and a layout on the other cores): top model 672 s, then make test 2,302 s, make mutants 2,530 s and make coverage 3,015 s side by side; 1,424 s (24 minutes) on six cores (`taskset -c 0,1,4-7`, beside the two-core run), so eight cores take less; 2,053 s on four cores; all three `7 passed, 0 failed`. The eight-core run was not measured | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
@@ -171,7 +171,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - make synth-top on commit 5543a00 meets 400 MHz (+29.0 ps, v2c lane). The later commits of this release give the units named widths, move bgn_reg's column lookup and the die table to bgn_top and add the port-path budgets. At full size they are meant to change no logic (the width changes that did more than rename a literal were proved equivalent module by module with Yosys, and the moved connections were tested), but the whole instance was not synthesized again, and the run was not made alone on the machine.
 - The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. The reduced encoder and the reduced top were simulated only outside the repository, and make lint and make elab check their build in CI.
 - Layout: make pnr runs every unit and lane from one config and SDC, both corners. Routed, DRC clean and without negative setup or hold slack at WC and BC: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, and bgn_syn at the reduced size (27,025 cells, +797.0 ps at WC, commit 9d41cba, 34 min and 7.7 GB on three cores). bgn_sch_vnu_lane misses after two attempts: at 40% utilization its detailed routing stalled on one violation for four passes, and at 30% (commit 9d41cba) it was stopped from outside after 16 passes and 3 h 32 min with 131 violations left, at 11.9 GB. Its best figure is therefore one router violation at 40%, with setup and hold not timed after routing. The reduced bgn_hdd (42% after CTS) and the reduced check-node lane (35%) were both killed by the kernel for memory in their first pass of detailed routing, at 13.2 GB and 8.0 GB, while another layout and other builds ran beside them. Those kills say nothing about routability, so neither counts as an attempt. bgn_cmd, bgn_enc and bgn_dma were not laid out at the reduced size, and bgn_llr, bgn_cnu and bgn_sch were not assembled from their blocks (the flow's block method is set up in the config, see the synthesis note), because detailed routing of a 20,000 to 60,000-cell unit takes 8 to 14 GB here and two such runs do not fit together. The layout SDC applies the port-to-port budgets of `syn/port_budgets.tcl`. See the synthesis note for every run.
-- Netlists in a top-level test (make gate-top-mixed): the whole netlist does not fit in Verilator or Icarus here, so each unit's netlist stands in a run with the rest as RTL. bgn_pwr and bgn_reg, with the v2c and variable-node lanes as netlists in all sixteen instances, pass `correctable` on commit 48df58b. bgn_llr and bgn_cnu_lane as netlists pass it too, but only with a Verilator waiver of the parameter pin `USER_W` that bgn_top sets on bgn_llr (equal to its default) given on the command line, because a netlist has no parameters and the make target has no such waiver. bgn_cmd passed on an older commit. bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch have not passed a top-level test as netlists, at full or reduced size, because their synthesis and flattening (about 3.5 GB and up to 30 minutes each) did not fit beside the layouts in this release. The run of the reduced configuration (GATE_REDUCED=1 with `dv/tests/cases/reduced_code.txt`) has not run. `correctable` decodes every job on the fast path at full size, so the soft engine's netlists are not exercised by it. The same models also passed soft_short_outcomes, soft_table_floor, full_parity_loop_zero and random_soft (seed_soft_mix, 20 frames). Each unit's netlist also leaves reset from X in Icarus with every listed control output known (make gate-<unit>, 12 of 12 on the RTL before this release's width changes).
+- Netlists in a top-level test (make gate-top-mixed): the whole netlist does not fit in Verilator or Icarus here, so each unit's netlist stands in a run with the rest as RTL. At full size, bgn_pwr and bgn_reg, with the v2c and variable-node lanes as netlists in all sixteen instances, pass `correctable` on commit 48df58b, bgn_llr and bgn_cnu_lane passed it with a Verilator waiver of bgn_llr's parameter pin `USER_W` given on the command line, and bgn_cmd passed on an older commit. The mixed build now declares each parameter of a netlist's top module with the value of its synthesis run and stops on an override of any other value, so bgn_top's `USER_W` of 8 builds with no waiver. bgn_syn, bgn_hdd, bgn_dma, bgn_enc, bgn_cmd, bgn_sch (with the v2c and variable-node lanes as netlists) and bgn_llr pass `correctable` and `soft_short_outcomes` as reduced netlists (GATE_REDUCED=1, largest circulant 32, code 0 of `dv/tests/cases/reduced_code.txt`) in three runs of 185 s to 831 s, at most 7.0 GB (see the test plan, Gate-level checks). bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch have not run as full-size netlists in a top-level test, and bgn_cnu_lane has not run at the reduced size. At full size `correctable` decodes every job on the fast path, so there the soft engine's netlists are not exercised by it, and the full-size models above also passed soft_short_outcomes, soft_table_floor, full_parity_loop_zero and random_soft (seed_soft_mix, 20 frames). Each unit's netlist also leaves reset from X in Icarus with every listed control output known (make gate-<unit>, 12 of 12 on the RTL before this release's width changes).
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive bursts one beat short, without RLAST and one beat long (with pauses of up to 200 cycles after the extra beat), and a stray R beat on a full read buffer, and all five pass.
 - A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. The top-level test rlast_missing shows this for a burst without RLAST, and a reset then lets the next jobs read. This is the price of never reading while the slave may still send beats of an earlier burst.
 - A stray R beat with RID 0 and RLAST that arrives while a read burst is outstanding cannot be told from a burst cut short. That burst is filled with error beats and the resync ends with no RLAST owed. If the slave then pauses until the next read burst has been accepted before it sends the cut burst's own beats, those beats are taken as the next burst's data with RLAST in place, so an encode job can complete OK_ENCODE with another job's sector. A compliant slave never sends such a beat, and no test drives one (the stray beats of stray_axi_responses come only while the slave holds no read burst).
