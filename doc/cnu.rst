@@ -143,7 +143,7 @@ The reduced lane is listed in ``rtl/cnu/cnu_reduced.f``. In CI, make lint reads 
 Synthesis
 ---------
 
-``make synth-cnu`` synthesizes one lane (bgn_cnu_lane) with Yosys onto the ASAP7 RVT cells and times it with OpenSTA at 2,500 ps at the slow corner, with ideal clocks and the lane port budgets. The flow maps both stores onto fakeregfile_128x64 macros (four each). The table below is an earlier run, made before the port budgets with zero input and output delays. With the port budgets the lane has 215,729 cells and +500.7 ps, which is its registered outputs against their 600 ps share (make synth-cnu, in the fourth whole-instance run of the unit synthesis note). The earlier figure of +200.7 ps was taken with 300 ps on the lane side of a registered port:
+``make synth-cnu`` synthesizes one lane (bgn_cnu_lane) with Yosys onto the ASAP7 RVT cells and times it with OpenSTA at 2,500 ps at the slow corner, with ideal clocks and the lane port budgets. The flow maps both stores onto fakeregfile_128x64 macros (four each). The table below is an earlier run, made before the port budgets with zero input and output delays. With the port budgets the lane has 215,729 cells and +500.7 ps, which is its registered outputs against their 600 ps share (make synth-cnu, see the unit synthesis note). The earlier figure of +200.7 ps was taken with 300 ps on the lane side of a registered port:
 
 ===========================  ==================================
 figure                       bgn_cnu_lane
@@ -155,7 +155,7 @@ worst setup slack            +943.7 ps (path of 1,547 ps)
 synthesis and timing time    1,410 s
 ===========================  ==================================
 
-The worst path runs from the sequencer through the forward ring lookup and the row routing into the staged entry 0 of a merge operand. The ECN loop synthesized on its own (bgn_cnu_ecn, 20 steps) takes 1,050 ps. The sixteen lanes of bgn_cnu are 16 times these figures plus the framing OR, so layout is run on one lane.
+The worst path runs from the sequencer through the forward ring lookup and the row routing into the staged entry 0 of a merge operand. An early run of the unit flow with bgn_cnu_ecn (20 steps) as its top gave 1,050 ps for the ECN loop. No make target synthesizes the ECN alone, and that run was not repeated. The sixteen lanes of bgn_cnu are 16 times these figures plus the framing OR, so layout is run on one lane.
 
 ``make synth-cnu_reduced`` runs the same flow, port budgets included, on the reduced lane. The cell count falls faster than NM, and each store takes one fakeregfile_128x64 macro per 64 bits of its word:
 

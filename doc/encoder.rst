@@ -117,7 +117,7 @@ Reduced configuration
 
 The figures in this note are those of the full-size build. For layout, the same RTL is also built with BGN_REDUCED, which sets the largest circulant to 32. A column word is then 192 bits, narrower than a 256-bit beat. bgn_enc_front and bgn_enc_pack handle this in a generate branch of their own: the gearbox places the low bits of the shifted beat in the column register, and the packer pads a parity column with zeros to a beat. The column ports between front end, solver and packer follow the size header (bgn_size.vh). The bit counts of the gearbox and the packer (FILL_W, POS_W) and the symbol, bit and byte counts of dispatch (K_W, BITS_W, BYTES_W) are derived from the largest circulant, so the full-size build does not change.
 
-The loader then accepts only Z = 32. A 2 x 32 code at Z = 32 has 1,024 symbols, which take 48 command beats per plane and 24 beats on the encoder stream. The reduced encoder has been simulated only in a build outside this repository. The encoder testbench (make test-enc) runs at full size only.
+The loader then accepts only Z = 32. A 2 x 32 code at Z = 32 has 1,024 symbols, which take 48 command beats per plane and 24 beats on the encoder stream. make lint and make elab read the reduced encoder from ``rtl/bgn_top_reduced.f``. The encoder testbench (make test-enc) runs at full size only.
 
 Throughput
 ----------
@@ -146,7 +146,7 @@ Two phases of the testbench drive a faulty slave, one fault at a time. In the fi
 Synthesis
 ---------
 
-Each block was synthesized alone with the unit flow (make synth-<unit> with the block as top) and timed at the slow corner with a 2.5 ns clock, before placement and without wire load.
+Each block was synthesized alone in an early run of the unit flow with the block as its top, and timed at the slow corner with a 2.5 ns clock, before placement and without wire load. No make target selects a block, the command of these runs was not recorded, and they predate the current RTL.
 
 ==============  =======  ==========  ======================
 block           cells    area (um2)  worst setup slack (ps)
@@ -158,4 +158,4 @@ bgn_enc_disp    3,219    418         1,241
 bgn_dma_rd      6,643    993         1,693
 ==============  =======  ==========  ======================
 
-The data buffer RAM is a macro in this flow. bgn_enc as a whole has not been synthesized.
+The data buffer RAM is a macro in this flow. make synth-enc synthesizes bgn_enc as a whole, and its figures are in the unit synthesis note.

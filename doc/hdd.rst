@@ -32,7 +32,7 @@ The front samples HDD_MAX_ITER and the early-stop disable bit when it takes the 
 * at t = HDD_MAX_ITER the decode ends, with success exactly when the syndrome is zero,
 * otherwise the next iteration starts.
 
-A success leaves with has_data = 1 and status OK_FAST, and the output path then checks the CRC. A failure leaves as REREAD with no data, because the soft fallback is not built yet.
+A success leaves with has_data = 1 and status OK_FAST, and the output path then checks the CRC. A failure leaves as REREAD with no data. The output path hands such a job, or a success whose CRC does not match, to the soft engine when CTRL.fallback was set at dispatch (see the soft engine note, Job flow), and completes it otherwise.
 
 Output and initialization together
 ----------------------------------
@@ -83,7 +83,7 @@ A state word holds the 192 decisions (6 bits each) in the column word layout, fo
 Reduced configuration
 ---------------------
 
-The figures above are those of the full-size build. For layout, the same RTL is also built with BGN_REDUCED, which sets the largest circulant to 32. Every width that follows the largest circulant is taken from the size header (bgn_size.vh), so the full-size build does not change. The code loader then accepts only Z = 32, so every lane is live.
+The figures above are those of the full-size build. For layout, the same RTL is also built with BGN_REDUCED, which sets the largest circulant to 32. Every width that follows the largest circulant is taken from the size header (bgn_size.vh), so the full-size build does not change. The code loader then accepts only Z = 32, so every lane is live. make test-hdd-reduced and make test-syn-reduced run the two testbenches at this size (see the test plan, Reduced configuration).
 
 =======================================  ==============  ===========
 item                                     full size       reduced
@@ -100,7 +100,7 @@ The other ports, the pass length and the result word are the same in both builds
 Throughput
 ----------
 
-On the default code (Nb = 32, Z = 192) with early stop disabled and 16 iterations, a job takes 17 passes of 39 cycles plus 3 cycles to hand over, which is 666 cycles per codeword in steady state against the target of 819. We measured this in a unit-level Verilator simulation of bgn_hdd alone, with 24 back-to-back jobs with 3 bit errors each, an output path that accepts every result and frees every slot at once, and the interval between consecutive results taken from the fifth result on. Every interval was 666 cycles. That simulation is not part of make test, but ``make perf-fast`` measures the same case at the instance top (665.7 cycles per codeword over 40 jobs). With the check counts, perf-fast gave 664.7 cycles per codeword (2.46 GB/s of sectors), and 666.6 in a later run. The counts do not change the pass length.
+On the default code (Nb = 32, Z = 192) with early stop disabled and 16 iterations, a job takes 17 passes of 39 cycles plus 3 cycles to hand over, which is 666 cycles per codeword in steady state against the target of 819. We measured this in a unit-level Verilator simulation of bgn_hdd alone, with 24 back-to-back jobs with 3 bit errors each, an output path that accepts every result and frees every slot at once, and the interval between consecutive results taken from the fifth result on. Every interval was 666 cycles. That simulation has no make target. ``make perf-fast`` measures the same case at the instance top, with the check counts, and gave 666.6 cycles per codeword (2.46 GB/s of sectors) in its last run. The counts do not change the pass length.
 
 Error rates
 -----------
@@ -152,10 +152,10 @@ The CRC part takes 1 to 32 bytes a beat on syn_crc_in_*, with no gaps required. 
 Synthesis
 ---------
 
-``make synth-hdd`` and ``make synth-syn`` run the unit synthesis flow on bgn_hdd and bgn_syn at full size (192 lanes, 36 block columns). In bgn_hdd the RAM wrapper maps the state memory onto 24 fakeregfile_64x64 macros and the hard-plane memory onto 18 more. The cell counts and the cell area below leave the macros out. bgn_syn holds no memory. The bgn_hdd figures are from a run with the check counts, and the bgn_syn figures from an earlier run.
+``make synth-hdd`` and ``make synth-syn`` run the unit synthesis flow on bgn_hdd and bgn_syn at full size (192 lanes, 36 block columns). In bgn_hdd the RAM wrapper maps the state memory onto 24 fakeregfile_64x64 macros and the hard-plane memory onto 18 more. The cell counts and the cell area below leave the macros out. bgn_syn holds no memory. The last runs of both targets, bgn_syn without the column lookup of bgn_reg, are given in the unit synthesis note (section Port-to-port paths). The table below is from earlier runs of the same targets, bgn_hdd with the check counts, and is the only source of the flop counts and areas.
 
 =======================  ================================  ============================
-figure                   bgn_hdd (synth-hdd)               bgn_syn (synth-syn)
+figure                   bgn_hdd (synth-hdd, earlier)      bgn_syn (synth-syn, earlier)
 =======================  ================================  ============================
 cells                    329,827 and 42 macros             129,961
 flops                    19,066 (3,121 with reset)         7,546 (2,313 with reset)
@@ -165,4 +165,4 @@ worst setup slack        +1,093.7 ps                       +1,307.1 ps
 synthesis and timing     1,056 s                           250 s
 =======================  ================================  ============================
 
-Both units meet 400 MHz at the slow corner, so no stage was added and a pass still costs Nb + 7 cycles. This includes the zero test of the 2,304 syndrome bits ahead of the stop rules and the CRC register loop. The check counts add about 61,000 cells and 2,900 flops to bgn_hdd. They are rotated at S3 beside the scaling and registered before the update at S4, so they do not lengthen a path. The worst path of bgn_hdd is the write enable of the 18 hard-plane macros, which one inverter drives without buffering. It is left to the buffering at placement. The worst path through logic runs from the state memory's read data through the update at S4 into the registers behind it (+1,367 ps). The run times were measured on a shared machine and vary with its load.
+Both units meet 400 MHz at the slow corner, so no stage was added and a pass still costs Nb + 7 cycles. This includes the zero test of the 2,304 syndrome bits ahead of the stop rules and the CRC register loop. The check counts add about 61,000 cells and 2,900 flops to bgn_hdd. They are rotated at S3 beside the scaling and registered before the update at S4, so they do not lengthen a path. In that run the worst path of bgn_hdd is the write enable of the 18 hard-plane macros, which one inverter drives without buffering. It is left to the buffering at placement. The worst path through logic runs from the state memory's read data through the update at S4 into the registers behind it (+1,367 ps). The run times were measured on a shared machine and vary with its load.

@@ -23,7 +23,7 @@ llr_out_floor   out   112         symbol l at [7l+6:7l], cost of the 17th candid
 llr_out_user    out   USER_W      llr_in_user delayed by LLR_LATENCY
 ==============  ====  ==========  ==========================================================
 
-The table is held as sign and magnitude and is reset to all zeros. A load in cycle t applies to symbols presented from cycle t + 1 on, and symbols already in the pipeline keep the table they were read with. A raw entry of -32 is used as -31. Output data is only meaningful while llr_out_valid is high.
+The table is held as sign and magnitude and is reset to all zeros. A load in cycle t applies to symbols presented from cycle t + 1 on, and symbols already in the pipeline keep the table they were read with. A raw entry of -32 is used as -31. Output data is only meaningful while llr_out_valid is high. In bgn_top, llr_cfg_table is the die table that bgn_reg returns for the die named by the scheduler, and llr_cfg_load comes from the scheduler (see the soft engine note, Interfaces).
 
 Datapath
 --------

@@ -73,7 +73,7 @@ dma_fast_end_fallback  out   1           the job goes to the soft engine
 dma_pg_free_mask       out   8           pages released after a soft output pass
 =====================  ====  ==========  ==================================================
 
-Check-node and demapper lanes. bgn_sch drives bgn_cnu and bgn_llr directly through their own ports (see the check-node unit and demapper notes). Lane l of the CNU always takes check 16 g + l of the current group g. The scheduler loads the demapper's table at dispatch with the job's die entries.
+Check-node and demapper lanes. bgn_sch drives bgn_cnu and bgn_llr directly through their own ports (see the check-node unit and demapper notes). Lane l of the CNU always takes check 16 g + l of the current group g. The die table does not pass through bgn_sch. It names the job's die to bgn_reg on ``sch_llr_die``, bgn_top wires the table that bgn_reg returns to ``llr_cfg_table``, and bgn_sch copies it into bgn_llr with ``sch_llr_cfg_load``. The column descriptors come from bgn_reg in the same way (``sch_col_code``, ``sch_col_idx`` and ``reg_sch_col_desc``).
 
 Token and power.
 
@@ -167,7 +167,7 @@ An iteration runs layer 0 and then layer 1. We number the layers of a codeword n
 
 For group g of layer i and column j with shift s, lane l takes check 16 g + l and symbol (16 g + s + l) mod Z. The window base is (16 g + s) mod Z. Lanes with 16 g + l >= Z are masked. A masked lane feeds the CNU the fixed message with symbol e and cost 0 in entry e, and writes nothing.
 
-Before the loop starts, the controller copies the column descriptors of the job's code into registers (one lookup a cycle) and builds the two column lists. EMS_ITER, the early-stop disable and the die table are sampled when the job is taken. bgn_reg returns the die table from a register, so the controller names the die in the dispatch cycle and copies the table into bgn_llr one cycle later. The copy is the table as it stood in the dispatch cycle. A budget of 0 runs one iteration and a budget above 16 runs 16.
+Before the loop starts, the controller copies the column descriptors of the job's code into registers (one lookup a cycle) and builds the two column lists. EMS_ITER, the early-stop disable and the die table are sampled when the job is taken. bgn_reg returns the die table from a register, so the controller names the die in the dispatch cycle and pulses ``sch_llr_cfg_load`` one cycle later. The copy is the table as it stood in the dispatch cycle. A budget of 0 runs one iteration and a budget above 16 runs 16.
 
 First touch. In iteration 1, a read of column j in layer 0, or in layer 1 when (0, j) is zero, takes its posterior from bgn_llr. The read pipeline reads the column's three plane words, cuts the window out of each with bgn_rot_win16 and feeds the demapper. Hard-input jobs drive ``llr_in_soft`` low. Every c2v read in iteration 1 returns the all-zero message (``v2c_in_c2v_zero``), so the c2v store needs no valid bits.
 
@@ -204,7 +204,7 @@ t + 1 + SCH_VNU_LATENCY        posterior, c2v and stamp writes, syndrome update,
 
 The v2c sideband travels in a queue that is pushed at the unit's input and popped at its output, so the read pipeline does not depend on SCH_V2C_LATENCY. The VNU sideband is a delay line of SCH_VNU_LATENCY - 1 stages instead, because the write-back and the memories register the context of a write in the cycle before the VNU output. The stamps, the syndrome tracker and the decision queue then take it from flops rather than from a queue head. The write-back therefore assumes a VNU latency of 3, and the bound checker asserts it. The CNU takes its first output of a check 24 cycles after the last input. With the current latencies (3 and 3) a slot's posterior is written about 38 cycles after its check's last edge left the sequencer.
 
-On the default code the starting groups keep the first group of a layer clear of the previous layer's last two groups, and the second group clear of its last group. The first reads of a layer then find their sources written about 20 cycles earlier, and the second and third groups have about the same margin, so the sequencer does not stall between layers. We expect 12 x 32 = 384 cycles per layer with no turnaround, and 16 x 384 = 6,144 cycles for 8 iterations. Each codeword adds about 130 cycles for the descriptor copy, the slot claim and token, the pipeline drain, the last stop test and the result. The unit testbench measures 6,280 cycles per default codeword at 8 iterations with early stop disabled, against the specification's limit of 6,553.
+On the default code the starting groups keep the first group of a layer clear of the previous layer's last two groups, and the second group clear of its last group. The first reads of a layer then find their sources written about 20 cycles earlier, and the second and third groups have about the same margin, so the sequencer does not stall between layers. We expect 12 x 32 = 384 cycles per layer with no turnaround, and 16 x 384 = 6,144 cycles for 8 iterations. Each codeword adds about 130 cycles for the descriptor copy, the slot claim and token, the pipeline drain, the last stop test and the result. The unit testbench (make test-sch) measures 6,280 cycles per default codeword at 8 iterations with early stop disabled, against the specification's limit of 6,553.
 
 Stop test
 ~~~~~~~~~
@@ -255,7 +255,7 @@ scoreboard stamps    36 x 12          36 x 2
 syndromes            2 x 192 symbols  2 x 32 symbols
 ===================  ===============  ==============
 
-With G the largest group count (BGN_GROUPS_MAX), symbol c of column j is at row G j + c / 16 of its soft slot bank, and edge k of c2v record (i, g) at 36 G i + 36 g + k. The soft slot and c2v addresses take their widths from bgn_defs.vh (BGN_BANK_ADDR_W for each bank of sch_slot_wr_addr, BGN_C2V_ADDR_W). No other port changes. With two groups per layer, the rule that hides the layer turnaround on the default code cannot hold, so the reduced build stalls between layers and its cycle counts say nothing about the throughput target.
+With G the largest group count (BGN_GROUPS_MAX), symbol c of column j is at row G j + c / 16 of its soft slot bank, and edge k of c2v record (i, g) at 36 G i + 36 g + k. The soft slot and c2v addresses take their widths from bgn_defs.vh (BGN_BANK_ADDR_W for each bank of sch_slot_wr_addr, BGN_C2V_ADDR_W). No other port changes. With two groups per layer, the rule that hides the layer turnaround on the default code cannot hold, so the reduced build stalls between layers and its cycle counts say nothing about the throughput target. make test-sch-reduced runs the unit testbench at this size (see the test plan, Reduced configuration).
 
 Abort, timeout and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -285,7 +285,7 @@ The unit testbench (``make test-sch``) runs bgn_sch with bgn_cnu and bgn_llr aga
 Timing
 ~~~~~~
 
-``make synth-sch`` synthesizes bgn_sch at the slow corner and times it at 400 MHz, with the v2c and variable-node lanes read as black boxes and the blocks kept as hierarchy. The lanes are synthesized on their own (synth-sch_v2c_lane, synth-sch_vnu_lane). The table below is an earlier run of make synth-sch. It predates the registered posterior read controls, the 4-bit increments and the collision compare of the two-port wrapper. The later run in the README (Measured results) gives the unit as a whole and no figures per block:
+``make synth-sch`` synthesizes bgn_sch at the slow corner and times it at 400 MHz, with the v2c and variable-node lanes read as black boxes and the blocks kept as hierarchy. The lanes are synthesized on their own (synth-sch_v2c_lane, synth-sch_vnu_lane). The table below is an earlier run of make synth-sch. It predates the registered posterior read controls, the 4-bit increments and the collision compare of the two-port wrapper. The current figures of make synth-sch are those of the unit as a whole, in the unit synthesis note (section Port-to-port paths):
 
 =========  =========  ======  ===============  ======================
 block      cells      macros  cell area (um2)  worst setup slack (ps)
@@ -300,7 +300,7 @@ u_slot     39,446     0       5,841            +1,323.6
 bgn_sch    320,781    659     37,853           +833.6
 =========  =========  ======  ===============  ======================
 
-The lanes were synthesized again on the current RTL, with 4-bit increments: synth-sch_v2c_lane gives 12,119 cells and +629.0 ps, and synth-sch_vnu_lane 28,613 cells and +722.0 ps.
+The lanes are synthesized with their port budgets (see the unit synthesis note). synth-sch_v2c_lane gives 12,119 cells and +29.0 ps, and synth-sch_vnu_lane 28,613 cells and +199.9 ps. Before the budgets, with no input or output delay, they gave +629.0 ps and +722.0 ps.
 
 The macros add 178,414 um2. In that run the worst path ran from the column register of the read pipeline through the body address adder to the read address of a body macro. With the collision compare in front of every macro write port, the whole-instance run then found the same path continuing into a body macro's write address at -421.2 ps. The read controls are now registered per bank, so that path starts at a flop next to the macro.
 

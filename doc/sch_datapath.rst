@@ -13,7 +13,7 @@ bgn_sch_vnu    SCH_VNU_LATENCY    3
 bgn_sch_syn    SCH_SYN_LATENCY    3
 =============  =================  =======
 
-A slot presented in cycle t leaves in cycle t + 3. The latencies are localparams of the units and the bound checkers take them from there. The parameter LANES (default 16) may be lowered only for layout at reduced size.
+A slot presented in cycle t leaves in cycle t + 3. The latencies are localparams of the units and the bound checkers take them from there. The parameter LANES (default 16) is lowered only for smaller testbench builds (SCH_VNU_TB_LANES). The reduced configuration keeps 16 lanes.
 
 Widths
 ------
@@ -72,7 +72,7 @@ Increments are formed from the CNU output as the specification gives them. An en
 Syndrome tracker
 ----------------
 
-bgn_sch_syn holds S_0 and S_1 as 2 x 192 symbols in flops. For layer i with a nonzero entry (shift s, coefficient h) in the descriptor, an update adds h times (old ^ new) of every live lane l to row (base + l - s) mod Z.
+bgn_sch_syn holds S_0 and S_1 as 2 x BGN_Z_MAX symbols in flops (2 x 192, or 2 x 32 in the reduced build). For layer i with a nonzero entry (shift s, coefficient h) in the descriptor, an update adds h times (old ^ new) of every live lane l to row (base + l - s) mod Z.
 
 ============  ==================================================================================
 stage         work
@@ -82,7 +82,7 @@ stage         work
 3             the syndromes are compared with zero in the cycle after the update marked last, and the result is registered
 ============  ==================================================================================
 
-bgn_sch_syn_rot shifts the lanes below the wrap point by start mod 16 into a 32-lane window and drops that window into the block start / 16 and the block above it. The lanes at or past the wrap point are shifted down by the wrap point into rows 0 to 15. No row at or above Z is ever written, so the zero test can cover all 192 rows of both layers whatever Z is.
+bgn_sch_syn_rot shifts the lanes below the wrap point by start mod 16 into a 32-lane window and drops that window into the block start / 16 and the block above it. The lanes at or past the wrap point are shifted down by the wrap point into rows 0 to 15. No row at or above Z is ever written, so the zero test can cover all BGN_Z_MAX rows of both layers whatever Z is.
 
 The test sees exactly the updates up to the one marked last, because the next update reaches the syndromes one cycle after the test has sampled them. Updates that follow it directly are applied normally.
 
@@ -101,7 +101,7 @@ test-sch-vnu   9,100 slots: v2c from the model v2c of random posteriors, c2v fro
 test-sch-syn   2,100 tests over 68,000 updates: random codes with Z from 32 to 192 (multiples of 16 and others) and zero entries, random windows and masks, wrapping windows split in two, codes with twin columns and codewords of the default code so that both results occur, tests followed directly by further updates, clears around tests and beside updates
 =============  ==================================================================================
 
-The v2c and VNU testbenches run all sixteen lanes. Both link the lane libraries of the top model instead of Verilating the lanes from source, so each builds in about a minute. A flat sixteen-lane VNU model took the better part of an hour to compile. SCH_VNU_TB_LANES sets a smaller VNU build.
+make test-reduced runs the three testbenches again with BGN_REDUCED, with the syndrome tracker on codes at Z = 32 (see the test plan, Reduced configuration). The v2c and VNU testbenches run all sixteen lanes. Both link the lane libraries of the top model instead of Verilating the lanes from source, so each builds in about a minute. A flat sixteen-lane VNU model took the better part of an hour to compile. SCH_VNU_TB_LANES sets a smaller VNU build.
 
 The expected test result is the model syndrome of the decision vector that the testbench keeps. About one test in five expects zero.
 
@@ -109,4 +109,4 @@ The bound checkers assert the framing (out valid is in valid delayed by the late
 
 * In bgn_sch_v2c, h is nonzero and every output message is sorted with cost 0 at entry 0. Its costs equal, in order, the v2c costs that the checker recomputes from the inputs with the read-back clamp and the v2c clamp.
 * In bgn_sch_vnu, h is nonzero and both input messages are sorted. Every stored increment follows the compression rule above (zero for a repeated symbol, else the cost step clamped at BGN_INC_MAX). The decision equals the symbol of posterior entry 0. When the v2c symbols of a lane were distinct, as those of a real posterior are, the new posterior is sorted with distinct symbols and cost 0 at entry 0, and its floor is at least its entry 15 cost. Masked lanes may carry any v2c, which is why this rule is conditional.
-* In bgn_sch_syn, Z lies in 32 to 192, the base is below Z, and every nonzero entry has a shift below Z and a nonzero coefficient.
+* In bgn_sch_syn, Z lies in 32 to BGN_Z_MAX, the base is below Z, and every nonzero entry has a shift below Z and a nonzero coefficient.
