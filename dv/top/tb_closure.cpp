@@ -171,7 +171,7 @@ static void test_encode_timeout_taken_in(Env& env) { stop_taken_in(env, Stop::kL
 static void test_encode_stop_late(Env& env) {
   need_encoder(env);
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int frame_beats = (code.n() * 6 + 255) / 256;
 
   // Aborted while reading slow read data: a full frame marked bad, then ABORTED
@@ -358,7 +358,7 @@ static void test_full_parity_loop_zero(Env& env) {
 static void test_soft_stop_loading(Env& env) {
   need_soft_engine(env);
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
 
   // APB abort with the stream held in plane A
   int id = env.decode_job(0, env.take_tag(), true, light_channel(code, 4));
@@ -412,7 +412,7 @@ static void test_soft_short_outcomes(Env& env) {
   need_soft_engine(env);
   setup_default(env, false);
   env.set_ems_iter(1);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int beats = (code.n() * 6 + 127) / 128;
   const std::vector<uint8_t> none(bgn::plane_bytes(code), 0);
 
@@ -471,7 +471,7 @@ static void test_soft_short_outcomes(Env& env) {
 // EVENTS THAT MEET IN ONE CYCLE, AND A DEEP WRITE QUEUE
 static void test_completion_races(Env& env) {
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
 
   // APB abort of a tag whose completion is queued: ignored, the completion leaves unchanged
   env.cpl.stall = true;
@@ -528,7 +528,7 @@ static void test_completion_races(Env& env) {
 static void test_stop_at_last_beat(Env& env) {
   setup_default(env, false);
   env.apb_master.idle_max = 0;
-  const int beats = (bgn::default_code().n() * 6 + 127) / 128;
+  const int beats = (setup_code(env).n() * 6 + 127) / 128;
   const auto plane = env.codeword_plane(0, env.random_sector(0));
   for (int offset = -6; offset <= 10; ++offset) {
     const int id = env.decode_job_from(0, env.take_tag(), false, plane, {}, {}, 0, ~0ull, Shape());
@@ -558,7 +558,7 @@ static void test_stop_at_last_beat(Env& env) {
   for (const Job& job : env.sb.jobs())
     if (job.op == kOpDecodeHard) stopped += job.status_seen == bgn::kStAborted || job.status_seen == bgn::kStTimeout;
   if (!stopped) env.fail("no stop landed around the last beat");
-  const int after = env.decode_job(0, env.take_tag(), false, light_channel(bgn::default_code(), 4));
+  const int after = env.decode_job(0, env.take_tag(), false, light_channel(setup_code(env), 4));
   env.finish();
   expect_status(env, after, env.sb.job(after).expect.status, "job after the stops");
   env.check_statistics();
@@ -651,7 +651,7 @@ static void test_abort_twice(Env& env) {
 static void test_encode_abort_twice(Env& env) {
   need_encoder(env);
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int frame_beats = (code.n() * 6 + 255) / 256;
   uint64_t beats_taken = 0;
   env.monitors.push_back([&] {
@@ -697,7 +697,7 @@ static void test_encode_abort_twice(Env& env) {
 static void test_soft_cut_in_plane_a(Env& env) {
   need_soft_engine(env);
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int beats = (code.n() * 6 + 127) / 128;
   env.cmd.gap = 0.0;
 

@@ -12,19 +12,23 @@ namespace tb {
 
 // COMMON SETUP
 // A reduced build holds no circulant of 192, so +code_table=<file> loads code 0 from a code table
-// (the model's plain format, '#' to the end of a line ignored) in place of the default code.
-static bgn::Code setup_code(Env& env) {
+// (the model's plain format, '#' to the end of a line ignored) in place of the default code. The
+// table is read once, and tests keep references to it as they would to the default code.
+const bgn::Code& setup_code(Env& env) {
+  static bgn::Code table;
+  static bool read = false;
   const std::string arg = env.context->commandArgsPlusMatch("code_table=");
   if (arg.empty()) return bgn::default_code();
+  if (read) return table;
   const std::string path = arg.substr(std::strlen("+code_table="));
   std::ifstream file(path);
   if (!file) env.fail("cannot read the code table " + path);
   std::string text, line;
   while (std::getline(file, line)) text += line.substr(0, line.find('#')) + '\n';
-  bgn::Code code;
-  if (!bgn::parse_code_table(text, code)) env.fail("code table " + path + " does not parse");
-  env.note("code 0 from " + path + ", Z = " + std::to_string(code.z));
-  return code;
+  if (!bgn::parse_code_table(text, table)) env.fail("code table " + path + " does not parse");
+  read = true;
+  env.note("code 0 from " + path + ", Z = " + std::to_string(table.z));
+  return table;
 }
 
 void setup_default(Env& env, bool early_stop_disable) {
@@ -250,13 +254,13 @@ static void test_correctable(Env& env) {
 }
 
 static void test_uncorrectable(Env& env) {
-  env.load_code(0, bgn::default_code());
+  env.load_code(0, setup_code(env));
   env.set_ctrl(false, false);
   Channel heavy;
   heavy.ber = 0.03;
   const int first = env.decode_job(0, 1, false, heavy);
   env.set_hdd_iter(4);
-  const int second = env.decode_job(0, 2, false, light_channel(bgn::default_code(), 10));
+  const int second = env.decode_job(0, 2, false, light_channel(setup_code(env), 10));
   env.set_hdd_iter(16);
   const int third = env.decode_job(0, 3, false, Channel());
   env.finish();
@@ -268,7 +272,7 @@ static void test_uncorrectable(Env& env) {
 
 static void test_erased_page(Env& env) {
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   Channel erased;
   erased.erased = true;
   const int all_ones = env.decode_job(0, 4, false, erased);
@@ -303,7 +307,7 @@ int crc_mismatch_job(Env& env, int code, int tag, int errors) {
 }
 
 static void test_crc_mismatch(Env& env) {
-  env.load_code(0, bgn::default_code());
+  env.load_code(0, setup_code(env));
   env.set_ctrl(false, false);
   const int clean = crc_mismatch_job(env, 0, 9, 0);
   const int noisy = crc_mismatch_job(env, 0, 10, 3);
@@ -319,7 +323,7 @@ static void test_crc_mismatch(Env& env) {
 // MALFORMED HEADERS
 static void test_malformed(Env& env) {
   setup_default(env, false);
-  const int beats = (bgn::default_code().n() * 6 + 127) / 128;
+  const int beats = (setup_code(env).n() * 6 + 127) / 128;
   std::vector<int> ids;
   ids.push_back(env.raw_header(0, 1, 0, 0));
   ids.push_back(env.raw_header(5, 2, 0, 3));
@@ -342,7 +346,7 @@ static void test_malformed(Env& env) {
   ids.push_back(env.decode_job(0, 10, false, Channel(), 0, ~0ull, one));
 
   // The parser must be back in step after each of them
-  const int after = env.decode_job(0, 11, false, light_channel(bgn::default_code(), 5));
+  const int after = env.decode_job(0, 11, false, light_channel(setup_code(env), 5));
   env.finish();
   const int want[] = {bgn::kStOpcodeError, bgn::kStOpcodeError, bgn::kStOpcodeError, bgn::kStCodeError,
                       bgn::kStCodeError,   bgn::kStLengthError, bgn::kStLengthError, bgn::kStLengthError,
@@ -353,7 +357,7 @@ static void test_malformed(Env& env) {
   // Each malformed frame in turn followed by a good job
   for (size_t i = 0; i < 4; ++i) {
     env.raw_header(i == 0 ? 9 : kOpDecodeHard, 12, 0, i == 0 ? 7 : beats + 3);
-    env.decode_job(0, 13, false, light_channel(bgn::default_code(), 3));
+    env.decode_job(0, 13, false, light_channel(setup_code(env), 3));
     env.wait_idle();
   }
   env.finish();
@@ -364,7 +368,7 @@ static void test_malformed(Env& env) {
 static void test_abort_stages(Env& env) {
   setup_default(env, true);
   env.write_reg(kRegIrqEnable, 0xF);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
 
   // Still loading: the stream is held mid-frame and the abort comes over APB
   int id = env.decode_job(0, 20, false, light_channel(code, 8));
@@ -446,7 +450,7 @@ static void test_abort_stages(Env& env) {
 static void test_duplicate_tag(Env& env) {
   setup_default(env, true);
   env.write_reg(kRegIrqEnable, 1u << kIrqDup);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int first = env.decode_job(0, 7, false, light_channel(code, 6));
   const int dup = env.decode_job(0, 7, false, light_channel(code, 6));
   const int other = env.decode_job(0, 8, false, light_channel(code, 6));
@@ -484,7 +488,7 @@ static void test_duplicate_tag(Env& env) {
 // TIMEOUT
 static void test_timeout(Env& env) {
   setup_default(env, true);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
 
   // Still loading at the limit
   env.set_cycle_limit(150);
@@ -663,7 +667,7 @@ static void test_clear_race(Env& env) {
 // BUDGET CHANGE AT THE NEXT JOB
 static void test_budget_change(Env& env) {
   setup_default(env, true);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int first = env.decode_job(0, 1, false, light_channel(code, 5));
   env.run_until([&] { return env.sb.job(first).loaded; }, 2000, "the first frame");
   env.run(100);
@@ -686,7 +690,7 @@ static void test_budget_change(Env& env) {
 // ONE HARD JOB, THEN SILENCE
 static void test_single_job_idle(Env& env) {
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int id = env.decode_job(0, 9, false, light_channel(code, 6));
   env.wait_job(id, 20000);
   env.wait_idle();
@@ -743,7 +747,7 @@ static void test_odd_z(Env& env) {
 static void test_reset_mid_traffic(Env& env) {
   setup_default(env, false);
   env.dram.config.b_latency_max = 300;
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   for (int i = 0; i < 5; ++i) env.decodable_job(0, env.take_tag(), 4);
   env.run_until([&] { return env.dram.writes_outstanding() >= 3 && env.cmd.beat_in_frame() > 10; }, 20000,
                 "write bursts outstanding and a frame half sent");
@@ -777,7 +781,7 @@ static void test_reset_mid_traffic(Env& env) {
 // Q-CHANNEL REQUEST WITH A HEADER OFFERED
 static void test_qchannel_header(Env& env) {
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   for (int i = 0; i < 3; ++i) env.decode_job(0, env.take_tag(), false, light_channel(code, 4));
   env.run_until([&] { return env.cmd.frames_pending() == 2 && env.cmd.beat_in_frame() > 50; }, 4000,
                 "the second frame");
@@ -811,7 +815,7 @@ static void test_qchannel_header(Env& env) {
 // INTERRUPT
 static void test_irq(Env& env) {
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   if (env.top->irq) env.fail("irq high after reset");
 
   env.cpl.stall = true;
@@ -849,7 +853,7 @@ static void test_irq(Env& env) {
 static void test_statistics(Env& env) {
   setup_default(env, false);
   env.set_ctrl(false, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   Channel heavy;
   heavy.ber = 0.03;
   Channel erased;
@@ -912,7 +916,7 @@ static void forget_count(Env& env, int index) {
 static void test_clear_then_read(Env& env) {
   setup_default(env, false);
   env.set_ctrl(false, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   for (int i = 0; i < 3; ++i) env.decode_job(0, 1 + i, false, light_channel(code, 4 + 3 * i));
   env.decodable_job(0, 9, 4);
   const int duplicate = env.decodable_job(0, 9, 4);
@@ -957,7 +961,7 @@ static void test_clear_then_read(Env& env) {
 static void test_dma_error(Env& env) {
   setup_default(env, false);
   env.dram.config.b_latency_max = 60;
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int slverr = env.decodable_job(0, 1, 4);
   env.dram.inject_write_error(env.sb.job(slverr).buffer + 2000, 2);
   const int decerr = env.decode_job(0, 2, false, Channel());

@@ -355,7 +355,8 @@ int Env::load_code(int index, const bgn::Code& code) {
   if (set.error) fail("setting VALID was refused");
   if (set.wait_states > kLoadWaitMax) fail("code load held PREADY low for more than 512 cycles");
   const uint32_t ctrl = read_reg(code_reg(index, kRegCodeCtrl));
-  const int want = bgn::check_code_reason(code);
+  // Reason 1 is the lowest, so a circulant past the build's largest is reported before any other rule
+  const int want = code.z > kZLargest ? bgn::kLoadZ : bgn::check_code_reason(code);
   const int reason = (ctrl >> 16) & 0xFF;
   const bool valid = ctrl & 1;
   const bool load_error = (ctrl >> 1) & 1;

@@ -20,6 +20,14 @@
 
 namespace tb {
 
+// LARGEST CIRCULANT OF THE BUILD
+// The reduced build (BGN_REDUCED) loads only Z = 32, so its loader refuses every other circulant.
+#ifdef BGN_REDUCED
+constexpr int kZLargest = 32;
+#else
+constexpr int kZLargest = bgn::kZMax;
+#endif
+
 struct TestFailure : std::runtime_error {
   using std::runtime_error::runtime_error;
 };

@@ -146,7 +146,7 @@ static void resume(Env& env) {
 static void test_qchannel_races(Env& env) {
   setup_default(env, false);
   auto rules = watch_qchannel(env);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int offsets[] = {-3, -2, -1, 0, 0, 1, 2, 3, 8, 300};
   for (int offset : offsets) {
     env.wait_idle();
@@ -268,7 +268,7 @@ static void reset_with_first_access(Env& env, bool header_through_reset) {
 
 static void test_reset_ports(Env& env) {
   auto rules = watch_qchannel(env);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   env.monitors.push_back([&env] {
     if (env.in_reset() && env.top->tok_req) env.fail("tok_req high while rst_n is low");
   });
@@ -368,7 +368,7 @@ static void test_reset_encode(Env& env) {
 // the clear.
 static void test_statistics_clear(Env& env) {
   setup_default(env, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int cleared[] = {kStatCpl + bgn::kStOkFast, kStatFastIter, kStatFlip01, kStatFlip10};
 
   // APB write latency, measured on the idle bus
@@ -455,7 +455,7 @@ static int iterations_of(Env& env, int id) { return (env.sb.job(id).completion >
 static void test_budget_live(Env& env) {
   setup_default(env, true);
   env.set_ctrl(true, false);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int budgets[] = {5, 12, 1, 16};
   int previous = 16;
   for (int budget : budgets) {
@@ -522,7 +522,7 @@ static uint64_t soft_enable_fall(Env& env, uint64_t limit) {
 
 static void test_soft_idle_enable(Env& env) {
   soft_setup(env);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   env.apb_master.idle_max = 0;
 
   // The monitor outlives this function, so its state is shared rather than on the stack
@@ -586,7 +586,7 @@ static void test_qchannel_token(Env& env) {
 
   // Token held: the request lands in mid-decode
   env.token.release_delay_max = 40;
-  const int holding = env.decode_job(0, env.take_tag(), true, light_channel(bgn::default_code(), 80), 2);
+  const int holding = env.decode_job(0, env.take_tag(), true, light_channel(setup_code(env), 80), 2);
   env.run_until([&] { return env.token.granted(); }, 20000, "the token");
   env.run(100);
   env.qchannel.request_stop();
@@ -600,7 +600,7 @@ static void test_qchannel_token(Env& env) {
   const int blocked = fallback_word(env, env.take_tag());
   env.run_until([&] { return env.top->tok_req != 0; }, 20000, "a token request");
   env.cmd.hold = true;
-  const int offered = env.decode_job(0, env.take_tag(), true, light_channel(bgn::default_code(), 20), 2);
+  const int offered = env.decode_job(0, env.take_tag(), true, light_channel(setup_code(env), 20), 2);
   env.cmd.hold = false;
   env.qchannel.request_stop();
   wait_answer(env, 2000);
@@ -622,7 +622,7 @@ static void test_reset_soft(Env& env) {
   env.monitors.push_back([&env] {
     if (env.in_reset() && env.top->tok_req) env.fail("tok_req high while rst_n is low");
   });
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   soft_setup(env);
   for (int round = 0; round < 3; ++round) {
     env.token.withhold = round == 0;
@@ -653,7 +653,7 @@ static void test_reset_soft(Env& env) {
 static void test_ems_budget_live(Env& env) {
   soft_setup(env);
   env.set_ctrl(true, true);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int budgets[] = {3, 10};
   int previous = 8;
   for (int budget : budgets) {
@@ -788,7 +788,7 @@ static void stop_after(Env& env, const PowerWatch& watch, int engine, const std:
 
 // A hard word that the fast path fails, so with fallback off it completes REREAD on the fast path.
 static int reread_word(Env& env, int tag) {
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   for (int attempt = 0; attempt < 200; ++attempt) {
     const auto sector = env.random_sector(0);
     auto hard = env.codeword_plane(0, sector);
@@ -875,7 +875,7 @@ static void test_encoder_enable_drop(Env& env) {
 
 static void test_soft_enable_drop(Env& env) {
   soft_setup(env);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   auto watch = watch_power(env);
   env.token.grant_delay_max = 10;
   for (int round = 0; round < 4; ++round) {
@@ -887,6 +887,14 @@ static void test_soft_enable_drop(Env& env) {
     const int id = soft ? env.decode_job(0, env.take_tag(), true, light_channel(code, 60), 2)
                         : fallback_word(env, env.take_tag());
     env.wait_job(id);
+
+    // No rule orders the completion and the token release, and the arbiter may hold tok_gnt for
+    // up to 30 cycles after tok_req falls, so the release can come after the completion.
+    if (watch->token_free <= watch->mark_edge) {
+      const uint64_t completion = env.cycle();
+      env.run_until([&] { return watch->token_free > watch->mark_edge; }, 2000, "the token release");
+      env.note("token released " + std::to_string(watch->token_free - completion) + " cycles after the completion");
+    }
     expect_drop(env, *watch, kEngineSoft, watch->token_free, soft ? "the token release of a soft job"
                                                                   : "the token release of a fallback");
     expect_dark(env, *watch, kEngineEncoder, "soft traffic");

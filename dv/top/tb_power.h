@@ -30,7 +30,7 @@ inline const char* engine_name(int engine) {
 // FALLBACK WORDS
 // A hard word that the fast path fails and the hard-input EMS decode corrects.
 inline int fallback_word(Env& env, int tag) {
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   for (int attempt = 0; attempt < 200; ++attempt) {
     const auto sector = env.random_sector(0);
     auto hard = env.codeword_plane(0, sector);

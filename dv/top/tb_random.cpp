@@ -24,11 +24,12 @@ static void busy_ports(Env& env) {
 
 static const int kMixDie = 5;
 
+// A reduced build draws every code at its largest circulant.
 static void load_traffic_codes(Env& env, bool soft_mix) {
-  env.load_code(0, bgn::default_code());
-  env.load_code(1, random_code(env, 12, 100, true));
-  env.load_code(2, random_code(env, 36, 33, false));
-  env.load_code(3, random_code(env, 5, 192, false));
+  env.load_code(0, setup_code(env));
+  env.load_code(1, random_code(env, 12, std::min(100, kZLargest), true));
+  env.load_code(2, random_code(env, 36, std::min(33, kZLargest), false));
+  env.load_code(3, random_code(env, 5, std::min(192, kZLargest), false));
   env.set_ctrl(false, env.soft_engine);
 
   // Levels graded at random, each with the sign of its hard bit

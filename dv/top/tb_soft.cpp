@@ -219,7 +219,7 @@ static const std::vector<int> kFallbackOutcomes = {kFastOk,       kFallbackOk,  
 // SOFT DECODE ON THE DEFAULT CODE
 static void test_soft_decode(Env& env) {
   soft_setup(env);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int beats = (code.n() * 6 + 127) / 128;
   const int no_code = env.raw_header(kOpDecodeSoft, env.take_tag(), 6, 3);
   const int one_plane = env.raw_header(kOpDecodeSoft, env.take_tag(), 0, beats);
@@ -539,7 +539,7 @@ static void perf_soft(Env& env) {
   env.dram.config.w_ready = 0.9;
   env.token.grant_delay_max = 0;
   env.watchdog = 20000;
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   const int words = 16;
   const int warmup = 4;
   for (int i = 0; i < words; ++i) {
@@ -567,7 +567,7 @@ static void perf_soft(Env& env) {
 // ENCODER
 static void test_encode(Env& env) {
   setup_default(env, false);
-  const bgn::Code odd = random_code(env, 7, 37, true);
+  const bgn::Code odd = random_code(env, 7, std::min(37, kZLargest), true);
   env.load_code(1, odd);
   env.enc.ready_chance = 0.5;
   env.dram.config.r_latency_max = 150;
@@ -577,7 +577,7 @@ static void test_encode(Env& env) {
   for (int i = 0; i < 3; ++i) env.encode_job(0, env.take_tag());
   env.encode_job(1, env.take_tag());
   const int bad = env.encode_job(0, env.take_tag());
-  env.dram.inject_read_error(env.sb.job(bad).buffer + 1024, 2);
+  env.dram.inject_read_error(env.sb.job(bad).buffer + std::min(1024, env.sb.job(bad).data_bytes / 2 / 32 * 32), 2);
   env.encode_job(1, env.take_tag());
   env.finish();
   if (env.sb.job(bad).status_seen != bgn::kStDmaError) env.fail("read error did not end DMA_ERROR");
@@ -623,7 +623,7 @@ static void test_power_share(Env& env) {
 // sign, so a decode that used it could not reach the sent codeword.
 static void test_table_rewrite(Env& env) {
   soft_setup(env);
-  const auto& code = bgn::default_code();
+  const auto& code = setup_code(env);
   static const int8_t kInverted[10] = {-24, -12, -6, -2, 24, 12, 6, 2, -10, 10};
   env.token.withhold = true;
   const int waiting = targeted_job(env, 0, kGradedDie, kSoftOk);

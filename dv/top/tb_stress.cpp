@@ -151,7 +151,7 @@ static void test_stray_axi_responses(Env& env) {
   if (!env.soft_engine) env.fail("the soft engine is not in this build");
   if (!env.dram.config.stray_permille) env.dram.config.stray_permille = kStrayPermille;
   setup_default(env, false);
-  env.load_code(1, random_code(env, 6, 64, false));
+  env.load_code(1, random_code(env, 6, std::min(64, kZLargest), false));
   env.load_llr_table(kStrayDie, kStrayTable);
   env.cmd.gap = 0.1;
   env.dram.config.aw_ready = 0.8;

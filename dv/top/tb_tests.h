@@ -22,6 +22,7 @@ void register_closure(std::vector<TestInfo>& tests);
 void register_stress(std::vector<TestInfo>& tests);
 
 // SHARED STIMULUS
+const bgn::Code& setup_code(Env& env);
 void setup_default(Env& env, bool early_stop_disable);
 bgn::Code random_code(Env& env, int nb, int z, bool full);
 Channel light_channel(const bgn::Code& code, int errors);

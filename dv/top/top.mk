@@ -1,6 +1,7 @@
 # TOP-LEVEL TESTBENCH
 TOP_DIR      := dv/top
-TOP_FLISTS   ?= rtl/bgn_top.f rtl/bgn_top_chk.f
+TOP_REDUCED  ?=
+TOP_FLISTS   ?= $(if $(TOP_REDUCED),rtl/bgn_top_reduced.f,rtl/bgn_top.f) rtl/bgn_top_chk.f
 TOP_SIM_DIR  := $(BUILD)/top-sim
 TOP_SIM      := $(TOP_SIM_DIR)/Vbgn_top
 TOP_SRCS     := $(sort $(wildcard $(TOP_DIR)/*.cpp))
@@ -108,3 +109,38 @@ regress-top: $(TOP_SIM)
 	$(call top_run,$(top_regress_list),regress-top)
 
 REGRESS_TARGETS += regress-top
+
+# REDUCED CONFIGURATION
+# make test-top-reduced builds the top from the reduced list (BGN_REDUCED, largest circulant 32)
+# in the reduced build folder, with the testbench C++ built with the define too, and runs the
+# entries of TOP_REDUCED_LIST with code 0 taken from the reduced code. Every test of the groups
+# must be listed there, to run or with the reason it is skipped. It is not in make test or make
+# regress. TOP_REDUCED_KNOWN takes the place of TOP_KNOWN in the sub-make.
+TOP_REDUCED_LIST  ?= dv/tests/cases/reduced_top_tests.txt
+TOP_REDUCED_CODE  ?= dv/tests/cases/reduced_code.txt
+TOP_REDUCED_KNOWN ?=
+
+# Run entries of the list as test:seed, after checking it against the groups of the build
+top_reduced_list = set -o pipefail; listed=$$(for group in $(TOP_GROUPS); do $(TOP_SIM) +list=$$group; done) || exit 1; \
+  awk -v listed="$$listed" 'BEGIN { n = split(listed, entry, "\n"); for (i = 1; i <= n; i++) { split(entry[i], part, ":"); known[part[1]] = 1 } } \
+    { sub(/\#.*/, "") } NF == 0 { next } \
+    $$1 == "run" && NF == 3 { if (!($$2 in known)) { print "test-top-reduced: no group lists " $$2 > "/dev/stderr"; bad = 1 } \
+      seen[$$2] = 1; run[++runs] = $$2 ":" $$3; next } \
+    $$1 == "skip" && NF >= 3 { if (!($$2 in known)) { print "test-top-reduced: no group lists " $$2 > "/dev/stderr"; bad = 1 } \
+      if ($$2 in seen) { print "test-top-reduced: " $$2 " is both run and skipped" > "/dev/stderr"; bad = 1 } \
+      seen[$$2] = 1; skips++; next } \
+    { print "test-top-reduced: line " NR " is neither run <test> <seed> nor skip <test> <reason>" > "/dev/stderr"; bad = 1 } \
+    END { for (name in known) if (!(name in seen)) { print "test-top-reduced: " name " is neither run nor skipped" > "/dev/stderr"; bad = 1 } \
+      if (bad) exit 1; \
+      printf "test-top-reduced: %d entries to run, %d tests skipped with their reasons\n", runs, skips > "/dev/stderr"; \
+      for (i = 1; i <= runs; i++) print run[i] }' $(TOP_REDUCED_LIST)
+
+.PHONY: test-top-reduced top-reduced-run
+test-top-reduced:
+	@test -f $(TOP_REDUCED_LIST) || { echo "test-top-reduced: no test list $(TOP_REDUCED_LIST)"; exit 1; }
+	@test -f $(TOP_REDUCED_CODE) || { echo "test-top-reduced: no code table $(TOP_REDUCED_CODE)"; exit 1; }
+	$(TB_REDUCED_MAKE) TOP_REDUCED=1 TOP_KNOWN="$(TOP_REDUCED_KNOWN)" top-reduced-run
+
+top-reduced-run: $(TOP_SIM)
+	@[ -n "$(TOP_REDUCED)" ] || { echo "top-reduced-run: run it through make test-top-reduced"; exit 1; }
+	$(call top_run,$(top_reduced_list),test-top-reduced,+code_table=$(abspath $(TOP_REDUCED_CODE)))
