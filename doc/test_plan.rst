@@ -279,11 +279,22 @@ target                         runs                                             
                                iterations, layer_stop and random on its three seeds
 ``make test-cnu-reduced``      the model test test_ems_cnu at message length 4, then the check-node            merge length 5, 0 outputs differ, 36 s with
                                testbench on the reduced lane                                                   its build
+``make test-top-reduced``      the top-level testbench on bgn_top from ``rtl/bgn_top_reduced.f``, 49 test and  49 of 49 pass, 2,123 completions, 1 min 58 s
+                               seed entries of ``dv/tests/cases/reduced_top_tests.txt``                        with a warm compiler cache
 =============================  ==============================================================================  ===========================================
 
 The times were measured on two cores of a loaded eight-core machine. ``make test-reduced`` runs the fast-path, syndrome and scheduler targets above in one sub-make (``BUILD=$(BUILD)/reduced``, RTL and C++ built with BGN_REDUCED), so the reduced model and lane libraries are built once. test-cnu-reduced reads the reduced message length from the size header and builds the model with ``BGN_MODEL_NM`` set to it.
 
 test_ems_cnu is also part of ``make test-model`` at the full length. It compares the model's check node with a reference written out again from the algorithm specification, 79,802 checks at any message length. Its first seed (0xC4EC) draws distinct input symbols, as the variable node sends them, and the second (0xC4ED) repeats them, which leaves few symbols for compaction and reaches its fill.
+
+``make test-top-reduced`` builds the top-level testbench in the same folder with ``TOP_REDUCED=1``, which takes the reduced list in place of ``rtl/bgn_top.f``, and runs each entry with ``+code_table=`` and the reduced code as code 0. Its expected values come from the model, as at full size. The testbench expects the loader to refuse every circulant other than 32 with reason 1, and the random tests draw codes 1 to 3 at Z = 32. The test list names every test of the top-level groups, either with the seeds it runs on or with the reason it is skipped, and the target fails on a test that the list leaves out. It runs 47 tests on 49 entries: the directed tests of the fast path, the encoder and the soft path that need no full-size sizes, the enable-drop and Q-channel tests, abort_storm and stray_axi_responses, and random_traffic, random_reset, random_soft and random_soft_reset on a seed of ``make test`` each, with seed_reduced_traffic and seed_reduced_soft_mix added for the reduced build. The 33 skipped tests fall into four kinds:
+
+- tests that wait for a beat, a burst count or a byte offset of a full-size frame or sector (a reduced hard frame has 48 beats and a sector 720 bytes),
+- tests that load circulants other than 32 or the word of ``early_stop_layer0.txt``,
+- budget_change, whose first word falls back to the soft path on the reduced code,
+- the throughput and clock-enable share figures, which are figures of the default code.
+
+The reasons are given test by test in the list.
 
 The reduced tests use ``dv/tests/cases/reduced_code.txt``, a 2 x 32 code at Z = 32 that ``dv/model/gen_default_code.py --reduced`` writes from seed 0x42474E32. It keeps girth 8 and an invertible parity block. It does not keep the coefficient rule against weight-4 codewords, which a five-minute search did not satisfy, nor the soft engine's turnaround rule, which two groups per layer cannot hold. The scheduler therefore stalls at every layer turnaround on this code, and its cycle counts say nothing about throughput. The scheduler's abort test draws its kill points from 20 cycles after the first page read to a limit that shrinks with the code length, 9,000 cycles on the default code and 1,500 at Z = 32.
 

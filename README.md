@@ -74,6 +74,7 @@ Outside CI:
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl`. A unit run fails on a path from an input to an output with no register on it unless that path has a budget of its own there (sta_port_paths.txt). `make synth-cnu_reduced` synthesizes the reduced check-node lane |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners. bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch are laid out at the reduced size (BGN_REDUCED, largest circulant 32) and bgn_cnu_lane at four message entries (BGN_REDUCED_NM), because they do not route on this machine at full size. bgn_llr_sym is the demapper's symbol block, sixteen of which make bgn_llr |
 | `make test-reduced`, `make test-cnu-reduced` | the testbenches of bgn_hdd, bgn_syn and bgn_sch (test-hdd-reduced, test-syn-reduced, test-sch-reduced) built with BGN_REDUCED on Z = 32 codes, and the check-node testbench built with BGN_REDUCED_NM against the model at four entries; on two cores of a loaded machine they took 23 s, 14 s, 191 s and 36 s with their builds |
+| `make test-top-reduced` | the top-level testbench on bgn_top built from `rtl/bgn_top_reduced.f` (BGN_REDUCED), with code 0 from the reduced code and codes 1 to 3 of the random tests drawn at Z = 32. It runs the 49 test and seed entries of `dv/tests/cases/reduced_top_tests.txt` (47 tests), which gives each of the other 33 top-level tests the reason it is skipped, and fails on a test that the list leaves out. All 49 pass (751,575 cycles, 2,123 completions checked against the model) in 1 min 58 s on two cores, its model rebuilt from a warm compiler cache. The cold build of the reduced model, lane libraries and top took 5 min 30 s and 0.64 GB |
 | `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 45 minutes of Icarus time together in their last runs, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
 | `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS and the lanes of GATE_MIXED_LANES as their own netlists, and GATE_REDUCED=1 for the reduced configuration with a Z = 32 code (see the test plan, Gate-level checks). `make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"` passes in 6 min 41 s on two cores with 4.0 GB. GATE_TOP_TEST takes a list of test:seed pairs, and `make gate-top-mixed GATE_REDUCED=1 GATE_MIXED_UNITS=sch GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane" GATE_TOP_TEST="correctable:seed_light_errors soft_short_outcomes:seed_one_iteration"` passes in 826 s with 7.0 GB. gate-top has not run, because the whole netlist does not fit in Verilator or Icarus here (see Known issues) |
 
@@ -169,7 +170,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) has not been checked by a whole-instance run. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
 - make synth-top on commit 5543a00 meets 400 MHz (+29.0 ps, v2c lane). The later commits of this release give the units named widths, move bgn_reg's column lookup and the die table to bgn_top and add the port-path budgets. At full size they are meant to change no logic (the width changes that did more than rename a literal were proved equivalent module by module with Yosys, and the moved connections were tested), but the whole instance was not synthesized again, and the run was not made alone on the machine.
-- The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. The reduced encoder and the reduced top were simulated only outside the repository, and make lint and make elab check their build in CI.
+- The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 33 of the 80 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
 - Layout: make pnr runs every unit and lane from one config and SDC, both corners. Routed, DRC clean and without negative setup or hold slack at WC and BC: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, and bgn_syn at the reduced size (27,025 cells, +797.0 ps at WC, commit 9d41cba, 34 min and 7.7 GB on three cores). bgn_sch_vnu_lane misses after two attempts: at 40% utilization its detailed routing stalled on one violation for four passes, and at 30% (commit 9d41cba) it was stopped from outside after 16 passes and 3 h 32 min with 131 violations left, at 11.9 GB. Its best figure is therefore one router violation at 40%, with setup and hold not timed after routing. The reduced bgn_hdd (42% after CTS) and the reduced check-node lane (35%) were both killed by the kernel for memory in their first pass of detailed routing, at 13.2 GB and 8.0 GB, while another layout and other builds ran beside them. Those kills say nothing about routability, so neither counts as an attempt. bgn_cmd, bgn_enc and bgn_dma were not laid out at the reduced size, and bgn_llr, bgn_cnu and bgn_sch were not assembled from their blocks (the flow's block method is set up in the config, see the synthesis note), because detailed routing of a 20,000 to 60,000-cell unit takes 8 to 14 GB here and two such runs do not fit together. The layout SDC applies the port-to-port budgets of `syn/port_budgets.tcl`. See the synthesis note for every run.
 - Netlists in a top-level test (make gate-top-mixed): the whole netlist does not fit in Verilator or Icarus here, so each unit's netlist stands in a run with the rest as RTL. At full size, bgn_pwr and bgn_reg, with the v2c and variable-node lanes as netlists in all sixteen instances, pass `correctable` on commit 48df58b, bgn_llr and bgn_cnu_lane passed it with a Verilator waiver of bgn_llr's parameter pin `USER_W` given on the command line, and bgn_cmd passed on an older commit. The mixed build now declares each parameter of a netlist's top module with the value of its synthesis run and stops on an override of any other value, so bgn_top's `USER_W` of 8 builds with no waiver. bgn_syn, bgn_hdd, bgn_dma, bgn_enc, bgn_cmd, bgn_sch (with the v2c and variable-node lanes as netlists) and bgn_llr pass `correctable` and `soft_short_outcomes` as reduced netlists (GATE_REDUCED=1, largest circulant 32, code 0 of `dv/tests/cases/reduced_code.txt`) in three runs of 185 s to 831 s, at most 7.0 GB (see the test plan, Gate-level checks). bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch have not run as full-size netlists in a top-level test, and bgn_cnu_lane has not run at the reduced size. At full size `correctable` decodes every job on the fast path, so there the soft engine's netlists are not exercised by it, and the full-size models above also passed soft_short_outcomes, soft_table_floor, full_parity_loop_zero and random_soft (seed_soft_mix, 20 frames). Each unit's netlist also leaves reset from X in Icarus with every listed control output known (make gate-<unit>, 12 of 12 on the RTL before this release's width changes).
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive bursts one beat short, without RLAST and one beat long (with pauses of up to 200 cycles after the extra beat), and a stray R beat on a full read buffer, and all five pass.
