@@ -51,6 +51,18 @@ export VERILOG_INCLUDE_DIRS = $(BGN_ROOT)/rtl/include
 export VERILOG_DEFINES      = -DBGN_ICG_CELL -DBGN_RAM_MACROS $(PNR_SIZE_$(UNIT))
 export SDC_FILE             = $(BGN_ROOT)/syn/pnr/constraint.sdc
 export BGN_PORT_BUDGETS     = $(BGN_ROOT)/syn/port_budgets.tcl
+export BGN_PORT_DELAYS      = $(BGN_ROOT)/syn/pnr/port_delays.tcl
+
+# PORT CLOCK
+# After CTS the ports are timed from a register clock pin of the unit, and the flow's timing
+# repair of that stage runs after the move, in the same script.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(BGN_ROOT)/syn/pnr/cts_ports.tcl
+
+# DETAILED ROUTING THREADS
+# PNR_ROUTE_THREADS lowers the detailed router's threads alone, which sets its peak memory
+export BGN_ROUTE_THREADS     = $(PNR_ROUTE_THREADS)
+export PRE_DETAIL_ROUTE_TCL  = $(BGN_ROOT)/syn/pnr/route_threads.tcl
 
 # HIERARCHICAL UNITS
 # The lanes and symbol blocks of these units are laid out first, each once with its own settings

@@ -20,10 +20,31 @@ if {$stage eq "6_final" && [file exists $spef]} {
   set parasitics placement
 }
 
+# PORT CLOCK
+# After CTS every port of a clocked unit is timed from one register clock pin (cts_ports.tcl)
+set sdc [open $::env(RESULTS_DIR)/$::env(PNR_SDC).sdc]
+set references [lsort -unique [regexp -all -inline {\-reference_pin \[get_pins \{[^\}]+\}\]} [read $sdc]]]
+close $sdc
+set clocked [expr {[llength [get_ports -quiet clk]] > 0}]
+if {[llength $references] > 1} {
+  error "ports of $::env(DESIGN_NAME) refer to more than one clock pin: $references"
+}
+if {[llength $references] == 1} {
+  regexp {\{([^\}]+)\}} [lindex $references 0] -> reference
+  set pin [get_pins $reference]
+  set port_clock [format "%s %.1f %.1f" $reference [get_property $pin arrival_max_rise] \
+    [get_property $pin arrival_min_rise]]
+} elseif {$clocked && [string index $stage 0] >= 4} {
+  error "ports of $::env(DESIGN_NAME) are timed from the ideal clock edge after CTS"
+} else {
+  set port_clock ideal
+}
+
 # SLACK PER CORNER
 set out [open $::env(REPORTS_DIR)/bgn_corners.txt w]
 puts $out "stage $stage"
 puts $out "parasitics $parasitics"
+puts $out "port_clock $port_clock"
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup -max hold -min} {
     set slack [sta::worst_slack -corner $corner $delay]

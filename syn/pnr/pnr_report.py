@@ -42,6 +42,14 @@ def read_corners(path, stage):
             continue
         if words[0] == "parasitics":
             continue
+        if words[0] == "port_clock":
+            if words[1:] == ["ideal"]:
+                slacks["port_clock"] = "ideal"
+            elif len(words) == 4:
+                slacks["port_clock"] = f"{float(words[2]):.1f} / {float(words[3]):.1f}"
+            else:
+                raise ReportError(f"unparsed line in {path}: {line}")
+            continue
         if len(words) != 3 or words[1] not in ("setup", "hold", "internal"):
             raise ReportError(f"unparsed line in {path}: {line}")
         if words[1] == "internal" and words[2] == "none":
@@ -111,7 +119,7 @@ def main():
     header = ["unit", "stage", "cells", "macros", "area um2", "util %"]
     for corner in corners:
         header += [f"{corner} setup ps", f"{corner} hold ps"]
-    header += ["WC reg to reg ps", "DRC"]
+    header += ["WC reg to reg ps", "port clock late / early ps", "DRC"]
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
 
@@ -130,6 +138,9 @@ def main():
                 raise ReportError(f"{unit}: no WC register to register slack")
             internal = figures["slack"][("WC", "internal")]
             row.append("no path" if internal is None else f"{internal:+.1f}")
+            if "port_clock" not in figures["slack"]:
+                raise ReportError(f"{unit}: no port clock line")
+            row.append(figures["slack"]["port_clock"])
             row.append(f"{figures['drc']:.0f}" if "drc" in figures else "not routed")
             print("| " + " | ".join(row) + " |")
         except ReportError as error:
