@@ -59,6 +59,10 @@ export BGN_PORT_DELAYS      = $(BGN_ROOT)/syn/pnr/port_delays.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(BGN_ROOT)/syn/pnr/cts_ports.tcl
 
+# An output must now hold for the budgeted 100 ps after the clock at the reference register,
+# which the repair meets to the picosecond. The margin keeps the routed wires from undoing it.
+export HOLD_SLACK_MARGIN = 20
+
 # DETAILED ROUTING THREADS
 # PNR_ROUTE_THREADS lowers the detailed router's threads alone, which sets its peak memory
 export BGN_ROUTE_THREADS     = $(PNR_ROUTE_THREADS)

@@ -30,6 +30,8 @@ if {[llength $references] > 1} {
   error "ports of $::env(DESIGN_NAME) refer to more than one clock pin: $references"
 }
 if {[llength $references] == 1} {
+  # A pin property read before the first timing update finds no timing graph
+  sta::worst_slack -max
   regexp {\{([^\}]+)\}} [lindex $references 0] -> reference
   set pin [get_pins $reference]
   set port_clock [format "%s %.1f %.1f" $reference [get_property $pin arrival_max_rise] \
