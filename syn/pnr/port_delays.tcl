@@ -46,8 +46,14 @@ proc bgn_port_delays {reference} {
 
   # PORT-TO-PORT PATHS
   # A budgeted path from an input to an output with no register on it gets its share of the
-  # cycle on top of the two port delays, as in the unit synthesis. Both ends refer to the same
-  # clock, so the reference adds to both and the budget is unchanged.
+  # cycle on top of the two port delays, as in the unit synthesis. A path delay limit adds the
+  # reference's latency to the input's arrival but not to the output's required time, so the
+  # limit carries that latency itself. It is the slow-corner figure, which makes the limit
+  # exact at WC and looser at BC by the difference between the corners.
+  set latency 0.0
+  if {$reference ne ""} {
+    set latency [get_property [get_pins $reference] arrival_max_rise]
+  }
   foreach entry $bgn_port_paths {
     lassign $entry module input output share reason
     if {$module ne $design} {
@@ -66,7 +72,8 @@ proc bgn_port_delays {reference} {
     if {[llength $from] == 0 || [llength $to] == 0} {
       error "port path $module $input -> $output names a port that the design does not have"
     }
-    set_max_delay [expr {$bgn_input_delay_max + $share + $bgn_output_delay_max}] -from $from -to $to
+    set_max_delay [expr {$bgn_input_delay_max + $share + $bgn_output_delay_max + $latency}] \
+      -from $from -to $to
   }
 }
 
