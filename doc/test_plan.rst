@@ -569,7 +569,7 @@ rtl/hdd/bgn_hdd.v              399                                         defau
 rtl/hdd/bgn_hdd_out.v          190                                         default arm of a case that names every state
 rtl/sch/bgn_sch_ctl.v          227                                         default arm of a case that names every state
 rtl/enc/bgn_enc_disp.v         392                                         branch point: a dropped encode job that waits to write its record. The dispatcher is the only writer of the frame-order FIFO and takes a job only while the FIFO has room, and a dropped job has written no record before, so the record is taken in its first cycle
-rtl/reg/bgn_reg_stats.v        102                                         saturation of a 32-bit statistics counter (branch point only); it needs 2^32 counts, and a write clears a counter but cannot preset it
+rtl/reg/bgn_reg_stats.v        104                                         saturation of a 32-bit statistics counter (branch point only); it needs 2^32 counts, and a write clears a counter but cannot preset it
 =============================  ==========================================  =====================================================================================
 
 Open lines
@@ -629,7 +629,7 @@ The full-parity code with loop shift d = 0 (full_parity_loop_zero) is the only t
 =======================  ==============================  =============================================================================
 test                     lines                           case
 =======================  ==============================  =============================================================================
-soft_cut_in_plane_a      ``bgn_cmd_pool.v`` 184-185      deferred page release of a soft frame cut before the syndrome answer for its hard plane (count 8, as many as cut frames)
+soft_cut_in_plane_a      ``bgn_cmd_pool.v`` 186-187      deferred page release of a soft frame cut before the syndrome answer for its hard plane (count 8, as many as cut frames)
 soft_kill_slot_wait      ``bgn_sch_ctl.v`` 194-195       soft job killed while it waits for an output slot
 =======================  ==============================  =============================================================================
 

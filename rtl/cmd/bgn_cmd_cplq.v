@@ -1,23 +1,25 @@
 // Completion queue and completion port.
+`include "bgn_size.vh"
+
 module bgn_cmd_cplq (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        prs_cpl_valid,
-    input  wire [63:0] prs_cpl_data,
-    input  wire        dma_cpl_valid,
-    output wire        cmd_dma_cpl_ready,
-    input  wire [63:0] dma_cpl_data,
-    input  wire        enc_cpl_valid,
-    output wire        cmd_enc_cpl_ready,
-    input  wire [63:0] enc_cpl_data,
-    output wire        m_cpl_tvalid,
-    input  wire        m_cpl_tready,
-    output wire [63:0] m_cpl_tdata,
-    output wire        cpq_dma_commit,
-    output wire        cpq_enc_commit,
-    output wire        cpq_free_valid,
-    output wire [ 4:0] cpq_free_tag,
-    output wire        cmd_cpl_pending
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       prs_cpl_valid,
+    input  wire [`BGN_SIZE_CPL_W-1:0] prs_cpl_data,
+    input  wire                       dma_cpl_valid,
+    output wire                       cmd_dma_cpl_ready,
+    input  wire [`BGN_SIZE_CPL_W-1:0] dma_cpl_data,
+    input  wire                       enc_cpl_valid,
+    output wire                       cmd_enc_cpl_ready,
+    input  wire [`BGN_SIZE_CPL_W-1:0] enc_cpl_data,
+    output wire                       m_cpl_tvalid,
+    input  wire                       m_cpl_tready,
+    output wire [`BGN_SIZE_CPL_W-1:0] m_cpl_tdata,
+    output wire                       cpq_dma_commit,
+    output wire                       cpq_enc_commit,
+    output wire                       cpq_free_valid,
+    output wire [`BGN_SIZE_TAG_W-1:0] cpq_free_tag,
+    output wire                       cmd_cpl_pending
 );
 
   `include "bgn_defs.vh"

@@ -2,26 +2,26 @@
 `include "bgn_size.vh"
 
 module bgn_cmd_pages (
-    input  wire                            clk,
-    input  wire                            rst_n,
-    input  wire                            gbx_wr_en,
-    input  wire [                     2:0] gbx_wr_page,
-    input  wire [                     5:0] gbx_wr_col,
-    input  wire [  `BGN_SIZE_COL_BITS-1:0] gbx_wr_data,
-    input  wire                            hdd_pg_rd_en,
-    input  wire [                     8:0] hdd_pg_rd_addr,      // page x 36 + column
-    output wire [  `BGN_SIZE_COL_BITS-1:0] cmd_pg_rd_data,
-    input  wire                            sch_pg_rd_en,
-    input  wire [                     8:0] sch_pg_rd_pages,     // {page B, page A, hard page}
-    input  wire [                     5:0] sch_pg_rd_col,
-    output wire [3*`BGN_SIZE_COL_BITS-1:0] cmd_sch_pg_rd_data,
-    input  wire                            dma_pg_rd_en,
-    input  wire [                     2:0] dma_pg_rd_page,
-    input  wire [                     5:0] dma_pg_rd_col,
-    output wire [  `BGN_SIZE_COL_BITS-1:0] cmd_dma_pg_rd_data,
-    output wire [                     7:0] pg_hdd_hit,
-    output wire [                     7:0] pg_sch_hit,
-    output wire [                     7:0] pg_dma_hit
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             gbx_wr_en,
+    input  wire [     `BGN_SIZE_PAGE_W-1:0] gbx_wr_page,
+    input  wire [      `BGN_SIZE_COL_W-1:0] gbx_wr_col,
+    input  wire [   `BGN_SIZE_COL_BITS-1:0] gbx_wr_data,
+    input  wire                             hdd_pg_rd_en,
+    input  wire [`BGN_SIZE_PAGE_ADDR_W-1:0] hdd_pg_rd_addr,      // page x 36 + column
+    output wire [   `BGN_SIZE_COL_BITS-1:0] cmd_pg_rd_data,
+    input  wire                             sch_pg_rd_en,
+    input  wire [   3*`BGN_SIZE_PAGE_W-1:0] sch_pg_rd_pages,     // {page B, page A, hard page}
+    input  wire [      `BGN_SIZE_COL_W-1:0] sch_pg_rd_col,
+    output wire [ 3*`BGN_SIZE_COL_BITS-1:0] cmd_sch_pg_rd_data,
+    input  wire                             dma_pg_rd_en,
+    input  wire [     `BGN_SIZE_PAGE_W-1:0] dma_pg_rd_page,
+    input  wire [      `BGN_SIZE_COL_W-1:0] dma_pg_rd_col,
+    output wire [   `BGN_SIZE_COL_BITS-1:0] cmd_dma_pg_rd_data,
+    output wire [      `BGN_SIZE_PAGES-1:0] pg_hdd_hit,
+    output wire [      `BGN_SIZE_PAGES-1:0] pg_sch_hit,
+    output wire [      `BGN_SIZE_PAGES-1:0] pg_dma_hit
 );
 
   `include "bgn_defs.vh"
@@ -33,10 +33,10 @@ module bgn_cmd_pages (
   // comparing against the page bases rather than by a divide. Page and
   // column are registered before they reach the RAMs, so the fast path's
   // read takes one cycle more than the other clients' reads.
-  reg     [BGN_PAGE_W-1:0] hdd_page;
-  reg     [ BGN_COL_W-1:0] hdd_col;
-  reg     [           8:0] hdd_base;
-  integer                  base_index;
+  reg     [     BGN_PAGE_W-1:0] hdd_page;
+  reg     [      BGN_COL_W-1:0] hdd_col;
+  reg     [BGN_PAGE_ADDR_W-1:0] hdd_base;
+  integer                       base_index;
 
   always @(*) begin
     hdd_page = {BGN_PAGE_W{1'b0}};

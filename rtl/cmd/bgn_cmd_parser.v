@@ -6,51 +6,51 @@ module bgn_cmd_parser (
     input  wire                                    rst_n,
     input  wire                                    s_cmd_tvalid,
     output wire                                    s_cmd_tready,
-    input  wire [                           127:0] s_cmd_tdata,
+    input  wire [             `BGN_SIZE_CMD_W-1:0] s_cmd_tdata,
     input  wire                                    s_cmd_tlast,
     input  wire                                    pwr_cmd_close,
-    input  wire [                             7:0] reg_code_valid,
-    input  wire [                            63:0] reg_code_z,
-    input  wire [                            47:0] reg_code_nb,
-    input  wire [                            31:0] trk_active,
-    input  wire [                            31:0] trk_kill_mask,
-    input  wire [                            31:0] trk_kill_timeout,
-    input  wire [                             3:0] pool_free_count,
-    input  wire [                             2:0] pool_alloc_page,
+    input  wire [             `BGN_SIZE_CODES-1:0] reg_code_valid,
+    input  wire [         `BGN_SIZE_Z_TABLE_W-1:0] reg_code_z,
+    input  wire [        `BGN_SIZE_NB_TABLE_W-1:0] reg_code_nb,
+    input  wire [              `BGN_SIZE_TAGS-1:0] trk_active,
+    input  wire [              `BGN_SIZE_TAGS-1:0] trk_kill_mask,
+    input  wire [              `BGN_SIZE_TAGS-1:0] trk_kill_timeout,
+    input  wire [              `BGN_SIZE_PAGE_W:0] pool_free_count,
+    input  wire [            `BGN_SIZE_PAGE_W-1:0] pool_alloc_page,
     output wire                                    prs_alloc_valid,
-    output wire [                             4:0] prs_alloc_tag,
-    output wire [                             2:0] prs_alloc_code,
+    output wire [             `BGN_SIZE_TAG_W-1:0] prs_alloc_tag,
+    output wire [        `BGN_SIZE_CODE_IDX_W-1:0] prs_alloc_code,
     output wire                                    prs_start,
-    output wire [                            48:0] prs_start_job,
+    output wire [      `BGN_SIZE_JOB_PAGE_LSB-1:0] prs_start_job,
     output wire                                    prs_take,
     output wire                                    prs_hard_done,
-    output wire [                             2:0] prs_hard_page,
+    output wire [            `BGN_SIZE_PAGE_W-1:0] prs_hard_page,
     output wire                                    prs_loaded,
-    output wire [                             8:0] prs_loaded_pages,
+    output wire [          3*`BGN_SIZE_PAGE_W-1:0] prs_loaded_pages,
     output wire                                    prs_enc_valid,
-    output wire [                            48:0] prs_enc_job,
-    output wire [                             7:0] prs_page_free_mask,
+    output wire [      `BGN_SIZE_JOB_PAGE_LSB-1:0] prs_enc_job,
+    output wire [             `BGN_SIZE_PAGES-1:0] prs_page_free_mask,
     output wire                                    prs_abort_valid,
-    output wire [                             4:0] prs_abort_tag,
+    output wire [             `BGN_SIZE_TAG_W-1:0] prs_abort_tag,
     output wire                                    prs_dup_tag,
     output wire                                    prs_cpl_commit,
-    output wire [                             4:0] prs_cpl_commit_tag,
+    output wire [             `BGN_SIZE_TAG_W-1:0] prs_cpl_commit_tag,
     output wire                                    prs_cpl_valid,
-    output wire [                            63:0] prs_cpl_data,
+    output wire [             `BGN_SIZE_CPL_W-1:0] prs_cpl_data,
     output wire                                    prs_hdr_fire,
     output wire                                    prs_hdr_idle,
     output wire                                    gbx_beat_valid,
     output wire                                    gbx_beat_syn,
-    output wire [                           127:0] gbx_beat_data,
+    output wire [             `BGN_SIZE_CMD_W-1:0] gbx_beat_data,
     output wire [$clog2(`BGN_SIZE_COL_BITS+1)-1:0] gbx_beat_fill,
     output wire [                             7:0] gbx_beat_rem,
     output wire                                    gbx_beat_end,
-    output wire [                             5:0] gbx_beat_col,
+    output wire [             `BGN_SIZE_COL_W-1:0] gbx_beat_col,
     output wire                                    gbx_beat_first,
     output wire                                    gbx_beat_last,
-    output wire [                             2:0] gbx_beat_page,
-    output wire [                             2:0] gbx_beat_code,
-    output wire [                             7:0] gbx_beat_z
+    output wire [            `BGN_SIZE_PAGE_W-1:0] gbx_beat_page,
+    output wire [        `BGN_SIZE_CODE_IDX_W-1:0] gbx_beat_code,
+    output wire [               `BGN_SIZE_Z_W-1:0] gbx_beat_z
 );
 
   `include "bgn_defs.vh"
@@ -63,48 +63,48 @@ module bgn_cmd_parser (
   localparam [FILL_W-1:0] BEAT_BITS = BGN_CMD_W[FILL_W-1:0];
 
   // STATE
-  reg  [               1:0] prs_state_q;
-  reg  [     BGN_TAG_W-1:0] prs_tag_q;
-  reg  [    BGN_PAGE_W-1:0] prs_page_q;  // page of the plane being loaded
-  reg  [    BGN_PAGE_W-1:0] prs_hard_q;
-  reg  [    BGN_PAGE_W-1:0] prs_page_a_q;
-  reg  [     BGN_PAGES-1:0] prs_taken_q;  // pages taken by the frame
-  reg                       prs_soft_q;
-  reg  [               1:0] prs_plane_q;
-  reg  [BGN_CODE_IDX_W-1:0] prs_code_q;
-  reg  [       BGN_Z_W-1:0] prs_z_q;
-  reg  [        FILL_W-1:0] prs_width_q;
-  reg  [     BGN_COL_W-1:0] prs_last_col_q;
-  reg  [        FILL_W-1:0] prs_fill_q;
-  reg  [     BGN_COL_W-1:0] prs_col_q;
-  reg                       prs_owed_q;  // a completion is due at TLAST
-  reg  [               3:0] prs_owed_status_q;
+  reg  [                 1:0] prs_state_q;
+  reg  [       BGN_TAG_W-1:0] prs_tag_q;
+  reg  [      BGN_PAGE_W-1:0] prs_page_q;  // page of the plane being loaded
+  reg  [      BGN_PAGE_W-1:0] prs_hard_q;
+  reg  [      BGN_PAGE_W-1:0] prs_page_a_q;
+  reg  [       BGN_PAGES-1:0] prs_taken_q;  // pages taken by the frame
+  reg                         prs_soft_q;
+  reg  [                 1:0] prs_plane_q;
+  reg  [  BGN_CODE_IDX_W-1:0] prs_code_q;
+  reg  [         BGN_Z_W-1:0] prs_z_q;
+  reg  [          FILL_W-1:0] prs_width_q;
+  reg  [       BGN_COL_W-1:0] prs_last_col_q;
+  reg  [          FILL_W-1:0] prs_fill_q;
+  reg  [       BGN_COL_W-1:0] prs_col_q;
+  reg                         prs_owed_q;  // a completion is due at TLAST
+  reg  [BGN_CPL_STATUS_W-1:0] prs_owed_status_q;
 
   // COMPLETION AND EVENT REGISTERS
-  reg                       prs_cpl_valid_q;
-  reg  [     BGN_TAG_W-1:0] prs_cpl_tag_q;
-  reg  [               3:0] prs_cpl_status_q;
-  reg                       prs_dup_q;
+  reg                         prs_cpl_valid_q;
+  reg  [       BGN_TAG_W-1:0] prs_cpl_tag_q;
+  reg  [BGN_CPL_STATUS_W-1:0] prs_cpl_status_q;
+  reg                         prs_dup_q;
 
   // HEADER FIELDS
-  wire [               3:0] hdr_op = s_cmd_tdata[BGN_HDR_OP_LSB+:BGN_HDR_OP_W];
-  wire [     BGN_TAG_W-1:0] hdr_tag = s_cmd_tdata[BGN_HDR_TAG_LSB+:BGN_TAG_W];
-  wire [BGN_CODE_IDX_W-1:0] hdr_code = s_cmd_tdata[BGN_HDR_CODE_LSB+:BGN_CODE_IDX_W];
-  wire [     BGN_DIE_W-1:0] hdr_die = s_cmd_tdata[BGN_HDR_DIE_LSB+:BGN_DIE_W];
-  wire [BGN_BUF_ADDR_W-1:0] hdr_addr = s_cmd_tdata[BGN_HDR_ADDR_LSB+5+:BGN_BUF_ADDR_W];
-  wire [       BGN_Z_W-1:0] hdr_z = reg_code_z[hdr_code*BGN_Z_W+:BGN_Z_W];
-  wire [      BGN_NB_W-1:0] hdr_nb = reg_code_nb[hdr_code*BGN_NB_W+:BGN_NB_W];
-  wire [        FILL_W-1:0] hdr_z_wide = {{(FILL_W - BGN_Z_W) {1'b0}}, hdr_z};
+  wire [    BGN_HDR_OP_W-1:0] hdr_op = s_cmd_tdata[BGN_HDR_OP_LSB+:BGN_HDR_OP_W];
+  wire [       BGN_TAG_W-1:0] hdr_tag = s_cmd_tdata[BGN_HDR_TAG_LSB+:BGN_TAG_W];
+  wire [  BGN_CODE_IDX_W-1:0] hdr_code = s_cmd_tdata[BGN_HDR_CODE_LSB+:BGN_CODE_IDX_W];
+  wire [       BGN_DIE_W-1:0] hdr_die = s_cmd_tdata[BGN_HDR_DIE_LSB+:BGN_DIE_W];
+  wire [  BGN_BUF_ADDR_W-1:0] hdr_addr = s_cmd_tdata[BGN_HDR_ADDR_LSB+5+:BGN_BUF_ADDR_W];
+  wire [         BGN_Z_W-1:0] hdr_z = reg_code_z[hdr_code*BGN_Z_W+:BGN_Z_W];
+  wire [        BGN_NB_W-1:0] hdr_nb = reg_code_nb[hdr_code*BGN_NB_W+:BGN_NB_W];
+  wire [          FILL_W-1:0] hdr_z_wide = {{(FILL_W - BGN_Z_W) {1'b0}}, hdr_z};
 
-  wire                      hdr_is_hard = (hdr_op == BGN_OP_DECODE_HARD);
-  wire                      hdr_is_soft = (hdr_op == BGN_OP_DECODE_SOFT);
-  wire                      hdr_is_encode = (hdr_op == BGN_OP_ENCODE);
-  wire                      hdr_is_abort = (hdr_op == BGN_OP_ABORT);
+  wire                        hdr_is_hard = (hdr_op == BGN_OP_DECODE_HARD);
+  wire                        hdr_is_soft = (hdr_op == BGN_OP_DECODE_SOFT);
+  wire                        hdr_is_encode = (hdr_op == BGN_OP_ENCODE);
+  wire                        hdr_is_abort = (hdr_op == BGN_OP_ABORT);
 
-  wire                      hdr_op_built = hdr_is_hard || hdr_is_soft || hdr_is_encode;
-  wire                      hdr_is_decode = hdr_is_hard || hdr_is_soft;
-  wire                      hdr_dup = !hdr_is_abort && trk_active[hdr_tag];
-  reg  [               3:0] hdr_status;  // OK_FAST stands for no error
+  wire                        hdr_op_built = hdr_is_hard || hdr_is_soft || hdr_is_encode;
+  wire                        hdr_is_decode = hdr_is_hard || hdr_is_soft;
+  wire                        hdr_dup = !hdr_is_abort && trk_active[hdr_tag];
+  reg  [BGN_CPL_STATUS_W-1:0] hdr_status;  // OK_FAST stands for no error
 
   // A decode header must be followed by data beats, an encode header must not
   always @(*) begin
@@ -149,11 +149,11 @@ module bgn_cmd_parser (
   wire plane_next = plane_end && !s_cmd_tlast && !plane_final && !job_killed;
   wire plane_adv = data_fire && plane_next;
   wire job_fail = data_fire && (plane_end || s_cmd_tlast) && !job_good_end && !plane_next;
-  wire [3:0] kill_status = trk_kill_timeout[prs_tag_q] ? BGN_ST_TIMEOUT : BGN_ST_ABORTED;
+  wire [BGN_CPL_STATUS_W-1:0] kill_status = trk_kill_timeout[prs_tag_q] ? BGN_ST_TIMEOUT : BGN_ST_ABORTED;
 
   // COMPLETION DECISION
   reg cpl_now;
-  reg [3:0] cpl_now_status;
+  reg [BGN_CPL_STATUS_W-1:0] cpl_now_status;
 
   always @(*) begin
     cpl_now        = 1'b0;

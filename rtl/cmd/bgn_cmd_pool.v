@@ -1,37 +1,39 @@
 // Read-page pool, per-page job records, the hard and soft job queues and the fallback hand-over.
+`include "bgn_size.vh"
+
 module bgn_cmd_pool (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        prs_start,
-    input  wire [48:0] prs_start_job,
-    input  wire        prs_take,
-    output wire [ 2:0] pool_alloc_page,
-    output wire [ 3:0] pool_free_count,
-    input  wire [ 7:0] prs_page_free_mask,
-    input  wire        prs_hard_done,
-    input  wire [ 2:0] prs_hard_page,
-    input  wire        prs_loaded,
-    input  wire [ 8:0] prs_loaded_pages,
-    input  wire        hdd_pg_free_valid,
-    input  wire [ 2:0] hdd_pg_free_idx,
-    input  wire        syn_page_valid,
-    input  wire [ 2:0] syn_page_idx,
-    input  wire        syn_page_zero,
-    input  wire        syn_page_erased,
-    input  wire        reg_fallback_en,
-    output wire        cmd_hdd_valid,
-    input  wire        hdd_cmd_ready,
-    output wire [51:0] cmd_hdd_job,
-    output wire        cmd_hdd_zero,
-    output wire        cmd_hdd_erased,
-    output wire        cmd_sch_valid,
-    input  wire        sch_cmd_ready,
-    output wire [59:0] cmd_sch_job,
-    output wire [31:0] cmd_fallback_mask,
-    input  wire        dma_fast_end_valid,
-    input  wire [ 4:0] dma_fast_end_tag,
-    input  wire        dma_fast_end_fallback,
-    input  wire [ 7:0] dma_pg_free_mask
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              prs_start,
+    input  wire [`BGN_SIZE_JOB_PAGE_LSB-1:0] prs_start_job,
+    input  wire                              prs_take,
+    output wire [      `BGN_SIZE_PAGE_W-1:0] pool_alloc_page,
+    output wire [        `BGN_SIZE_PAGE_W:0] pool_free_count,
+    input  wire [       `BGN_SIZE_PAGES-1:0] prs_page_free_mask,
+    input  wire                              prs_hard_done,
+    input  wire [      `BGN_SIZE_PAGE_W-1:0] prs_hard_page,
+    input  wire                              prs_loaded,
+    input  wire [    3*`BGN_SIZE_PAGE_W-1:0] prs_loaded_pages,
+    input  wire                              hdd_pg_free_valid,
+    input  wire [      `BGN_SIZE_PAGE_W-1:0] hdd_pg_free_idx,
+    input  wire                              syn_page_valid,
+    input  wire [      `BGN_SIZE_PAGE_W-1:0] syn_page_idx,
+    input  wire                              syn_page_zero,
+    input  wire                              syn_page_erased,
+    input  wire                              reg_fallback_en,
+    output wire                              cmd_hdd_valid,
+    input  wire                              hdd_cmd_ready,
+    output wire [       `BGN_SIZE_JOB_W-1:0] cmd_hdd_job,
+    output wire                              cmd_hdd_zero,
+    output wire                              cmd_hdd_erased,
+    output wire                              cmd_sch_valid,
+    input  wire                              sch_cmd_ready,
+    output wire [      `BGN_SIZE_SJOB_W-1:0] cmd_sch_job,
+    output wire [        `BGN_SIZE_TAGS-1:0] cmd_fallback_mask,
+    input  wire                              dma_fast_end_valid,
+    input  wire [       `BGN_SIZE_TAG_W-1:0] dma_fast_end_tag,
+    input  wire                              dma_fast_end_fallback,
+    input  wire [       `BGN_SIZE_PAGES-1:0] dma_pg_free_mask
 );
 
   `include "bgn_defs.vh"
@@ -56,7 +58,7 @@ module bgn_cmd_pool (
   reg [BGN_TAGS-1:0] pool_fallback_q;
 
   reg [BGN_PAGE_W-1:0] pool_first_free;
-  reg [3:0] pool_count;
+  reg [BGN_PAGE_W:0] pool_count;
   reg [BGN_PAGE_W-1:0] pool_first_ready;
 
   // LOAD EVENT DELAY

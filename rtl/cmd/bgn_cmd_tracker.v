@@ -1,32 +1,34 @@
 // Tag tracker with abort marking and the cycle-limit sweeper.
+`include "bgn_size.vh"
+
 module bgn_cmd_tracker (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        prs_alloc_valid,
-    input  wire [ 4:0] prs_alloc_tag,
-    input  wire [ 2:0] prs_alloc_code,
-    input  wire        prs_abort_valid,
-    input  wire [ 4:0] prs_abort_tag,
-    input  wire        reg_abort_valid,
-    input  wire [ 4:0] reg_abort_tag,
-    input  wire [31:0] reg_cycle_limit,
-    input  wire        prs_cpl_commit,
-    input  wire [ 4:0] prs_cpl_commit_tag,
-    input  wire        dma_cpl_valid,
-    input  wire        cpq_dma_commit,
-    input  wire [ 4:0] cpq_dma_commit_tag,
-    input  wire        enc_cpl_valid,
-    input  wire        cpq_enc_commit,
-    input  wire [ 4:0] cpq_enc_commit_tag,
-    input  wire [ 3:0] cpq_enc_commit_status,
-    input  wire        cpq_free_valid,
-    input  wire [ 4:0] cpq_free_tag,
-    output wire [31:0] trk_active,
-    output wire [31:0] trk_kill_mask,
-    output wire [31:0] trk_kill_timeout,
-    output wire [ 7:0] trk_code_busy,
-    output wire [ 5:0] trk_active_count,
-    output wire [ 1:0] trk_ignored_aborts
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire                               prs_alloc_valid,
+    input  wire [        `BGN_SIZE_TAG_W-1:0] prs_alloc_tag,
+    input  wire [   `BGN_SIZE_CODE_IDX_W-1:0] prs_alloc_code,
+    input  wire                               prs_abort_valid,
+    input  wire [        `BGN_SIZE_TAG_W-1:0] prs_abort_tag,
+    input  wire                               reg_abort_valid,
+    input  wire [        `BGN_SIZE_TAG_W-1:0] reg_abort_tag,
+    input  wire [`BGN_SIZE_CYCLE_LIMIT_W-1:0] reg_cycle_limit,
+    input  wire                               prs_cpl_commit,
+    input  wire [        `BGN_SIZE_TAG_W-1:0] prs_cpl_commit_tag,
+    input  wire                               dma_cpl_valid,
+    input  wire                               cpq_dma_commit,
+    input  wire [        `BGN_SIZE_TAG_W-1:0] cpq_dma_commit_tag,
+    input  wire                               enc_cpl_valid,
+    input  wire                               cpq_enc_commit,
+    input  wire [        `BGN_SIZE_TAG_W-1:0] cpq_enc_commit_tag,
+    input  wire [ `BGN_SIZE_CPL_STATUS_W-1:0] cpq_enc_commit_status,
+    input  wire                               cpq_free_valid,
+    input  wire [        `BGN_SIZE_TAG_W-1:0] cpq_free_tag,
+    output wire [         `BGN_SIZE_TAGS-1:0] trk_active,
+    output wire [         `BGN_SIZE_TAGS-1:0] trk_kill_mask,
+    output wire [         `BGN_SIZE_TAGS-1:0] trk_kill_timeout,
+    output wire [        `BGN_SIZE_CODES-1:0] trk_code_busy,
+    output wire [          `BGN_SIZE_TAG_W:0] trk_active_count,
+    output wire [  `BGN_SIZE_ABORT_IGN_W-1:0] trk_ignored_aborts
 );
 
   `include "bgn_defs.vh"
@@ -39,7 +41,7 @@ module bgn_cmd_tracker (
   reg [BGN_TAGS-1:0] trk_queued_q;  // completion committed, waiting on the port
   reg [BGN_TAGS-1:0] trk_killed_q;
   reg [BGN_TAGS-1:0] trk_timeout_q;
-  reg [2:0] trk_code_q[0:BGN_TAGS-1];
+  reg [BGN_CODE_IDX_W-1:0] trk_code_q[0:BGN_TAGS-1];
 
   // SWEEPER
   reg [TIME_W-1:0] trk_now_q;
@@ -184,8 +186,8 @@ module bgn_cmd_tracker (
   assign trk_ignored_aborts = trk_ignored_q;
 
   // SUMMARIES
-  reg [7:0] trk_code_busy_c;
-  reg [5:0] trk_active_count_c;
+  reg [BGN_CODES-1:0] trk_code_busy_c;
+  reg [BGN_TAG_W:0] trk_active_count_c;
 
   integer count_index;
 

@@ -4,15 +4,15 @@
 module bgn_col_acc #(
     parameter integer LANES = `BGN_SIZE_Z_MAX
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          acc_clear,
-    input  wire                          acc_valid,
-    input  wire [`BGN_SIZE_COL_BITS-1:0] acc_col,
-    input  wire [                  29:0] acc_desc,
-    input  wire [                   7:0] acc_z,
-    output wire [`BGN_SIZE_COL_BITS-1:0] acc_syn0,
-    output wire [`BGN_SIZE_COL_BITS-1:0] acc_syn1
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           acc_clear,
+    input  wire                           acc_valid,
+    input  wire [ `BGN_SIZE_COL_BITS-1:0] acc_col,
+    input  wire [`BGN_SIZE_COLDESC_W-1:0] acc_desc,
+    input  wire [      `BGN_SIZE_Z_W-1:0] acc_z,
+    output wire [ `BGN_SIZE_COL_BITS-1:0] acc_syn0,
+    output wire [ `BGN_SIZE_COL_BITS-1:0] acc_syn1
 );
 
   `include "bgn_defs.vh"

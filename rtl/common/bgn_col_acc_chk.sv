@@ -2,12 +2,12 @@
 `include "bgn_size.vh"
 
 module bgn_col_acc_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        acc_clear,
-    input wire        acc_valid,
-    input wire [29:0] acc_desc,
-    input wire [ 7:0] acc_z
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           acc_clear,
+    input wire                           acc_valid,
+    input wire [`BGN_SIZE_COLDESC_W-1:0] acc_desc,
+    input wire [      `BGN_SIZE_Z_W-1:0] acc_z
 );
 
   localparam integer ENTRY_W = 15;

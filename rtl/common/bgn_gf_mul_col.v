@@ -4,8 +4,8 @@
 module bgn_gf_mul_col #(
     parameter integer LANES = `BGN_SIZE_Z_MAX
 ) (
-    input  wire [6*LANES-1:0] gf_col_in,
-    input  wire [        5:0] gf_coef,
+    input wire [6*LANES-1:0] gf_col_in,
+    input wire [`BGN_SIZE_GF_BITS-1:0] gf_coef,
     output wire [6*LANES-1:0] gf_col_out
 );
 

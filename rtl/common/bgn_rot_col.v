@@ -4,9 +4,9 @@
 module bgn_rot_col #(
     parameter integer LANES = `BGN_SIZE_Z_MAX
 ) (
-    input  wire [6*LANES-1:0] rot_in,
-    input  wire [        7:0] rot_z,
-    input  wire [        7:0] rot_shift,
+    input wire [6*LANES-1:0] rot_in,
+    input wire [`BGN_SIZE_Z_W-1:0] rot_z,
+    input wire [`BGN_SIZE_SHIFT_W-1:0] rot_shift,
     output wire [6*LANES-1:0] rot_out
 );
 

@@ -3,9 +3,9 @@
 
 module bgn_rot_win16 (
     input  wire [`BGN_SIZE_COL_BITS-1:0] win_col,
-    input  wire [                   7:0] win_z,
+    input  wire [     `BGN_SIZE_Z_W-1:0] win_z,
     input  wire [                   7:0] win_base,
-    output wire [                  95:0] win_out
+    output wire [`BGN_SIZE_ROW_BITS-1:0] win_out
 );
 
   localparam integer SYM_W = 6;

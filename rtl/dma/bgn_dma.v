@@ -2,106 +2,106 @@
 `include "bgn_size.vh"
 
 module bgn_dma (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input  wire                            clk,
+    input  wire                            rst_n,
     // fast slot writes from the decoder
-    input  wire                          hdd_slot_wr_en,
-    input  wire                          hdd_slot_wr_slot,
-    input  wire [                   5:0] hdd_slot_wr_col,
-    input  wire [`BGN_SIZE_COL_BITS-1:0] hdd_slot_wr_data,
-    output wire [                   1:0] dma_slot_free,
-    input  wire [                   1:0] hdd_slot_claim,         // one-hot pulse
+    input  wire                            hdd_slot_wr_en,
+    input  wire                            hdd_slot_wr_slot,
+    input  wire [     `BGN_SIZE_COL_W-1:0] hdd_slot_wr_col,
+    input  wire [  `BGN_SIZE_COL_BITS-1:0] hdd_slot_wr_data,
+    output wire [`BGN_SIZE_FAST_SLOTS-1:0] dma_slot_free,
+    input  wire [`BGN_SIZE_FAST_SLOTS-1:0] hdd_slot_claim,         // one-hot pulse
     // results from the decoder
-    input  wire                          hdd_res_valid,
-    output wire                          dma_res_ready,
-    input  wire [                  85:0] hdd_res_data,
+    input  wire                            hdd_res_valid,
+    output wire                            dma_res_ready,
+    input  wire [     `BGN_SIZE_RES_W-1:0] hdd_res_data,
     // soft slot writes and results from the scheduler
-    input  wire [   `BGN_SIZE_LANES-1:0] sch_slot_wr_en,
-    input  wire                          sch_slot_wr_slot,
-    input  wire [`BGN_SIZE_ROW_ADDR-1:0] sch_slot_wr_addr,
-    input  wire [`BGN_SIZE_ROW_BITS-1:0] sch_slot_wr_data,
-    output wire [                   1:0] dma_soft_slot_free,
-    input  wire [                   1:0] sch_soft_slot_claim,    // one-hot pulse
-    input  wire                          sch_res_valid,
-    output wire                          dma_sres_ready,
-    input  wire [                  64:0] sch_res_data,
+    input  wire [     `BGN_SIZE_LANES-1:0] sch_slot_wr_en,
+    input  wire                            sch_slot_wr_slot,
+    input  wire [  `BGN_SIZE_ROW_ADDR-1:0] sch_slot_wr_addr,
+    input  wire [  `BGN_SIZE_ROW_BITS-1:0] sch_slot_wr_data,
+    output wire [`BGN_SIZE_SOFT_SLOTS-1:0] dma_soft_slot_free,
+    input  wire [`BGN_SIZE_SOFT_SLOTS-1:0] sch_soft_slot_claim,    // one-hot pulse
+    input  wire                            sch_res_valid,
+    output wire                            dma_sres_ready,
+    input  wire [    `BGN_SIZE_SRES_W-1:0] sch_res_data,
     // hard-plane reads from the read pages
-    output wire                          dma_pg_rd_en,
-    output wire [                   2:0] dma_pg_rd_page,
-    output wire [                   5:0] dma_pg_rd_col,
-    input  wire [`BGN_SIZE_COL_BITS-1:0] cmd_dma_pg_rd_data,
+    output wire                            dma_pg_rd_en,
+    output wire [    `BGN_SIZE_PAGE_W-1:0] dma_pg_rd_page,
+    output wire [     `BGN_SIZE_COL_W-1:0] dma_pg_rd_col,
+    input  wire [  `BGN_SIZE_COL_BITS-1:0] cmd_dma_pg_rd_data,
     // fast-path outcome and page release
-    input  wire [                  31:0] cmd_fallback_mask,
-    output wire                          dma_fast_end_valid,
-    output wire [                   4:0] dma_fast_end_tag,
-    output wire                          dma_fast_end_fallback,
-    output wire [                   7:0] dma_pg_free_mask,
+    input  wire [      `BGN_SIZE_TAGS-1:0] cmd_fallback_mask,
+    output wire                            dma_fast_end_valid,
+    output wire [     `BGN_SIZE_TAG_W-1:0] dma_fast_end_tag,
+    output wire                            dma_fast_end_fallback,
+    output wire [     `BGN_SIZE_PAGES-1:0] dma_pg_free_mask,
     // code geometry
-    input  wire [                  63:0] reg_code_z,
-    input  wire [                  47:0] reg_code_nb,
+    input  wire [ `BGN_SIZE_Z_TABLE_W-1:0] reg_code_z,
+    input  wire [`BGN_SIZE_NB_TABLE_W-1:0] reg_code_nb,
     // abort and timeout marks
-    input  wire [                  31:0] cmd_kill_mask,
-    input  wire [                  31:0] cmd_kill_timeout,
+    input  wire [      `BGN_SIZE_TAGS-1:0] cmd_kill_mask,
+    input  wire [      `BGN_SIZE_TAGS-1:0] cmd_kill_timeout,
     // CRC check
-    output wire                          syn_crc_in_valid,
-    output wire [                 255:0] syn_crc_in_data,
-    output wire [                   5:0] syn_crc_in_bytes,
-    output wire                          syn_crc_in_first,
-    output wire                          syn_crc_in_last,
-    input  wire                          syn_crc_done,
-    input  wire                          syn_crc_ok,
+    output wire                            syn_crc_in_valid,
+    output wire [`BGN_SIZE_AXI_DATA_W-1:0] syn_crc_in_data,
+    output wire [   `BGN_SIZE_BYTES_W-1:0] syn_crc_in_bytes,
+    output wire                            syn_crc_in_first,
+    output wire                            syn_crc_in_last,
+    input  wire                            syn_crc_done,
+    input  wire                            syn_crc_ok,
     // encoder reads
-    input  wire                          enc_rd_req_valid,
-    output wire                          dma_rd_req_ready,
-    input  wire [                  34:0] enc_rd_req_addr,
-    input  wire [                   7:0] enc_rd_req_beats,
-    output wire                          dma_rd_data_valid,
-    input  wire                          enc_rd_data_ready,
-    output wire [                 255:0] dma_rd_data,
-    output wire                          dma_rd_data_err,
+    input  wire                            enc_rd_req_valid,
+    output wire                            dma_rd_req_ready,
+    input  wire [`BGN_SIZE_BUF_ADDR_W-1:0] enc_rd_req_addr,
+    input  wire [   `BGN_SIZE_BEATS_W-1:0] enc_rd_req_beats,
+    output wire                            dma_rd_data_valid,
+    input  wire                            enc_rd_data_ready,
+    output wire [`BGN_SIZE_AXI_DATA_W-1:0] dma_rd_data,
+    output wire                            dma_rd_data_err,
     // completions
-    output wire                          dma_cpl_valid,
-    input  wire                          cmd_dma_cpl_ready,
-    output wire [                  63:0] dma_cpl_data,
-    output wire                          dma_idle,
+    output wire                            dma_cpl_valid,
+    input  wire                            cmd_dma_cpl_ready,
+    output wire [     `BGN_SIZE_CPL_W-1:0] dma_cpl_data,
+    output wire                            dma_idle,
     // AXI4 master
-    output wire [                   3:0] m_axi_awid,
-    output wire [                  39:0] m_axi_awaddr,
-    output wire [                   7:0] m_axi_awlen,
-    output wire [                   2:0] m_axi_awsize,
-    output wire [                   1:0] m_axi_awburst,
-    output wire                          m_axi_awlock,
-    output wire [                   3:0] m_axi_awcache,
-    output wire [                   2:0] m_axi_awprot,
-    output wire [                   3:0] m_axi_awqos,
-    output wire                          m_axi_awvalid,
-    input  wire                          m_axi_awready,
-    output wire [                 255:0] m_axi_wdata,
-    output wire [                  31:0] m_axi_wstrb,
-    output wire                          m_axi_wlast,
-    output wire                          m_axi_wvalid,
-    input  wire                          m_axi_wready,
-    input  wire [                   3:0] m_axi_bid,
-    input  wire [                   1:0] m_axi_bresp,
-    input  wire                          m_axi_bvalid,
-    output wire                          m_axi_bready,
-    output wire [                   3:0] m_axi_arid,
-    output wire [                  39:0] m_axi_araddr,
-    output wire [                   7:0] m_axi_arlen,
-    output wire [                   2:0] m_axi_arsize,
-    output wire [                   1:0] m_axi_arburst,
-    output wire                          m_axi_arlock,
-    output wire [                   3:0] m_axi_arcache,
-    output wire [                   2:0] m_axi_arprot,
-    output wire [                   3:0] m_axi_arqos,
-    output wire                          m_axi_arvalid,
-    input  wire                          m_axi_arready,
-    input  wire [                   3:0] m_axi_rid,
-    input  wire [                 255:0] m_axi_rdata,
-    input  wire [                   1:0] m_axi_rresp,
-    input  wire                          m_axi_rlast,
-    input  wire                          m_axi_rvalid,
-    output wire                          m_axi_rready
+    output wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`BGN_SIZE_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [ `BGN_SIZE_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [                     2:0] m_axi_awsize,
+    output wire [                     1:0] m_axi_awburst,
+    output wire                            m_axi_awlock,
+    output wire [                     3:0] m_axi_awcache,
+    output wire [                     2:0] m_axi_awprot,
+    output wire [                     3:0] m_axi_awqos,
+    output wire                            m_axi_awvalid,
+    input  wire                            m_axi_awready,
+    output wire [`BGN_SIZE_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`BGN_SIZE_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                            m_axi_wlast,
+    output wire                            m_axi_wvalid,
+    input  wire                            m_axi_wready,
+    input  wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                     1:0] m_axi_bresp,
+    input  wire                            m_axi_bvalid,
+    output wire                            m_axi_bready,
+    output wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`BGN_SIZE_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [ `BGN_SIZE_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [                     2:0] m_axi_arsize,
+    output wire [                     1:0] m_axi_arburst,
+    output wire                            m_axi_arlock,
+    output wire [                     3:0] m_axi_arcache,
+    output wire [                     2:0] m_axi_arprot,
+    output wire [                     3:0] m_axi_arqos,
+    output wire                            m_axi_arvalid,
+    input  wire                            m_axi_arready,
+    input  wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`BGN_SIZE_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                     1:0] m_axi_rresp,
+    input  wire                            m_axi_rlast,
+    input  wire                            m_axi_rvalid,
+    output wire                            m_axi_rready
 );
 
   `include "bgn_defs.vh"
@@ -110,9 +110,9 @@ module bgn_dma (
   localparam integer COL_W = BGN_COL_BITS;
   localparam integer K_W = BGN_NB_W + BGN_Z_W;  // (Nb - 2) Z, full product
   localparam integer D_W = $clog2((BGN_NB_MAX - 2) * BGN_COL_BITS / 8 + 1);  // D, data bytes
-  localparam integer BEATS_W = 8;
+  localparam integer BEATS_W = BGN_BEATS_W;
   localparam integer BEAT_ROUND = BGN_BEAT_BYTES - 1;
-  localparam integer BYTES_W = 6;
+  localparam integer BYTES_W = BGN_BYTES_W;
 
   // Write queue entry fields
   localparam integer WQ_LAST_LSB = 0;
@@ -252,8 +252,8 @@ module bgn_dma (
   reg [BGN_NB_W-1:0] crc_nb_q;
   reg [BGN_NB_W-1:0] crc_flip_col_q;
   reg [K_W-1:0] crc_k_q;
-  reg [7:0] crc_beats_q;
-  reg [5:0] crc_last_bytes_q;
+  reg [BGN_BEATS_W-1:0] crc_beats_q;
+  reg [BGN_BYTES_W-1:0] crc_last_bytes_q;
   reg crc_ok_q;
   reg crc_done_q;
   reg crc_soft_q;  // the stage holds the soft result

@@ -1,61 +1,63 @@
 // Bound checker of the output path: AXI4 write master rules, slot ownership and the soft results.
+`include "bgn_size.vh"
+
 module bgn_dma_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         hdd_slot_wr_en,
-    input logic         hdd_slot_wr_slot,
-    input logic [  1:0] dma_slot_free,
-    input logic [  1:0] hdd_slot_claim,
-    input logic [  1:0] slot_busy,
-    input logic         hdd_res_valid,
-    input logic         dma_res_ready,
-    input logic [ 85:0] hdd_res_data,
-    input logic         crc_rd_en,
-    input logic         crc_slot_q,
-    input logic         wr_rd_en,
-    input logic         wr_rd_slot,
-    input logic [ 15:0] sch_slot_wr_en,
-    input logic         sch_slot_wr_slot,
-    input logic [  1:0] dma_soft_slot_free,
-    input logic [  1:0] sch_soft_slot_claim,
-    input logic [  1:0] sft_busy,
-    input logic [  1:0] sft_release,
-    input logic         sch_res_valid,
-    input logic         dma_sres_ready,
-    input logic [ 64:0] sch_res_data,
-    input logic         crc_soft_q,
-    input logic         wr_soft_active,
-    input logic         crc_handover,
-    input logic         crc_push,
-    input logic         wr_cpl_fast,
-    input logic         dma_fast_end_valid,
-    input logic         dma_fast_end_fallback,
-    input logic [  7:0] dma_pg_free_mask,
-    input logic         syn_crc_in_valid,
-    input logic         syn_crc_in_first,
-    input logic         syn_crc_in_last,
-    input logic         dma_cpl_valid,
-    input logic         cmd_dma_cpl_ready,
-    input logic [ 63:0] dma_cpl_data,
-    input logic         dma_idle,
-    input logic [  3:0] m_axi_awid,
-    input logic [ 39:0] m_axi_awaddr,
-    input logic [  7:0] m_axi_awlen,
-    input logic [  2:0] m_axi_awsize,
-    input logic [  1:0] m_axi_awburst,
-    input logic         m_axi_awvalid,
-    input logic         m_axi_awready,
-    input logic [255:0] m_axi_wdata,
-    input logic [ 31:0] m_axi_wstrb,
-    input logic         m_axi_wlast,
-    input logic         m_axi_wvalid,
-    input logic         m_axi_wready,
-    input logic [  3:0] m_axi_bid,
-    input logic         m_axi_bvalid,
-    input logic         m_axi_bready,
-    input logic         m_axi_arvalid,
-    input logic         burst_pop,
-    input logic         burst_valid
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            hdd_slot_wr_en,
+    input logic                            hdd_slot_wr_slot,
+    input logic [`BGN_SIZE_FAST_SLOTS-1:0] dma_slot_free,
+    input logic [`BGN_SIZE_FAST_SLOTS-1:0] hdd_slot_claim,
+    input logic [`BGN_SIZE_FAST_SLOTS-1:0] slot_busy,
+    input logic                            hdd_res_valid,
+    input logic                            dma_res_ready,
+    input logic [     `BGN_SIZE_RES_W-1:0] hdd_res_data,
+    input logic                            crc_rd_en,
+    input logic                            crc_slot_q,
+    input logic                            wr_rd_en,
+    input logic                            wr_rd_slot,
+    input logic [     `BGN_SIZE_LANES-1:0] sch_slot_wr_en,
+    input logic                            sch_slot_wr_slot,
+    input logic [`BGN_SIZE_SOFT_SLOTS-1:0] dma_soft_slot_free,
+    input logic [`BGN_SIZE_SOFT_SLOTS-1:0] sch_soft_slot_claim,
+    input logic [`BGN_SIZE_SOFT_SLOTS-1:0] sft_busy,
+    input logic [`BGN_SIZE_SOFT_SLOTS-1:0] sft_release,
+    input logic                            sch_res_valid,
+    input logic                            dma_sres_ready,
+    input logic [    `BGN_SIZE_SRES_W-1:0] sch_res_data,
+    input logic                            crc_soft_q,
+    input logic                            wr_soft_active,
+    input logic                            crc_handover,
+    input logic                            crc_push,
+    input logic                            wr_cpl_fast,
+    input logic                            dma_fast_end_valid,
+    input logic                            dma_fast_end_fallback,
+    input logic [     `BGN_SIZE_PAGES-1:0] dma_pg_free_mask,
+    input logic                            syn_crc_in_valid,
+    input logic                            syn_crc_in_first,
+    input logic                            syn_crc_in_last,
+    input logic                            dma_cpl_valid,
+    input logic                            cmd_dma_cpl_ready,
+    input logic [     `BGN_SIZE_CPL_W-1:0] dma_cpl_data,
+    input logic                            dma_idle,
+    input logic [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_awid,
+    input logic [`BGN_SIZE_AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [ `BGN_SIZE_AXI_LEN_W-1:0] m_axi_awlen,
+    input logic [                     2:0] m_axi_awsize,
+    input logic [                     1:0] m_axi_awburst,
+    input logic                            m_axi_awvalid,
+    input logic                            m_axi_awready,
+    input logic [`BGN_SIZE_AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [`BGN_SIZE_AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                            m_axi_wlast,
+    input logic                            m_axi_wvalid,
+    input logic                            m_axi_wready,
+    input logic [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_bid,
+    input logic                            m_axi_bvalid,
+    input logic                            m_axi_bready,
+    input logic                            m_axi_arvalid,
+    input logic                            burst_pop,
+    input logic                            burst_valid
 );
 
   localparam int OUTSTANDING = 16;
@@ -67,7 +69,7 @@ module bgn_dma_chk (
 
   // BURST BOOKKEEPING
   // Lengths of accepted bursts whose data is still to be sent, and bursts retired by the engine
-  logic [7:0] len_fifo_q[OUTSTANDING + 1];
+  logic [`BGN_SIZE_AXI_LEN_W-1:0] len_fifo_q[OUTSTANDING + 1];
   logic [4:0] len_wr_q;
   logic [4:0] len_rd_q;
   logic [5:0] len_count_q;
@@ -80,7 +82,7 @@ module bgn_dma_chk (
   wire w_fire = m_axi_wvalid && m_axi_wready;
   wire b_fire = m_axi_bvalid && m_axi_bready;
   wire w_last_fire = w_fire && m_axi_wlast;
-  wire [7:0] w_len = len_fifo_q[len_rd_q];
+  wire [`BGN_SIZE_AXI_LEN_W-1:0] w_len = len_fifo_q[len_rd_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,31 +2,31 @@
 `include "bgn_size.vh"
 
 module bgn_dma_fast (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          fast_alive,
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            fast_alive,
     // column writes from the decoder
-    input  wire                          hdd_slot_wr_en,
-    input  wire                          hdd_slot_wr_slot,
-    input  wire [                   5:0] hdd_slot_wr_col,
-    input  wire [`BGN_SIZE_COL_BITS-1:0] hdd_slot_wr_data,
-    input  wire [                   1:0] hdd_slot_claim,    // one-hot pulse
-    output wire [                   1:0] dma_slot_free,
+    input  wire                            hdd_slot_wr_en,
+    input  wire                            hdd_slot_wr_slot,
+    input  wire [     `BGN_SIZE_COL_W-1:0] hdd_slot_wr_col,
+    input  wire [  `BGN_SIZE_COL_BITS-1:0] hdd_slot_wr_data,
+    input  wire [`BGN_SIZE_FAST_SLOTS-1:0] hdd_slot_claim,    // one-hot pulse
+    output wire [`BGN_SIZE_FAST_SLOTS-1:0] dma_slot_free,
     // slot ownership
-    input  wire [                   1:0] fast_release,
-    output wire [                   1:0] fast_busy,         // claimed, not yet released
+    input  wire [`BGN_SIZE_FAST_SLOTS-1:0] fast_release,
+    output wire [`BGN_SIZE_FAST_SLOTS-1:0] fast_busy,         // claimed, not yet released
     // CRC stage reads
-    input  wire                          fast_crc_rd_en,
-    input  wire                          fast_crc_rd_slot,
-    input  wire [                   5:0] fast_crc_rd_col,
-    output wire                          fast_crc_rd_wait,  // column read in flight
-    output wire [`BGN_SIZE_COL_BITS-1:0] fast_crc_rd_data,
+    input  wire                            fast_crc_rd_en,
+    input  wire                            fast_crc_rd_slot,
+    input  wire [     `BGN_SIZE_COL_W-1:0] fast_crc_rd_col,
+    output wire                            fast_crc_rd_wait,  // column read in flight
+    output wire [  `BGN_SIZE_COL_BITS-1:0] fast_crc_rd_data,
     // DRAM stage reads
-    input  wire                          fast_wr_rd_en,
-    input  wire                          fast_wr_rd_slot,
-    input  wire [                   5:0] fast_wr_rd_col,
-    output wire                          fast_wr_rd_wait,   // column read in flight
-    output wire [`BGN_SIZE_COL_BITS-1:0] fast_wr_rd_data
+    input  wire                            fast_wr_rd_en,
+    input  wire                            fast_wr_rd_slot,
+    input  wire [     `BGN_SIZE_COL_W-1:0] fast_wr_rd_col,
+    output wire                            fast_wr_rd_wait,   // column read in flight
+    output wire [  `BGN_SIZE_COL_BITS-1:0] fast_wr_rd_data
 );
 
   `include "bgn_defs.vh"

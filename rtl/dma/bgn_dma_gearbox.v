@@ -5,22 +5,22 @@ module bgn_dma_gearbox (
     input wire clk,
     input wire rst_n,
     input wire gb_start,  // pulse, job fields valid with it
-    input wire [7:0] gb_z,
-    input wire [5:0] gb_cols,  // data columns, Nb - 2
-    input wire [7:0] gb_beats,  // ceil(D / 32)
-    input wire [5:0] gb_last_bytes,  // bytes of the last beat, 1 to 32
+    input wire [`BGN_SIZE_Z_W-1:0] gb_z,
+    input wire [`BGN_SIZE_NB_W-1:0] gb_cols,  // data columns, Nb - 2
+    input wire [`BGN_SIZE_BEATS_W-1:0] gb_beats,  // ceil(D / 32)
+    input wire [`BGN_SIZE_BYTES_W-1:0] gb_last_bytes,  // bytes of the last beat, 1 to 32
     input wire [3:0] gb_addr_lo,  // beat address of the first beat, modulo 16
     output wire gb_active,  // columns or beats still to produce
     output wire gb_busy,  // active, or beats waiting at the output
     output wire gb_release,  // last column consumed, the slot may be reused
     output wire gb_rd_en,
-    output wire [5:0] gb_rd_col,
+    output wire [`BGN_SIZE_COL_W-1:0] gb_rd_col,
     input wire [`BGN_SIZE_COL_BITS-1:0] gb_rd_data,  // column word, held until the next gb_rd_en
     input wire gb_rd_valid,  // gb_rd_data is ready, one or more cycles after gb_rd_en
     output wire gb_out_valid,
     input wire gb_out_ready,
-    output wire [255:0] gb_out_data,
-    output wire [5:0] gb_out_bytes,
+    output wire [`BGN_SIZE_AXI_DATA_W-1:0] gb_out_data,
+    output wire [`BGN_SIZE_BYTES_W-1:0] gb_out_bytes,
     output wire gb_out_first,
     output wire gb_out_last,
     output wire gb_out_burst_last  // last beat before a 512-byte boundary or of the job
@@ -35,8 +35,8 @@ module bgn_dma_gearbox (
   localparam integer SHIFT_W = 8;  // a column lands below bit 256
   localparam integer BUF_W = COL_W + BEAT_W;
   localparam integer FILL_W = $clog2(BUF_W + BEAT_W);  // also holds the two-beat mark
-  localparam integer BEAT_CNT_W = 8;
-  localparam integer BYTES_W = 6;
+  localparam integer BEAT_CNT_W = BGN_BEATS_W;
+  localparam integer BYTES_W = BGN_BYTES_W;
   localparam integer OUT_W = BEAT_W + BYTES_W + 3;
   localparam integer OUT_DEPTH = 2;
 
@@ -45,12 +45,12 @@ module bgn_dma_gearbox (
 
   // JOB STATE
   reg                      gb_active_q;
-  reg     [           7:0] gb_z_q;
-  reg     [           5:0] gb_cols_q;
+  reg     [   BGN_Z_W-1:0] gb_z_q;
+  reg     [  BGN_NB_W-1:0] gb_cols_q;
   reg     [BEAT_CNT_W-1:0] gb_beats_q;
   reg     [   BYTES_W-1:0] gb_last_bytes_q;
   reg     [     LANES-1:0] gb_lane_mask_q;
-  reg     [           5:0] gb_rd_col_q;  // next column to request
+  reg     [ BGN_COL_W-1:0] gb_rd_col_q;  // next column to request
   reg     [           5:0] gb_merged_q;  // columns merged so far
   reg                      gb_pending_q;  // the RAM output holds an unmerged column
   reg     [BEAT_CNT_W-1:0] gb_beat_q;  // beats emitted

@@ -1,43 +1,45 @@
 // AXI4 read engine: splits buffer reads into bursts and returns the beats in order.
+`include "bgn_size.vh"
+
 module bgn_dma_rd (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire                            clk,
+    input  wire                            rst_n,
     // read requests
-    input  wire         rd_req_valid,
-    output wire         rd_req_ready,
-    input  wire [ 34:0] rd_req_addr,    // buffer address in 32-byte units
-    input  wire [  7:0] rd_req_beats,   // 1 or more
+    input  wire                            rd_req_valid,
+    output wire                            rd_req_ready,
+    input  wire [`BGN_SIZE_BUF_ADDR_W-1:0] rd_req_addr,    // buffer address in 32-byte units
+    input  wire [   `BGN_SIZE_BEATS_W-1:0] rd_req_beats,   // 1 or more
     // read data, in request order
-    output wire         rd_data_valid,
-    input  wire         rd_data_ready,
-    output wire [255:0] rd_data,
-    output wire         rd_data_err,    // RRESP was SLVERR or DECERR
-    output wire         rd_data_last,   // last beat of the request
-    output wire         rd_idle,
+    output wire                            rd_data_valid,
+    input  wire                            rd_data_ready,
+    output wire [`BGN_SIZE_AXI_DATA_W-1:0] rd_data,
+    output wire                            rd_data_err,    // RRESP was SLVERR or DECERR
+    output wire                            rd_data_last,   // last beat of the request
+    output wire                            rd_idle,
     // AXI4 read channels
-    output wire [  3:0] m_axi_arid,
-    output wire [ 39:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    output wire         m_axi_arlock,
-    output wire [  3:0] m_axi_arcache,
-    output wire [  2:0] m_axi_arprot,
-    output wire [  3:0] m_axi_arqos,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    input  wire [  3:0] m_axi_rid,
-    input  wire [255:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready
+    output wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`BGN_SIZE_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [ `BGN_SIZE_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [                     2:0] m_axi_arsize,
+    output wire [                     1:0] m_axi_arburst,
+    output wire                            m_axi_arlock,
+    output wire [                     3:0] m_axi_arcache,
+    output wire [                     2:0] m_axi_arprot,
+    output wire [                     3:0] m_axi_arqos,
+    output wire                            m_axi_arvalid,
+    input  wire                            m_axi_arready,
+    input  wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`BGN_SIZE_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                     1:0] m_axi_rresp,
+    input  wire                            m_axi_rlast,
+    input  wire                            m_axi_rvalid,
+    output wire                            m_axi_rready
 );
 
   `include "bgn_defs.vh"
 
   localparam integer BEAT_ADDR_W = BGN_BUF_ADDR_W;
-  localparam integer BEATS_W = 8;
+  localparam integer BEATS_W = BGN_BEATS_W;
   localparam integer BURST_W = 5;  // 1..16 beats
   localparam integer OUT_W = 5;  // 0..16 bursts
   localparam integer TRK_ADDR_W = 4;

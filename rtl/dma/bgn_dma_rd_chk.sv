@@ -1,34 +1,36 @@
 // Bound checker of the read engine: AXI4 read master rules.
+`include "bgn_size.vh"
+
 module bgn_dma_rd_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        rd_req_valid,
-    input logic        rd_req_ready,
-    input logic [34:0] rd_req_addr,
-    input logic [ 7:0] rd_req_beats,
-    input logic        rd_data_valid,
-    input logic        rd_data_ready,
-    input logic        rd_data_last,
-    input logic        rd_idle,
-    input logic [ 3:0] m_axi_arid,
-    input logic [39:0] m_axi_araddr,
-    input logic [ 7:0] m_axi_arlen,
-    input logic [ 2:0] m_axi_arsize,
-    input logic [ 1:0] m_axi_arburst,
-    input logic        m_axi_arvalid,
-    input logic        m_axi_arready,
-    input logic [ 3:0] m_axi_rid,
-    input logic [ 1:0] m_axi_rresp,
-    input logic        m_axi_rlast,
-    input logic        m_axi_rvalid,
-    input logic        m_axi_rready,
-    input logic        data_push,
-    input logic        data_err,
-    input logic        trk_pop,
-    input logic        trk_valid,
-    input logic        trk_skip,
-    input logic [ 4:0] trk_beats,
-    input logic [ 4:0] rlast_owed
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            rd_req_valid,
+    input logic                            rd_req_ready,
+    input logic [`BGN_SIZE_BUF_ADDR_W-1:0] rd_req_addr,
+    input logic [   `BGN_SIZE_BEATS_W-1:0] rd_req_beats,
+    input logic                            rd_data_valid,
+    input logic                            rd_data_ready,
+    input logic                            rd_data_last,
+    input logic                            rd_idle,
+    input logic [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_arid,
+    input logic [`BGN_SIZE_AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic [ `BGN_SIZE_AXI_LEN_W-1:0] m_axi_arlen,
+    input logic [                     2:0] m_axi_arsize,
+    input logic [                     1:0] m_axi_arburst,
+    input logic                            m_axi_arvalid,
+    input logic                            m_axi_arready,
+    input logic [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_rid,
+    input logic [                     1:0] m_axi_rresp,
+    input logic                            m_axi_rlast,
+    input logic                            m_axi_rvalid,
+    input logic                            m_axi_rready,
+    input logic                            data_push,
+    input logic                            data_err,
+    input logic                            trk_pop,
+    input logic                            trk_valid,
+    input logic                            trk_skip,
+    input logic [                     4:0] trk_beats,
+    input logic [                     4:0] rlast_owed
 );
 
   localparam int OUTSTANDING = 16;
@@ -222,7 +224,7 @@ module bgn_dma_rd_chk (
       rd_data_valid && rd_data_last |-> req_open_q != 8'd0);
 
   // A request is taken only with its first burst, which is on AR in the next cycle
-  logic [34:0] req_addr_q;
+  logic [`BGN_SIZE_BUF_ADDR_W-1:0] req_addr_q;
 
   always_ff @(posedge clk) begin
     if (rd_req_valid && rd_req_ready) req_addr_q <= rd_req_addr;

@@ -10,31 +10,31 @@ module bgn_dma_soft (
     input wire sch_slot_wr_slot,
     input wire [`BGN_SIZE_ROW_ADDR-1:0] sch_slot_wr_addr,
     input wire [`BGN_SIZE_ROW_BITS-1:0] sch_slot_wr_data,
-    input wire [1:0] sch_soft_slot_claim,  // one-hot pulse
-    output wire [1:0] dma_soft_slot_free,
+    input wire [`BGN_SIZE_SOFT_SLOTS-1:0] sch_soft_slot_claim,  // one-hot pulse
+    output wire [`BGN_SIZE_SOFT_SLOTS-1:0] dma_soft_slot_free,
     // slot ownership
-    input wire [1:0] sft_own,  // a result holding the slot was taken
-    input wire [1:0] sft_release,
-    output wire [1:0] sft_busy,  // claimed, not yet released
-    output wire [1:0] sft_owned,  // its result is in the output path
+    input wire [`BGN_SIZE_SOFT_SLOTS-1:0] sft_own,  // a result holding the slot was taken
+    input wire [`BGN_SIZE_SOFT_SLOTS-1:0] sft_release,
+    output wire [`BGN_SIZE_SOFT_SLOTS-1:0] sft_busy,  // claimed, not yet released
+    output wire [`BGN_SIZE_SOFT_SLOTS-1:0] sft_owned,  // its result is in the output path
     // column reader, configured for the whole job
     input wire sft_cfg_slot,
     input wire sft_cfg_from_page,
-    input wire [2:0] sft_cfg_page,
-    input wire [7:0] sft_cfg_z,
+    input wire [`BGN_SIZE_PAGE_W-1:0] sft_cfg_page,
+    input wire [`BGN_SIZE_Z_W-1:0] sft_cfg_z,
     input wire sft_cfg_flips,
     input wire sft_flip_clear,
     input wire sft_col_req,
-    input wire [5:0] sft_col_idx,
+    input wire [`BGN_SIZE_COL_W-1:0] sft_col_idx,
     output wire sft_col_valid,  // column word ready and held until the next request
     output wire [`BGN_SIZE_COL_BITS-1:0] sft_col_data,
     output wire sft_idle,
-    output wire [15:0] sft_flips01,
-    output wire [15:0] sft_flips10,
+    output wire [`BGN_SIZE_FLIP_W-1:0] sft_flips01,
+    output wire [`BGN_SIZE_FLIP_W-1:0] sft_flips10,
     // hard-plane reads
     output wire dma_pg_rd_en,
-    output wire [2:0] dma_pg_rd_page,
-    output wire [5:0] dma_pg_rd_col,
+    output wire [`BGN_SIZE_PAGE_W-1:0] dma_pg_rd_page,
+    output wire [`BGN_SIZE_COL_W-1:0] dma_pg_rd_col,
     input wire [`BGN_SIZE_COL_BITS-1:0] cmd_dma_pg_rd_data
 );
 

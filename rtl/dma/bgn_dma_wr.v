@@ -8,38 +8,38 @@ module bgn_dma_wr (
     input wire wq_valid,
     output wire wq_ready,
     input wire wq_write,  // 1: CRC matched, write the slot to DRAM
-    input wire [4:0] wq_tag,
-    input wire [3:0] wq_status,
-    input wire [4:0] wq_iter,
-    input wire [15:0] wq_flips01,
-    input wire [15:0] wq_flips10,
+    input wire [`BGN_SIZE_TAG_W-1:0] wq_tag,
+    input wire [`BGN_SIZE_CPL_STATUS_W-1:0] wq_status,
+    input wire [`BGN_SIZE_ITER_W-1:0] wq_iter,
+    input wire [`BGN_SIZE_FLIP_W-1:0] wq_flips01,
+    input wire [`BGN_SIZE_FLIP_W-1:0] wq_flips10,
     input wire wq_crc,  // completion carries the CRC flag
     input wire wq_slot,
-    input wire [34:0] wq_addr,  // buffer address in 32-byte units
-    input wire [7:0] wq_z,
-    input wire [5:0] wq_cols,
-    input wire [7:0] wq_beats,
-    input wire [5:0] wq_last_bytes,
+    input wire [`BGN_SIZE_BUF_ADDR_W-1:0] wq_addr,  // buffer address in 32-byte units
+    input wire [`BGN_SIZE_Z_W-1:0] wq_z,
+    input wire [`BGN_SIZE_NB_W-1:0] wq_cols,
+    input wire [`BGN_SIZE_BEATS_W-1:0] wq_beats,
+    input wire [`BGN_SIZE_BYTES_W-1:0] wq_last_bytes,
     input wire wq_soft,  // soft path, the data is in a soft slot or a page
     input wire wq_hold,  // the job holds its slot
-    input wire [7:0] wq_pages,  // read pages released with the completion
-    input wire [31:0] cmd_kill_mask,
-    input wire [31:0] cmd_kill_timeout,
+    input wire [`BGN_SIZE_PAGES-1:0] wq_pages,  // read pages released with the completion
+    input wire [`BGN_SIZE_TAGS-1:0] cmd_kill_mask,
+    input wire [`BGN_SIZE_TAGS-1:0] cmd_kill_timeout,
     // slot read port
     output wire wr_rd_en,
-    output wire [5:0] wr_rd_col,
+    output wire [`BGN_SIZE_COL_W-1:0] wr_rd_col,
     output wire wr_rd_slot,
     input wire [`BGN_SIZE_COL_BITS-1:0] wr_rd_data,
     input wire wr_rd_valid,
     output wire wr_start,
     output wire wr_soft_active,  // the slot reads go to the soft column reader
     output wire wr_busy,  // slot reads or beats in progress
-    output wire [1:0] wr_release,  // per fast slot
-    output wire [1:0] wr_soft_release,  // per soft slot
+    output wire [`BGN_SIZE_FAST_SLOTS-1:0] wr_release,  // per fast slot
+    output wire [`BGN_SIZE_SOFT_SLOTS-1:0] wr_soft_release,  // per soft slot
     // AXI4 write channels
-    output wire [3:0] m_axi_awid,
-    output wire [39:0] m_axi_awaddr,
-    output wire [7:0] m_axi_awlen,
+    output wire [`BGN_SIZE_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`BGN_SIZE_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [`BGN_SIZE_AXI_LEN_W-1:0] m_axi_awlen,
     output wire [2:0] m_axi_awsize,
     output wire [1:0] m_axi_awburst,
     output wire m_axi_awlock,
@@ -48,21 +48,21 @@ module bgn_dma_wr (
     output wire [3:0] m_axi_awqos,
     output wire m_axi_awvalid,
     input wire m_axi_awready,
-    output wire [255:0] m_axi_wdata,
-    output wire [31:0] m_axi_wstrb,
+    output wire [`BGN_SIZE_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`BGN_SIZE_AXI_STRB_W-1:0] m_axi_wstrb,
     output wire m_axi_wlast,
     output wire m_axi_wvalid,
     input wire m_axi_wready,
-    input wire [3:0] m_axi_bid,
+    input wire [`BGN_SIZE_AXI_ID_W-1:0] m_axi_bid,
     input wire [1:0] m_axi_bresp,
     input wire m_axi_bvalid,
     output wire m_axi_bready,
     // completions to the command unit
     output wire dma_cpl_valid,
     input wire cmd_dma_cpl_ready,
-    output wire [63:0] dma_cpl_data,
+    output wire [`BGN_SIZE_CPL_W-1:0] dma_cpl_data,
     output wire wr_cpl_fast,  // the completion taken this cycle is a fast-path one
-    output wire [7:0] dma_pg_free_mask,
+    output wire [`BGN_SIZE_PAGES-1:0] dma_pg_free_mask,
     output wire wr_idle
 );
 
@@ -132,13 +132,13 @@ module bgn_dma_wr (
   end
 
   // SLOT READ AND PACKING
-  wire         gb_out_valid;
-  wire         gb_out_ready;
-  wire [255:0] gb_out_data;
-  wire [  5:0] gb_out_bytes;
-  wire         gb_out_first;
-  wire         gb_out_last;
-  wire         gb_out_burst_last;
+  wire                      gb_out_valid;
+  wire                      gb_out_ready;
+  wire [BGN_AXI_DATA_W-1:0] gb_out_data;
+  wire [   BGN_BYTES_W-1:0] gb_out_bytes;
+  wire                      gb_out_first;
+  wire                      gb_out_last;
+  wire                      gb_out_burst_last;
 
   bgn_dma_gearbox u_gearbox (
       .clk              (clk),

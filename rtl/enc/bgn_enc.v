@@ -1,47 +1,49 @@
 // Systematic encoder: reads a sector, appends its CRC and streams the codeword with its parity.
+`include "bgn_size.vh"
+
 module bgn_enc (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire                            clk,
+    input  wire                            rst_n,
     // encode job queue
-    input  wire         enc_job_valid,
-    output wire         enc_job_ready,
-    input  wire [ 51:0] enc_job_data,
-    input  wire [ 31:0] cmd_kill_mask,
-    input  wire [ 31:0] cmd_kill_timeout,
+    input  wire                            enc_job_valid,
+    output wire                            enc_job_ready,
+    input  wire [     `BGN_SIZE_JOB_W-1:0] enc_job_data,
+    input  wire [      `BGN_SIZE_TAGS-1:0] cmd_kill_mask,
+    input  wire [      `BGN_SIZE_TAGS-1:0] cmd_kill_timeout,
     // completions, in job order
-    output wire         enc_cpl_valid,
-    input  wire         cmd_enc_cpl_ready,
-    output wire [ 63:0] enc_cpl_data,
+    output wire                            enc_cpl_valid,
+    input  wire                            cmd_enc_cpl_ready,
+    output wire [     `BGN_SIZE_CPL_W-1:0] enc_cpl_data,
     // code table
-    input  wire [ 63:0] reg_code_z,
-    input  wire [ 47:0] reg_code_nb,
-    output wire [  2:0] enc_col_code,
-    output wire [  5:0] enc_col_idx,
-    input  wire [ 29:0] reg_enc_col_desc,
+    input  wire [ `BGN_SIZE_Z_TABLE_W-1:0] reg_code_z,
+    input  wire [`BGN_SIZE_NB_TABLE_W-1:0] reg_code_nb,
+    output wire [`BGN_SIZE_CODE_IDX_W-1:0] enc_col_code,
+    output wire [     `BGN_SIZE_COL_W-1:0] enc_col_idx,
+    input  wire [ `BGN_SIZE_COLDESC_W-1:0] reg_enc_col_desc,
     // read engine
-    output wire         enc_rd_req_valid,
-    input  wire         dma_rd_req_ready,
-    output wire [ 34:0] enc_rd_req_addr,
-    output wire [  7:0] enc_rd_req_beats,
-    input  wire         dma_rd_data_valid,
-    output wire         enc_rd_data_ready,
-    input  wire [255:0] dma_rd_data,
-    input  wire         dma_rd_data_err,
+    output wire                            enc_rd_req_valid,
+    input  wire                            dma_rd_req_ready,
+    output wire [`BGN_SIZE_BUF_ADDR_W-1:0] enc_rd_req_addr,
+    output wire [   `BGN_SIZE_BEATS_W-1:0] enc_rd_req_beats,
+    input  wire                            dma_rd_data_valid,
+    output wire                            enc_rd_data_ready,
+    input  wire [`BGN_SIZE_AXI_DATA_W-1:0] dma_rd_data,
+    input  wire                            dma_rd_data_err,
     // encoder stream
-    output wire         m_enc_tvalid,
-    input  wire         m_enc_tready,
-    output wire [255:0] m_enc_tdata,
-    output wire         m_enc_tlast,
-    output wire [  5:0] m_enc_tuser,
-    output wire         enc_idle
+    output wire                            m_enc_tvalid,
+    input  wire                            m_enc_tready,
+    output wire [     `BGN_SIZE_ENC_W-1:0] m_enc_tdata,
+    output wire                            m_enc_tlast,
+    output wire [`BGN_SIZE_ENC_USER_W-1:0] m_enc_tuser,
+    output wire                            enc_idle
 );
 
   `include "bgn_defs.vh"
 
   localparam integer SYM_W = BGN_GF_BITS;
   localparam integer Z_W = BGN_Z_W;
-  localparam integer BEATS_W = 8;
-  localparam integer INFO_W = 1 + BGN_TAG_W + BGN_CPL_STATUS_W + 2 * BEATS_W;
+  localparam integer BEATS_W = BGN_BEATS_W;
+  localparam integer INFO_W = BGN_ENC_INFO_W;  // {frame beats, data beats, status, tag, frame}
   localparam integer INFO_DEPTH = 8;
   localparam integer INFO_ADDR_W = 3;
   localparam integer BUF_DEPTH = 64;
@@ -69,29 +71,29 @@ module bgn_enc (
   localparam integer CFG_W = CFG_LOOP_L + Z_W;
 
   // DISPATCH
-  wire                 disp_col_req;
-  wire [          2:0] disp_col_code;
-  wire [          5:0] disp_col_idx;
-  wire                 disp_info_valid;
-  wire                 info_in_ready;
-  wire                 disp_info_frame;
-  wire [BGN_TAG_W-1:0] disp_info_tag;
-  wire [          3:0] disp_info_status;
-  wire [  BEATS_W-1:0] disp_info_data_beats;
-  wire [  BEATS_W-1:0] disp_info_frame_beats;
-  wire                 disp_job_valid;
-  wire                 queue_in_ready;
-  wire                 fe_job_ready;
-  wire [BGN_TAG_W-1:0] disp_job_tag;
-  wire [          2:0] disp_job_code;
-  wire [      Z_W-1:0] disp_job_z;
-  wire [          5:0] disp_job_nb;
-  wire [  BEATS_W-1:0] disp_job_read_beats;
-  wire [          5:0] disp_job_crc_pos;
-  wire                 disp_job_extra;
-  wire [  BEATS_W-1:0] disp_job_data_beats;
-  wire [  BEATS_W-1:0] disp_job_tail_bits;
-  wire [    CFG_W-1:0] disp_job_cfg;
+  wire                        disp_col_req;
+  wire [  BGN_CODE_IDX_W-1:0] disp_col_code;
+  wire [       BGN_COL_W-1:0] disp_col_idx;
+  wire                        disp_info_valid;
+  wire                        info_in_ready;
+  wire                        disp_info_frame;
+  wire [       BGN_TAG_W-1:0] disp_info_tag;
+  wire [BGN_CPL_STATUS_W-1:0] disp_info_status;
+  wire [         BEATS_W-1:0] disp_info_data_beats;
+  wire [         BEATS_W-1:0] disp_info_frame_beats;
+  wire                        disp_job_valid;
+  wire                        queue_in_ready;
+  wire                        fe_job_ready;
+  wire [       BGN_TAG_W-1:0] disp_job_tag;
+  wire [  BGN_CODE_IDX_W-1:0] disp_job_code;
+  wire [             Z_W-1:0] disp_job_z;
+  wire [        BGN_NB_W-1:0] disp_job_nb;
+  wire [         BEATS_W-1:0] disp_job_read_beats;
+  wire [     BGN_BYTES_W-1:0] disp_job_crc_pos;
+  wire                        disp_job_extra;
+  wire [         BEATS_W-1:0] disp_job_data_beats;
+  wire [         BEATS_W-1:0] disp_job_tail_bits;
+  wire [           CFG_W-1:0] disp_job_cfg;
 
   bgn_enc_disp u_disp (
       .clk                  (clk),
@@ -150,18 +152,18 @@ module bgn_enc (
   localparam integer QUEUE_DEPTH = 2;
   localparam integer QUEUE_ADDR_W = 1;
 
-  wire                 queue_job_valid;
-  wire [    JOB_W-1:0] queue_job_data;
-  wire [BGN_TAG_W-1:0] queue_job_tag;
-  wire [          2:0] queue_job_code;
-  wire [      Z_W-1:0] queue_job_z;
-  wire [          5:0] queue_job_nb;
-  wire [  BEATS_W-1:0] queue_job_read_beats;
-  wire [          5:0] queue_job_crc_pos;
-  wire                 queue_job_extra;
-  wire [  BEATS_W-1:0] queue_job_data_beats;
-  wire [  BEATS_W-1:0] queue_job_tail_bits;
-  wire [    CFG_W-1:0] queue_job_cfg;
+  wire                      queue_job_valid;
+  wire [         JOB_W-1:0] queue_job_data;
+  wire [     BGN_TAG_W-1:0] queue_job_tag;
+  wire [BGN_CODE_IDX_W-1:0] queue_job_code;
+  wire [           Z_W-1:0] queue_job_z;
+  wire [      BGN_NB_W-1:0] queue_job_nb;
+  wire [       BEATS_W-1:0] queue_job_read_beats;
+  wire [   BGN_BYTES_W-1:0] queue_job_crc_pos;
+  wire                      queue_job_extra;
+  wire [       BEATS_W-1:0] queue_job_data_beats;
+  wire [       BEATS_W-1:0] queue_job_tail_bits;
+  wire [         CFG_W-1:0] queue_job_cfg;
 
   bgn_fifo #(
       .WIDTH (JOB_W),
@@ -205,8 +207,8 @@ module bgn_enc (
 
   // COLUMN PORT
   // Dispatch takes the port for its two parity columns, the front end stalls a cycle
-  wire [2:0] fe_col_code;
-  wire [5:0] fe_col_idx;
+  wire [BGN_CODE_IDX_W-1:0] fe_col_code;
+  wire [BGN_COL_W-1:0] fe_col_idx;
 
   assign enc_col_code = disp_col_req ? disp_col_code : fe_col_code;
   assign enc_col_idx  = disp_col_req ? disp_col_idx : fe_col_idx;
@@ -392,7 +394,7 @@ module bgn_enc (
 
   wire info_frame = info_data[0];
   wire [BGN_TAG_W-1:0] info_tag = info_data[1+:BGN_TAG_W];
-  wire [3:0] info_status = info_data[1+BGN_TAG_W+:BGN_CPL_STATUS_W];
+  wire [BGN_CPL_STATUS_W-1:0] info_status = info_data[1+BGN_TAG_W+:BGN_CPL_STATUS_W];
   wire [BEATS_W-1:0] info_data_beats = info_data[1+BGN_TAG_W+BGN_CPL_STATUS_W+:BEATS_W];
 
   // OUTPUT STAGE
@@ -417,12 +419,12 @@ module bgn_enc (
   // The outcome is sampled when the last beat is first offered and then held,
   // because a kill may arrive while the beat waits
   reg last_held_q;
-  reg [3:0] last_status_q;
+  reg [BGN_CPL_STATUS_W-1:0] last_status_q;
   wire tag_killed = cmd_kill_mask[info_tag];
   wire tag_timeout = cmd_kill_timeout[info_tag];
-  wire [3:0] status_now = tag_killed ? (tag_timeout ? BGN_ST_TIMEOUT : BGN_ST_ABORTED) :
+  wire [BGN_CPL_STATUS_W-1:0] status_now = tag_killed ? (tag_timeout ? BGN_ST_TIMEOUT : BGN_ST_ABORTED) :
       pack_err ? BGN_ST_DMA_ERROR : BGN_ST_OK_ENCODE;
-  wire [3:0] frame_status = last_held_q ? last_status_q : status_now;
+  wire [BGN_CPL_STATUS_W-1:0] frame_status = last_held_q ? last_status_q : status_now;
   wire frame_bad = (frame_status != BGN_ST_OK_ENCODE);
 
   wire skid_in_valid = (from_buf && buf_out_valid) || (from_pack && pack_valid && pack_go);
@@ -492,7 +494,7 @@ module bgn_enc (
   assign m_enc_tdata  = skid_out_data[0+:BGN_ENC_W];
   assign m_enc_tuser  = skid_out_data[BGN_ENC_W+:BGN_ENC_USER_W];
   assign m_enc_tlast  = skid_out_data[BGN_ENC_W+BGN_ENC_USER_W];
-  wire [3:0] stream_status = skid_out_data[BGN_ENC_W+BGN_ENC_USER_W+1+:BGN_CPL_STATUS_W];
+  wire [BGN_CPL_STATUS_W-1:0] stream_status = skid_out_data[BGN_ENC_W+BGN_ENC_USER_W+1+:BGN_CPL_STATUS_W];
 
   // COMPLETIONS
   wire cpl_out_valid;

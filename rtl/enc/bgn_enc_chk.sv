@@ -1,36 +1,38 @@
 // Bound checker of the encoder: stream, completion and hand-off rules.
+`include "bgn_size.vh"
+
 module bgn_enc_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         enc_job_valid,
-    input logic         enc_job_ready,
-    input logic [ 51:0] enc_job_data,
-    input logic [ 31:0] cmd_kill_mask,
-    input logic         enc_cpl_valid,
-    input logic         cmd_enc_cpl_ready,
-    input logic [ 63:0] enc_cpl_data,
-    input logic         enc_rd_req_valid,
-    input logic         dma_rd_req_ready,
-    input logic [ 34:0] enc_rd_req_addr,
-    input logic [  7:0] enc_rd_req_beats,
-    input logic [  4:0] rd_req_tag,
-    input logic         m_enc_tvalid,
-    input logic         m_enc_tready,
-    input logic [255:0] m_enc_tdata,
-    input logic         m_enc_tlast,
-    input logic [  5:0] m_enc_tuser,
-    input logic         skid_in_valid,
-    input logic         skid_in_ready,
-    input logic         skid_last,
-    input logic         info_valid,
-    input logic [ 25:0] info_data,
-    input logic         fe_solve_start,
-    input logic         solve_idle,
-    input logic         pack_valid,
-    input logic         pack_ready,
-    input logic [255:0] pack_data,
-    input logic         pack_last,
-    input logic [  4:0] solve_tag
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            enc_job_valid,
+    input logic                            enc_job_ready,
+    input logic [     `BGN_SIZE_JOB_W-1:0] enc_job_data,
+    input logic [      `BGN_SIZE_TAGS-1:0] cmd_kill_mask,
+    input logic                            enc_cpl_valid,
+    input logic                            cmd_enc_cpl_ready,
+    input logic [     `BGN_SIZE_CPL_W-1:0] enc_cpl_data,
+    input logic                            enc_rd_req_valid,
+    input logic                            dma_rd_req_ready,
+    input logic [`BGN_SIZE_BUF_ADDR_W-1:0] enc_rd_req_addr,
+    input logic [   `BGN_SIZE_BEATS_W-1:0] enc_rd_req_beats,
+    input logic [     `BGN_SIZE_TAG_W-1:0] rd_req_tag,
+    input logic                            m_enc_tvalid,
+    input logic                            m_enc_tready,
+    input logic [     `BGN_SIZE_ENC_W-1:0] m_enc_tdata,
+    input logic                            m_enc_tlast,
+    input logic [`BGN_SIZE_ENC_USER_W-1:0] m_enc_tuser,
+    input logic                            skid_in_valid,
+    input logic                            skid_in_ready,
+    input logic                            skid_last,
+    input logic                            info_valid,
+    input logic [`BGN_SIZE_ENC_INFO_W-1:0] info_data,
+    input logic                            fe_solve_start,
+    input logic                            solve_idle,
+    input logic                            pack_valid,
+    input logic                            pack_ready,
+    input logic [     `BGN_SIZE_ENC_W-1:0] pack_data,
+    input logic                            pack_last,
+    input logic [     `BGN_SIZE_TAG_W-1:0] solve_tag
 );
 
   localparam int TAG_W = 5;
@@ -72,7 +74,7 @@ module bgn_enc_chk (
 
   // FRAME LENGTH
   // Beats entering the output buffer for the frame at the head of the order record
-  logic [7:0] beats_q;
+  logic [`BGN_SIZE_BEATS_W-1:0] beats_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,7 +125,7 @@ module bgn_enc_chk (
 
   // A job killed in the cycle before never offers its read request, so it issues no read.
   // A request not yet taken is withdrawn for that reason alone.
-  logic [31:0] kill_mask_q;
+  logic [`BGN_SIZE_TAGS-1:0] kill_mask_q;
 
   always_ff @(posedge clk) begin
     kill_mask_q <= cmd_kill_mask;

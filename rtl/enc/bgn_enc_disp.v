@@ -2,60 +2,60 @@
 `include "bgn_size.vh"
 
 module bgn_enc_disp (
-    input  wire        clk,
-    input  wire        rst_n,
+    input  wire                              clk,
+    input  wire                              rst_n,
     // job queue
-    input  wire        enc_job_valid,
-    output wire        enc_job_ready,
-    input  wire [51:0] enc_job_data,
-    input  wire [31:0] cmd_kill_mask,
-    input  wire [31:0] cmd_kill_timeout,
+    input  wire                              enc_job_valid,
+    output wire                              enc_job_ready,
+    input  wire [       `BGN_SIZE_JOB_W-1:0] enc_job_data,
+    input  wire [        `BGN_SIZE_TAGS-1:0] cmd_kill_mask,
+    input  wire [        `BGN_SIZE_TAGS-1:0] cmd_kill_timeout,
     // code geometry of every code
-    input  wire [63:0] reg_code_z,
-    input  wire [47:0] reg_code_nb,
+    input  wire [   `BGN_SIZE_Z_TABLE_W-1:0] reg_code_z,
+    input  wire [  `BGN_SIZE_NB_TABLE_W-1:0] reg_code_nb,
     // column descriptor port, shared with the front end
-    output wire        disp_col_req,
-    output wire [ 2:0] disp_col_code,
-    output wire [ 5:0] disp_col_idx,
-    input  wire [29:0] reg_enc_col_desc,
+    output wire                              disp_col_req,
+    output wire [  `BGN_SIZE_CODE_IDX_W-1:0] disp_col_code,
+    output wire [       `BGN_SIZE_COL_W-1:0] disp_col_idx,
+    input  wire [   `BGN_SIZE_COLDESC_W-1:0] reg_enc_col_desc,
     // read request
-    output wire        disp_rd_valid,
-    input  wire        disp_rd_ready,
-    output wire [34:0] disp_rd_addr,
-    output wire [ 7:0] disp_rd_beats,
+    output wire                              disp_rd_valid,
+    input  wire                              disp_rd_ready,
+    output wire [  `BGN_SIZE_BUF_ADDR_W-1:0] disp_rd_addr,
+    output wire [     `BGN_SIZE_BEATS_W-1:0] disp_rd_beats,
     // frame order record for the output stage
-    output wire        disp_info_valid,
-    input  wire        disp_info_ready,
-    output wire        disp_info_frame,        // 0: killed before its read request, completion only
-    output wire [ 4:0] disp_info_tag,
-    output wire [ 3:0] disp_info_status,
-    output wire [ 7:0] disp_info_data_beats,   // beats sent straight from the data buffer
-    output wire [ 7:0] disp_info_frame_beats,
+    output wire                              disp_info_valid,
+    input  wire                              disp_info_ready,
+    output wire                              disp_info_frame,        // 0: killed before its read request, completion only
+    output wire [       `BGN_SIZE_TAG_W-1:0] disp_info_tag,
+    output wire [`BGN_SIZE_CPL_STATUS_W-1:0] disp_info_status,
+    output wire [     `BGN_SIZE_BEATS_W-1:0] disp_info_data_beats,   // beats sent straight from the data buffer
+    output wire [     `BGN_SIZE_BEATS_W-1:0] disp_info_frame_beats,
     // job for the front end
-    output wire        disp_job_valid,
-    input  wire        fe_job_ready,
-    output wire [ 4:0] disp_job_tag,
-    output wire [ 2:0] disp_job_code,
-    output wire [ 7:0] disp_job_z,
-    output wire [ 5:0] disp_job_nb,
-    output wire [ 7:0] disp_job_read_beats,
-    output wire [ 5:0] disp_job_crc_pos,       // CRC byte offset in the last read beat, 1..32
-    output wire        disp_job_extra,         // one more data beat after the last read beat
-    output wire [ 7:0] disp_job_data_beats,
-    output wire [ 7:0] disp_job_tail_bits,     // data bits in the beat shared with parity
+    output wire                              disp_job_valid,
+    input  wire                              fe_job_ready,
+    output wire [       `BGN_SIZE_TAG_W-1:0] disp_job_tag,
+    output wire [  `BGN_SIZE_CODE_IDX_W-1:0] disp_job_code,
+    output wire [         `BGN_SIZE_Z_W-1:0] disp_job_z,
+    output wire [        `BGN_SIZE_NB_W-1:0] disp_job_nb,
+    output wire [     `BGN_SIZE_BEATS_W-1:0] disp_job_read_beats,
+    output wire [     `BGN_SIZE_BYTES_W-1:0] disp_job_crc_pos,       // CRC byte offset in the last read beat, 1..32
+    output wire                              disp_job_extra,         // one more data beat after the last read beat
+    output wire [     `BGN_SIZE_BEATS_W-1:0] disp_job_data_beats,
+    output wire [                       7:0] disp_job_tail_bits,     // data bits in the beat shared with parity
     // parity solve constants
-    output wire        disp_full,
-    output wire [ 5:0] disp_coef_a,            // h_A^-1, times (1 + g^L)^-1 for the full form
-    output wire [ 7:0] disp_shift_a,           // -s_A mod Z
-    output wire [ 5:0] disp_coef_b,
-    output wire [ 7:0] disp_shift_b,
-    output wire [ 5:0] disp_coef_e,            // h_E^-1
-    output wire [ 7:0] disp_shift_e,           // -s_E mod Z
-    output wire [ 5:0] disp_coef_ce,           // h_C h_E^-1
-    output wire [ 7:0] disp_shift_ce,          // s_C - s_E mod Z
-    output wire [ 5:0] disp_loop_g,
-    output wire [ 7:0] disp_loop_d,
-    output wire [ 7:0] disp_loop_l
+    output wire                              disp_full,
+    output wire [     `BGN_SIZE_GF_BITS-1:0] disp_coef_a,            // h_A^-1, times (1 + g^L)^-1 for the full form
+    output wire [         `BGN_SIZE_Z_W-1:0] disp_shift_a,           // -s_A mod Z
+    output wire [     `BGN_SIZE_GF_BITS-1:0] disp_coef_b,
+    output wire [         `BGN_SIZE_Z_W-1:0] disp_shift_b,
+    output wire [     `BGN_SIZE_GF_BITS-1:0] disp_coef_e,            // h_E^-1
+    output wire [         `BGN_SIZE_Z_W-1:0] disp_shift_e,           // -s_E mod Z
+    output wire [     `BGN_SIZE_GF_BITS-1:0] disp_coef_ce,           // h_C h_E^-1
+    output wire [         `BGN_SIZE_Z_W-1:0] disp_shift_ce,          // s_C - s_E mod Z
+    output wire [     `BGN_SIZE_GF_BITS-1:0] disp_loop_g,
+    output wire [         `BGN_SIZE_Z_W-1:0] disp_loop_d,
+    output wire [         `BGN_SIZE_Z_W-1:0] disp_loop_l
 );
 
   `include "bgn_defs.vh"
@@ -65,7 +65,7 @@ module bgn_enc_disp (
   localparam integer K_W = $clog2((BGN_NB_MAX - 2) * BGN_Z_MAX + 1);  // data symbols
   localparam integer BITS_W = $clog2(BGN_PLANE_BITS_MAX + 1);  // data or codeword bits
   localparam integer BYTES_W = BITS_W - 3;
-  localparam integer BEATS_W = 8;
+  localparam integer BEATS_W = BGN_BEATS_W;
   localparam integer STEP_W = 3;
   localparam [BYTES_W-1:0] CRC_BYTES = 4;
 
@@ -168,7 +168,7 @@ module bgn_enc_disp (
   wire [BEATS_W-1:0] data_beats = full_beats + {{(BEATS_W - 1) {1'b0}}, tail_bits != 8'd0};
 
   reg [BEATS_W-1:0] read_beats_q;
-  reg [5:0] crc_pos_q;
+  reg [BGN_BYTES_W-1:0] crc_pos_q;
   reg [BEATS_W-1:0] data_beats_q;
   reg [BEATS_W-1:0] full_beats_q;
   reg [BEATS_W-1:0] tail_bits_q;

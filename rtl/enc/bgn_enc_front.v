@@ -4,47 +4,47 @@
 module bgn_enc_front #(
     parameter integer CFG_W = 64
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input  wire                            clk,
+    input  wire                            rst_n,
     // job from dispatch
-    input  wire                          disp_job_valid,
-    output wire                          fe_job_ready,
-    input  wire [                   4:0] disp_job_tag,
-    input  wire [                   2:0] disp_job_code,
-    input  wire [                   7:0] disp_job_z,
-    input  wire [                   5:0] disp_job_nb,
-    input  wire [                   7:0] disp_job_read_beats,
-    input  wire [                   5:0] disp_job_crc_pos,
-    input  wire                          disp_job_extra,
-    input  wire [                   7:0] disp_job_data_beats,
-    input  wire [                   7:0] disp_job_tail_bits,
-    input  wire [             CFG_W-1:0] disp_job_cfg,         // carried to the solver untouched
+    input  wire                            disp_job_valid,
+    output wire                            fe_job_ready,
+    input  wire [     `BGN_SIZE_TAG_W-1:0] disp_job_tag,
+    input  wire [`BGN_SIZE_CODE_IDX_W-1:0] disp_job_code,
+    input  wire [       `BGN_SIZE_Z_W-1:0] disp_job_z,
+    input  wire [      `BGN_SIZE_NB_W-1:0] disp_job_nb,
+    input  wire [   `BGN_SIZE_BEATS_W-1:0] disp_job_read_beats,
+    input  wire [   `BGN_SIZE_BYTES_W-1:0] disp_job_crc_pos,
+    input  wire                            disp_job_extra,
+    input  wire [   `BGN_SIZE_BEATS_W-1:0] disp_job_data_beats,
+    input  wire [                     7:0] disp_job_tail_bits,
+    input  wire [               CFG_W-1:0] disp_job_cfg,         // carried to the solver untouched
     // read data
-    input  wire                          rd_data_valid,
-    output wire                          fe_rd_ready,
-    input  wire [                 255:0] rd_data,
-    input  wire                          rd_data_err,
+    input  wire                            rd_data_valid,
+    output wire                            fe_rd_ready,
+    input  wire [`BGN_SIZE_AXI_DATA_W-1:0] rd_data,
+    input  wire                            rd_data_err,
     // column descriptor port
-    output wire [                   2:0] fe_col_code,
-    output wire [                   5:0] fe_col_idx,
-    input  wire                          disp_col_req,         // dispatch owns the port this cycle
-    input  wire [                  29:0] reg_enc_col_desc,
+    output wire [`BGN_SIZE_CODE_IDX_W-1:0] fe_col_code,
+    output wire [     `BGN_SIZE_COL_W-1:0] fe_col_idx,
+    input  wire                            disp_col_req,         // dispatch owns the port this cycle
+    input  wire [ `BGN_SIZE_COLDESC_W-1:0] reg_enc_col_desc,
     // data beats to the output buffer
-    output wire                          fe_buf_valid,
-    input  wire                          buf_ready,
-    output wire [                 255:0] fe_buf_data,
+    output wire                            fe_buf_valid,
+    input  wire                            buf_ready,
+    output wire [     `BGN_SIZE_ENC_W-1:0] fe_buf_data,
     // hand-off to the parity solver
-    input  wire                          solve_idle,
-    output wire                          fe_solve_start,
-    output wire [`BGN_SIZE_COL_BITS-1:0] fe_syn0,
-    output wire [`BGN_SIZE_COL_BITS-1:0] fe_syn1,
-    output wire [             CFG_W-1:0] fe_solve_cfg,
-    output wire [                   7:0] fe_solve_z,
-    output wire [                   4:0] fe_solve_tag,
-    output wire                          fe_solve_err,
-    output wire [                 255:0] fe_solve_tail,
-    output wire [                   7:0] fe_solve_tail_bits,
-    output wire                          fe_idle
+    input  wire                            solve_idle,
+    output wire                            fe_solve_start,
+    output wire [  `BGN_SIZE_COL_BITS-1:0] fe_syn0,
+    output wire [  `BGN_SIZE_COL_BITS-1:0] fe_syn1,
+    output wire [               CFG_W-1:0] fe_solve_cfg,
+    output wire [       `BGN_SIZE_Z_W-1:0] fe_solve_z,
+    output wire [     `BGN_SIZE_TAG_W-1:0] fe_solve_tag,
+    output wire                            fe_solve_err,
+    output wire [     `BGN_SIZE_ENC_W-1:0] fe_solve_tail,
+    output wire [                     7:0] fe_solve_tail_bits,
+    output wire                            fe_idle
 );
 
   `include "bgn_defs.vh"
@@ -57,7 +57,7 @@ module bgn_enc_front #(
   // Bits in the column register. The count is kept wider than a beat position, since a column
   // word can be narrower than a beat.
   localparam integer FILL_W = (COUNT_W > POS_W) ? COUNT_W : POS_W + 1;
-  localparam integer BEATS_W = 8;
+  localparam integer BEATS_W = BGN_BEATS_W;
   localparam integer CRC_W = 32;
   localparam integer ACC_LATENCY = 3;  // bgn_col_acc, column in to syndrome out
 
@@ -69,7 +69,7 @@ module bgn_enc_front #(
   reg  [      BGN_NB_W-1:0] last_col_q;  // Nb - 3
   reg  [        FILL_W-1:0] col_bits_q;  // 6Z
   reg  [       BEATS_W-1:0] read_beats_q;
-  reg  [               5:0] crc_pos_q;
+  reg  [   BGN_BYTES_W-1:0] crc_pos_q;
   reg                       extra_q;
   reg  [       BEATS_W-1:0] full_beats_q;
   reg  [       BEATS_W-1:0] tail_bits_q;
@@ -109,21 +109,21 @@ module bgn_enc_front #(
   end
 
   // READ BEAT AND CRC
-  reg  [BEATS_W-1:0] rd_count_q;
-  reg  [  CRC_W-1:0] crc_q;
-  reg                err_q;
-  reg                extra_pend_q;
-  reg  [  CRC_W-1:0] extra_data_q;
-  reg                beat_valid_q;
-  reg  [ BEAT_W-1:0] beat_data_q;
+  reg  [    BEATS_W-1:0] rd_count_q;
+  reg  [      CRC_W-1:0] crc_q;
+  reg                    err_q;
+  reg                    extra_pend_q;
+  reg  [      CRC_W-1:0] extra_data_q;
+  reg                    beat_valid_q;
+  reg  [     BEAT_W-1:0] beat_data_q;
 
-  wire               beat_take;
-  wire               beat_free = !beat_valid_q || beat_take;
-  wire               rd_last = (rd_count_q == read_beats_q - 1'b1);
-  wire [        5:0] rd_bytes = rd_last ? crc_pos_q : BEAT_BYTES[5:0];
-  wire [  CRC_W-1:0] crc_seed = (rd_count_q == {BEATS_W{1'b0}}) ? {CRC_W{1'b1}} : crc_q;
-  wire [  CRC_W-1:0] crc_next;
-  reg  [ BEAT_W-1:0] rd_masked;
+  wire                   beat_take;
+  wire                   beat_free = !beat_valid_q || beat_take;
+  wire                   rd_last = (rd_count_q == read_beats_q - 1'b1);
+  wire [BGN_BYTES_W-1:0] rd_bytes = rd_last ? crc_pos_q : BEAT_BYTES[5:0];
+  wire [      CRC_W-1:0] crc_seed = (rd_count_q == {BEATS_W{1'b0}}) ? {CRC_W{1'b1}} : crc_q;
+  wire [      CRC_W-1:0] crc_next;
+  reg  [     BEAT_W-1:0] rd_masked;
 
   assign fe_rd_ready = active_q && (rd_count_q != read_beats_q) && beat_free && !extra_pend_q;
   wire rd_take = rd_data_valid && fe_rd_ready;

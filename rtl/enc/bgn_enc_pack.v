@@ -9,14 +9,14 @@ module bgn_enc_pack (
     output wire                          pack_release,
     input  wire [`BGN_SIZE_COL_BITS-1:0] solve_p0,
     input  wire [`BGN_SIZE_COL_BITS-1:0] solve_p1,
-    input  wire [                   7:0] solve_z,
+    input  wire [     `BGN_SIZE_Z_W-1:0] solve_z,
     input  wire                          solve_err,
-    input  wire [                 255:0] solve_tail,
+    input  wire [   `BGN_SIZE_ENC_W-1:0] solve_tail,
     input  wire [                   7:0] solve_tail_bits,
     // stream beats
     output wire                          pack_valid,
     input  wire                          pack_ready,
-    output wire [                 255:0] pack_data,
+    output wire [   `BGN_SIZE_ENC_W-1:0] pack_data,
     output wire                          pack_last,
     output wire                          pack_err
 );

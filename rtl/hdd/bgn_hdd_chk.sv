@@ -2,35 +2,35 @@
 `include "bgn_size.vh"
 
 module bgn_hdd_chk (
-    input wire                         clk,
-    input wire                         rst_n,
-    input wire                         cmd_hdd_valid,
-    input wire                         hdd_cmd_ready,
-    input wire [                 51:0] cmd_hdd_job,
-    input wire                         cmd_hdd_erased,
-    input wire                         hdd_pg_free_valid,
-    input wire                         hdd_slot_wr_en,
-    input wire [                  5:0] hdd_slot_wr_col,
-    input wire                         hdd_slot_wr_slot,
-    input wire [                  1:0] dma_slot_free,
-    input wire [                  1:0] hdd_slot_claim,
-    input wire                         hdd_res_valid,
-    input wire                         dma_res_ready,
-    input wire [                 85:0] hdd_res_data,
-    input wire                         hdd_idle,
-    input wire                         front_rd_en,
-    input wire                         out_rd_en,
-    input wire [                  5:0] out_rd_col,
-    input wire                         out_load,
-    input wire                         done_has_data_q,
-    input wire [                  5:0] ctx_nb_q,
-    input wire                         valid_s5,
-    input wire [                  5:0] col_s5,
-    input wire                         out_slot_wait,
-    input wire                         pass_start,
-    input wire                         pass_start_init,
-    input wire [2*`BGN_SIZE_Z_MAX-1:0] acc_cnt0,
-    input wire [2*`BGN_SIZE_Z_MAX-1:0] acc_cnt1
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            cmd_hdd_valid,
+    input wire                            hdd_cmd_ready,
+    input wire [     `BGN_SIZE_JOB_W-1:0] cmd_hdd_job,
+    input wire                            cmd_hdd_erased,
+    input wire                            hdd_pg_free_valid,
+    input wire                            hdd_slot_wr_en,
+    input wire [     `BGN_SIZE_COL_W-1:0] hdd_slot_wr_col,
+    input wire                            hdd_slot_wr_slot,
+    input wire [`BGN_SIZE_FAST_SLOTS-1:0] dma_slot_free,
+    input wire [`BGN_SIZE_FAST_SLOTS-1:0] hdd_slot_claim,
+    input wire                            hdd_res_valid,
+    input wire                            dma_res_ready,
+    input wire [     `BGN_SIZE_RES_W-1:0] hdd_res_data,
+    input wire                            hdd_idle,
+    input wire                            front_rd_en,
+    input wire                            out_rd_en,
+    input wire [     `BGN_SIZE_COL_W-1:0] out_rd_col,
+    input wire                            out_load,
+    input wire                            done_has_data_q,
+    input wire [      `BGN_SIZE_NB_W-1:0] ctx_nb_q,
+    input wire                            valid_s5,
+    input wire [     `BGN_SIZE_COL_W-1:0] col_s5,
+    input wire                            out_slot_wait,
+    input wire                            pass_start,
+    input wire                            pass_start_init,
+    input wire [   2*`BGN_SIZE_Z_MAX-1:0] acc_cnt0,
+    input wire [   2*`BGN_SIZE_Z_MAX-1:0] acc_cnt1
 );
 
   localparam integer NB_MAX = 36;
@@ -68,8 +68,8 @@ module bgn_hdd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) hdd_res_valid |-> !$isunknown(hdd_res_data));
 
   // RESULT WORD
-  wire [3:0] res_status = hdd_res_data[RES_STAT_LSB+:4];
-  wire [4:0] res_iter = hdd_res_data[RES_ITER_LSB+:5];
+  wire [`BGN_SIZE_CPL_STATUS_W-1:0] res_status = hdd_res_data[RES_STAT_LSB+:4];
+  wire [`BGN_SIZE_ITER_W-1:0] res_iter = hdd_res_data[RES_ITER_LSB+:5];
 
   a_res_iter_range :
   assert property (@(posedge clk) disable iff (!rst_n) hdd_res_valid |-> res_iter <= 5'd16);

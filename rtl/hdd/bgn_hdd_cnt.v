@@ -2,15 +2,15 @@
 `include "bgn_size.vh"
 
 module bgn_hdd_cnt (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         cnt_clear,
-    input  wire                         cnt_valid,
-    input  wire [  `BGN_SIZE_Z_MAX-1:0] cnt_flags,
-    input  wire [                 29:0] cnt_desc,
-    input  wire [                  7:0] cnt_z,
-    output wire [2*`BGN_SIZE_Z_MAX-1:0] cnt_sum0,
-    output wire [2*`BGN_SIZE_Z_MAX-1:0] cnt_sum1
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           cnt_clear,
+    input  wire                           cnt_valid,
+    input  wire [    `BGN_SIZE_Z_MAX-1:0] cnt_flags,
+    input  wire [`BGN_SIZE_COLDESC_W-1:0] cnt_desc,
+    input  wire [      `BGN_SIZE_Z_W-1:0] cnt_z,
+    output wire [  2*`BGN_SIZE_Z_MAX-1:0] cnt_sum0,
+    output wire [  2*`BGN_SIZE_Z_MAX-1:0] cnt_sum1
 );
 
   `undef BGN_DEFS_VH

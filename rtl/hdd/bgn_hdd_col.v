@@ -2,32 +2,32 @@
 `include "bgn_size.vh"
 
 module bgn_hdd_col (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire [                   7:0] col_z,
-    input  wire [`BGN_SIZE_COL_BITS-1:0] col_syn0,
-    input  wire [`BGN_SIZE_COL_BITS-1:0] col_syn1,
-    input  wire [ 2*`BGN_SIZE_Z_MAX-1:0] col_cnt0,
-    input  wire [ 2*`BGN_SIZE_Z_MAX-1:0] col_cnt1,
-    input  wire                          col_valid_s1,
-    input  wire                          col_init_s1,
-    input  wire                          col_first_s1,
-    input  wire                          col_last_s1,
-    input  wire [                   5:0] col_idx_s1,
-    input  wire [                  29:0] col_desc_s1,
-    output reg                           col_valid_s3,
-    output reg                           col_init_s3,
-    output reg  [                   5:0] col_idx_s3,
-    input  wire [ 8*`BGN_SIZE_Z_MAX-1:0] col_state_s4,  // {reliabilities, decisions}
-    input  wire [`BGN_SIZE_COL_BITS-1:0] col_page_s4,
-    output reg                           col_valid_s4,
-    output reg                           col_init_s4,
-    output reg                           col_first_s4,
-    output reg                           col_last_s4,
-    output reg  [                   5:0] col_idx_s4,
-    output reg  [                  29:0] col_desc_s4,
-    output wire [ 8*`BGN_SIZE_Z_MAX-1:0] col_next_s4,
-    output wire [   `BGN_SIZE_Z_MAX-1:0] col_flag_s4
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire [      `BGN_SIZE_Z_W-1:0] col_z,
+    input  wire [ `BGN_SIZE_COL_BITS-1:0] col_syn0,
+    input  wire [ `BGN_SIZE_COL_BITS-1:0] col_syn1,
+    input  wire [  2*`BGN_SIZE_Z_MAX-1:0] col_cnt0,
+    input  wire [  2*`BGN_SIZE_Z_MAX-1:0] col_cnt1,
+    input  wire                           col_valid_s1,
+    input  wire                           col_init_s1,
+    input  wire                           col_first_s1,
+    input  wire                           col_last_s1,
+    input  wire [    `BGN_SIZE_COL_W-1:0] col_idx_s1,
+    input  wire [`BGN_SIZE_COLDESC_W-1:0] col_desc_s1,
+    output reg                            col_valid_s3,
+    output reg                            col_init_s3,
+    output reg  [    `BGN_SIZE_COL_W-1:0] col_idx_s3,
+    input  wire [  8*`BGN_SIZE_Z_MAX-1:0] col_state_s4,  // {reliabilities, decisions}
+    input  wire [ `BGN_SIZE_COL_BITS-1:0] col_page_s4,
+    output reg                            col_valid_s4,
+    output reg                            col_init_s4,
+    output reg                            col_first_s4,
+    output reg                            col_last_s4,
+    output reg  [    `BGN_SIZE_COL_W-1:0] col_idx_s4,
+    output reg  [`BGN_SIZE_COLDESC_W-1:0] col_desc_s4,
+    output wire [  8*`BGN_SIZE_Z_MAX-1:0] col_next_s4,
+    output wire [    `BGN_SIZE_Z_MAX-1:0] col_flag_s4
 );
 
   `undef BGN_DEFS_VH
@@ -107,15 +107,15 @@ module bgn_hdd_col (
   endgenerate
 
   // S2 SYNDROME ROTATION
-  reg                    col_valid_s2;
-  reg                    col_init_s2;
-  reg                    col_first_s2;
-  reg                    col_last_s2;
-  reg  [            5:0] col_idx_s2;
-  reg  [           29:0] col_desc_s2;
-  reg  [BGN_SHIFT_W-1:0] back_shift_s2[0:BGN_LAYERS-1];
-  reg  [      SYM_W-1:0] coef_inv_s2  [0:BGN_LAYERS-1];
-  wire [      DEC_W-1:0] syn_rot_s2   [0:BGN_LAYERS-1];
+  reg                      col_valid_s2;
+  reg                      col_init_s2;
+  reg                      col_first_s2;
+  reg                      col_last_s2;
+  reg  [    BGN_COL_W-1:0] col_idx_s2;
+  reg  [BGN_COLDESC_W-1:0] col_desc_s2;
+  reg  [  BGN_SHIFT_W-1:0] back_shift_s2[0:BGN_LAYERS-1];
+  reg  [        SYM_W-1:0] coef_inv_s2  [0:BGN_LAYERS-1];
+  wire [        DEC_W-1:0] syn_rot_s2   [0:BGN_LAYERS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,13 +166,13 @@ module bgn_hdd_col (
   assign basis_s2[1] = basis_of(coef_inv_s2[1]);
 
   // S3 SCALE BY INVERSE COEFFICIENT
-  reg                    col_first_s3;
-  reg                    col_last_s3;
-  reg  [           29:0] col_desc_s3;
-  reg  [    BASIS_W-1:0] basis_s3     [0:BGN_LAYERS-1];
-  reg  [      DEC_W-1:0] syn_rot_s3   [0:BGN_LAYERS-1];
-  wire [      DEC_W-1:0] offset_s3    [0:BGN_LAYERS-1];
-  reg  [BGN_SHIFT_W-1:0] back_shift_s3[0:BGN_LAYERS-1];
+  reg                      col_first_s3;
+  reg                      col_last_s3;
+  reg  [BGN_COLDESC_W-1:0] col_desc_s3;
+  reg  [      BASIS_W-1:0] basis_s3     [0:BGN_LAYERS-1];
+  reg  [        DEC_W-1:0] syn_rot_s3   [0:BGN_LAYERS-1];
+  wire [        DEC_W-1:0] offset_s3    [0:BGN_LAYERS-1];
+  reg  [  BGN_SHIFT_W-1:0] back_shift_s3[0:BGN_LAYERS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,27 +2,27 @@
 `include "bgn_size.vh"
 
 module bgn_hdd_out (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          out_load,
-    input  wire [                  85:0] out_load_res,
-    input  wire [                   5:0] out_load_nb,
-    output wire                          out_idle,
-    output wire                          out_slot_wait,
-    output wire                          out_reading,
-    output wire                          out_rd_en,
-    output wire [                   5:0] out_rd_col,
-    input  wire [`BGN_SIZE_COL_BITS-1:0] out_dec_o1,
-    input  wire [`BGN_SIZE_COL_BITS-1:0] out_hard_o1,
-    input  wire [                   1:0] dma_slot_free,
-    output reg  [                   1:0] hdd_slot_claim,
-    output reg                           hdd_slot_wr_en,
-    output reg                           hdd_slot_wr_slot,
-    output reg  [                   5:0] hdd_slot_wr_col,
-    output reg  [`BGN_SIZE_COL_BITS-1:0] hdd_slot_wr_data,
-    output wire                          hdd_res_valid,
-    input  wire                          dma_res_ready,
-    output wire [                  85:0] hdd_res_data
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            out_load,
+    input  wire [     `BGN_SIZE_RES_W-1:0] out_load_res,
+    input  wire [      `BGN_SIZE_NB_W-1:0] out_load_nb,
+    output wire                            out_idle,
+    output wire                            out_slot_wait,
+    output wire                            out_reading,
+    output wire                            out_rd_en,
+    output wire [     `BGN_SIZE_COL_W-1:0] out_rd_col,
+    input  wire [  `BGN_SIZE_COL_BITS-1:0] out_dec_o1,
+    input  wire [  `BGN_SIZE_COL_BITS-1:0] out_hard_o1,
+    input  wire [`BGN_SIZE_FAST_SLOTS-1:0] dma_slot_free,
+    output reg  [`BGN_SIZE_FAST_SLOTS-1:0] hdd_slot_claim,
+    output reg                             hdd_slot_wr_en,
+    output reg                             hdd_slot_wr_slot,
+    output reg  [     `BGN_SIZE_COL_W-1:0] hdd_slot_wr_col,
+    output reg  [  `BGN_SIZE_COL_BITS-1:0] hdd_slot_wr_data,
+    output wire                            hdd_res_valid,
+    input  wire                            dma_res_ready,
+    output wire [     `BGN_SIZE_RES_W-1:0] hdd_res_data
 );
 
   `undef BGN_DEFS_VH

@@ -1,60 +1,62 @@
 // APB4 register file of the instance: control, interrupts, statistics, code table and LLR tables.
+`include "bgn_size.vh"
+
 module bgn_reg (
-    input  wire        clk,
-    input  wire        rst_n,
+    input  wire                               clk,
+    input  wire                               rst_n,
     // APB4 slave
-    input  wire        reg_psel,
-    input  wire        reg_penable,
-    input  wire        reg_pwrite,
-    input  wire [15:0] reg_paddr,
-    input  wire [31:0] reg_pwdata,
-    input  wire [ 3:0] reg_pstrb,
-    input  wire [ 2:0] reg_pprot,
-    output wire [31:0] reg_prdata,
-    output wire        reg_pready,
-    output wire        reg_pslverr,
+    input  wire                               reg_psel,
+    input  wire                               reg_penable,
+    input  wire                               reg_pwrite,
+    input  wire [   `BGN_SIZE_APB_ADDR_W-1:0] reg_paddr,
+    input  wire [   `BGN_SIZE_APB_DATA_W-1:0] reg_pwdata,
+    input  wire [   `BGN_SIZE_APB_STRB_W-1:0] reg_pstrb,
+    input  wire [                        2:0] reg_pprot,
+    output wire [   `BGN_SIZE_APB_DATA_W-1:0] reg_prdata,
+    output wire                               reg_pready,
+    output wire                               reg_pslverr,
     // control outputs
-    output wire        reg_esd,
-    output wire        reg_fallback_en,
-    output wire [ 4:0] reg_hdd_max_iter,
-    output wire [ 4:0] reg_ems_max_iter,
-    output wire [31:0] reg_cycle_limit,
-    output wire [15:0] reg_erased_thr,
-    output wire        reg_abort_valid,
-    output wire [ 4:0] reg_abort_tag,
-    output wire        reg_irq,
+    output wire                               reg_esd,
+    output wire                               reg_fallback_en,
+    output wire [       `BGN_SIZE_ITER_W-1:0] reg_hdd_max_iter,
+    output wire [       `BGN_SIZE_ITER_W-1:0] reg_ems_max_iter,
+    output wire [`BGN_SIZE_CYCLE_LIMIT_W-1:0] reg_cycle_limit,
+    output wire [     `BGN_SIZE_ZCOUNT_W-1:0] reg_erased_thr,
+    output wire                               reg_abort_valid,
+    output wire [        `BGN_SIZE_TAG_W-1:0] reg_abort_tag,
+    output wire                               reg_irq,
     // code geometry
-    output wire [ 7:0] reg_code_valid,
-    output wire [63:0] reg_code_z,
-    output wire [47:0] reg_code_nb,
-    output wire [63:0] reg_code_start,
+    output wire [        `BGN_SIZE_CODES-1:0] reg_code_valid,
+    output wire [    `BGN_SIZE_Z_TABLE_W-1:0] reg_code_z,
+    output wire [   `BGN_SIZE_NB_TABLE_W-1:0] reg_code_nb,
+    output wire [`BGN_SIZE_START_TABLE_W-1:0] reg_code_start,
     // column read ports
-    input  wire [ 2:0] syn_col_code,
-    input  wire [ 5:0] syn_col_idx,
-    output wire [29:0] reg_syn_col_desc,
-    input  wire [ 2:0] hdd_col_code,
-    input  wire [ 5:0] hdd_col_idx,
-    output wire [29:0] reg_hdd_col_desc,
-    input  wire [ 2:0] enc_col_code,
-    input  wire [ 5:0] enc_col_idx,
-    output wire [29:0] reg_enc_col_desc,
-    input  wire [ 2:0] sch_col_code,
-    input  wire [ 5:0] sch_col_idx,
-    output wire [29:0] reg_sch_col_desc,
+    input  wire [   `BGN_SIZE_CODE_IDX_W-1:0] syn_col_code,
+    input  wire [        `BGN_SIZE_COL_W-1:0] syn_col_idx,
+    output wire [    `BGN_SIZE_COLDESC_W-1:0] reg_syn_col_desc,
+    input  wire [   `BGN_SIZE_CODE_IDX_W-1:0] hdd_col_code,
+    input  wire [        `BGN_SIZE_COL_W-1:0] hdd_col_idx,
+    output wire [    `BGN_SIZE_COLDESC_W-1:0] reg_hdd_col_desc,
+    input  wire [   `BGN_SIZE_CODE_IDX_W-1:0] enc_col_code,
+    input  wire [        `BGN_SIZE_COL_W-1:0] enc_col_idx,
+    output wire [    `BGN_SIZE_COLDESC_W-1:0] reg_enc_col_desc,
+    input  wire [   `BGN_SIZE_CODE_IDX_W-1:0] sch_col_code,
+    input  wire [        `BGN_SIZE_COL_W-1:0] sch_col_idx,
+    output wire [    `BGN_SIZE_COLDESC_W-1:0] reg_sch_col_desc,
     // LLR table port
-    input  wire [ 3:0] llr_die,
-    output wire [59:0] reg_llr_table,
+    input  wire [        `BGN_SIZE_DIE_W-1:0] llr_die,
+    output wire [  `BGN_SIZE_LLR_TABLE_W-1:0] reg_llr_table,
     // status and events
-    input  wire [ 7:0] cmd_code_busy,
-    input  wire        cmd_cpl_pending,
-    input  wire [ 5:0] cmd_active_tags,
-    input  wire [ 3:0] cmd_free_pages,
-    input  wire        pwr_stopped,
-    input  wire        cmd_cpl_fire,
-    input  wire [63:0] cmd_cpl_data,
-    input  wire        cmd_dup_tag,
-    input  wire [ 1:0] cmd_ignored_aborts,
-    input  wire        pwr_soft_en_s1
+    input  wire [        `BGN_SIZE_CODES-1:0] cmd_code_busy,
+    input  wire                               cmd_cpl_pending,
+    input  wire [          `BGN_SIZE_TAG_W:0] cmd_active_tags,
+    input  wire [         `BGN_SIZE_PAGE_W:0] cmd_free_pages,
+    input  wire                               pwr_stopped,
+    input  wire                               cmd_cpl_fire,
+    input  wire [        `BGN_SIZE_CPL_W-1:0] cmd_cpl_data,
+    input  wire                               cmd_dup_tag,
+    input  wire [  `BGN_SIZE_ABORT_IGN_W-1:0] cmd_ignored_aborts,
+    input  wire                               pwr_soft_en_s1
 );
 
   `include "bgn_defs.vh"
@@ -99,13 +101,13 @@ module bgn_reg (
 
   // ADDRESS DECODE
   reg [3:0] dec_class;
-  reg [2:0] dec_code;
+  reg [BGN_CODE_IDX_W-1:0] dec_code;
   reg dec_layer;
-  reg [5:0] dec_col;
+  reg [BGN_COL_W-1:0] dec_col;
   reg [4:0] dec_stat;
-  reg [3:0] dec_die;
+  reg [BGN_DIE_W-1:0] dec_die;
   reg [3:0] dec_entry;
-  wire [15:0] dec_code_ofs = reg_paddr - BGN_REG_CODE_BASE;
+  wire [BGN_APB_ADDR_W-1:0] dec_code_ofs = reg_paddr - BGN_REG_CODE_BASE;
   wire [5:0] dec_stat_idx = reg_paddr[7:2];
 
   always @(*) begin
@@ -174,7 +176,7 @@ module bgn_reg (
   wire tbl_load_fail;
   wire [BGN_CODES-1:0] tbl_valid;
   wire [BGN_CODES-1:0] tbl_load_error;
-  wire [BGN_CODES*8-1:0] tbl_reason;
+  wire [BGN_REASON_TABLE_W-1:0] tbl_reason;
   wire [BGN_LLR_W-1:0] llr_rd_value;
   wire [DATA_W-1:0] stat_rd_value;
 
@@ -184,11 +186,11 @@ module bgn_reg (
   reg rsp_error_q;
   reg [DATA_W-1:0] rsp_rdata_q;
   reg [3:0] acc_class_q;
-  reg [2:0] acc_code_q;
+  reg [BGN_CODE_IDX_W-1:0] acc_code_q;
   reg acc_layer_q;
-  reg [5:0] acc_col_q;
+  reg [BGN_COL_W-1:0] acc_col_q;
   reg [4:0] acc_stat_q;
-  reg [3:0] acc_die_q;
+  reg [BGN_DIE_W-1:0] acc_die_q;
   reg [3:0] acc_entry_q;
   reg acc_write_q;
   reg [DATA_W-1:0] acc_wdata_q;

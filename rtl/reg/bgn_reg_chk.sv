@@ -1,28 +1,30 @@
 // Bound checker of the register file: APB4 protocol and code table rules.
+`include "bgn_size.vh"
+
 module bgn_reg_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        reg_psel,
-    input logic        reg_penable,
-    input logic        reg_pwrite,
-    input logic [15:0] reg_paddr,
-    input logic [31:0] reg_pwdata,
-    input logic [ 3:0] reg_pstrb,
-    input logic [31:0] reg_prdata,
-    input logic        reg_pready,
-    input logic        reg_pslverr,
-    input logic        reg_abort_valid,
-    input logic [ 4:0] reg_hdd_max_iter,
-    input logic [ 4:0] reg_ems_max_iter,
-    input logic [ 7:0] reg_code_valid,
-    input logic [ 7:0] tbl_valid,
-    input logic [ 7:0] cmd_code_busy,
-    input logic        tbl_load_busy,
-    input logic        tbl_load_done,
-    input logic        tbl_entry_wr,
-    input logic        tbl_geom_wr,
-    input logic [ 2:0] acc_code_q,
-    input logic        rsp_ready_q
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            reg_psel,
+    input logic                            reg_penable,
+    input logic                            reg_pwrite,
+    input logic [`BGN_SIZE_APB_ADDR_W-1:0] reg_paddr,
+    input logic [`BGN_SIZE_APB_DATA_W-1:0] reg_pwdata,
+    input logic [`BGN_SIZE_APB_STRB_W-1:0] reg_pstrb,
+    input logic [`BGN_SIZE_APB_DATA_W-1:0] reg_prdata,
+    input logic                            reg_pready,
+    input logic                            reg_pslverr,
+    input logic                            reg_abort_valid,
+    input logic [    `BGN_SIZE_ITER_W-1:0] reg_hdd_max_iter,
+    input logic [    `BGN_SIZE_ITER_W-1:0] reg_ems_max_iter,
+    input logic [     `BGN_SIZE_CODES-1:0] reg_code_valid,
+    input logic [     `BGN_SIZE_CODES-1:0] tbl_valid,
+    input logic [     `BGN_SIZE_CODES-1:0] cmd_code_busy,
+    input logic                            tbl_load_busy,
+    input logic                            tbl_load_done,
+    input logic                            tbl_entry_wr,
+    input logic                            tbl_geom_wr,
+    input logic [`BGN_SIZE_CODE_IDX_W-1:0] acc_code_q,
+    input logic                            rsp_ready_q
 );
 
   localparam int LOAD_CYCLES_MAX = 512;

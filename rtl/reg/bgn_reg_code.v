@@ -1,46 +1,48 @@
 // Code table: control and geometry per code, base matrix entries, loader and column read ports.
+`include "bgn_size.vh"
+
 module bgn_reg_code (
-    input  wire        clk,
-    input  wire        rst_n,
+    input  wire                                clk,
+    input  wire                                rst_n,
     // host access
-    input  wire [ 2:0] tbl_code,          // code of the access, for writes and the VALID clear
-    input  wire [ 2:0] tbl_rd_code,       // code in the setup phase, for reads and the load start
-    input  wire        tbl_rd_en,
-    input  wire [ 5:0] tbl_rd_col,
-    output wire [29:0] tbl_rd_desc,
-    input  wire        tbl_entry_wr,
-    input  wire        tbl_entry_layer,
-    input  wire [ 5:0] tbl_entry_col,
-    input  wire [14:0] tbl_entry_data,
-    input  wire        tbl_geom_wr,
-    input  wire [23:0] tbl_geom_data,     // CODE_GEOM write value
-    input  wire        tbl_load_start,
-    output wire        tbl_load_busy,
-    output wire        tbl_load_done,
-    output wire        tbl_load_fail,
-    input  wire        tbl_valid_clear,
-    input  wire [ 7:0] tbl_valid_hold,    // codes whose VALID is hidden while a clear is checked
-    output wire [ 7:0] tbl_valid,
-    output wire [ 7:0] tbl_load_error,
-    output wire [63:0] tbl_reason,
+    input  wire [    `BGN_SIZE_CODE_IDX_W-1:0] tbl_code,          // code of the access, for writes and the VALID clear
+    input  wire [    `BGN_SIZE_CODE_IDX_W-1:0] tbl_rd_code,       // code in the setup phase, for reads and the load start
+    input  wire                                tbl_rd_en,
+    input  wire [         `BGN_SIZE_COL_W-1:0] tbl_rd_col,
+    output wire [     `BGN_SIZE_COLDESC_W-1:0] tbl_rd_desc,
+    input  wire                                tbl_entry_wr,
+    input  wire                                tbl_entry_layer,
+    input  wire [         `BGN_SIZE_COL_W-1:0] tbl_entry_col,
+    input  wire [       `BGN_SIZE_ENTRY_W-1:0] tbl_entry_data,
+    input  wire                                tbl_geom_wr,
+    input  wire [                        23:0] tbl_geom_data,     // CODE_GEOM write value
+    input  wire                                tbl_load_start,
+    output wire                                tbl_load_busy,
+    output wire                                tbl_load_done,
+    output wire                                tbl_load_fail,
+    input  wire                                tbl_valid_clear,
+    input  wire [         `BGN_SIZE_CODES-1:0] tbl_valid_hold,    // codes whose VALID is hidden while a clear is checked
+    output wire [         `BGN_SIZE_CODES-1:0] tbl_valid,
+    output wire [         `BGN_SIZE_CODES-1:0] tbl_load_error,
+    output wire [`BGN_SIZE_REASON_TABLE_W-1:0] tbl_reason,
     // geometry
-    output wire [ 7:0] reg_code_valid,
-    output wire [63:0] reg_code_z,
-    output wire [47:0] reg_code_nb,
-    output wire [63:0] reg_code_start,
+    output wire [         `BGN_SIZE_CODES-1:0] reg_code_valid,
+    output wire [     `BGN_SIZE_Z_TABLE_W-1:0] reg_code_z,
+    output wire [    `BGN_SIZE_NB_TABLE_W-1:0] reg_code_nb,
+    output wire [ `BGN_SIZE_START_TABLE_W-1:0] reg_code_start,
     // column read ports
-    input  wire [ 2:0] syn_col_code,
-    input  wire [ 5:0] syn_col_idx,
-    output wire [29:0] reg_syn_col_desc,
-    input  wire [ 2:0] hdd_col_code,
-    input  wire [ 5:0] hdd_col_idx,
-    output wire [29:0] reg_hdd_col_desc,
-    input  wire [ 2:0] enc_col_code,
-    input  wire [ 5:0] enc_col_idx,
-    output wire [29:0] reg_enc_col_desc,
-    input  wire [ 2:0] sch_col_code,
-    input  wire [ 5:0] sch_col_idx,
-    output wire [29:0] reg_sch_col_desc
+    input  wire [    `BGN_SIZE_CODE_IDX_W-1:0] syn_col_code,
+    input  wire [         `BGN_SIZE_COL_W-1:0] syn_col_idx,
+    output wire [     `BGN_SIZE_COLDESC_W-1:0] reg_syn_col_desc,
+    input  wire [    `BGN_SIZE_CODE_IDX_W-1:0] hdd_col_code,
+    input  wire [         `BGN_SIZE_COL_W-1:0] hdd_col_idx,
+    output wire [     `BGN_SIZE_COLDESC_W-1:0] reg_hdd_col_desc,
+    input  wire [    `BGN_SIZE_CODE_IDX_W-1:0] enc_col_code,
+    input  wire [         `BGN_SIZE_COL_W-1:0] enc_col_idx,
+    output wire [     `BGN_SIZE_COLDESC_W-1:0] reg_enc_col_desc,
+    input  wire [    `BGN_SIZE_CODE_IDX_W-1:0] sch_col_code,
+    input  wire [         `BGN_SIZE_COL_W-1:0] sch_col_idx,
+    output wire [     `BGN_SIZE_COLDESC_W-1:0] reg_sch_col_desc
 );
 
   `include "bgn_defs.vh"
@@ -48,7 +50,7 @@ module bgn_reg_code (
   localparam integer ROWS = BGN_CODES * BGN_NB_MAX;  // 288
   localparam integer ROW_W = 9;
   localparam integer CLIENTS = 4;
-  localparam integer REASON_W = 8;
+  localparam integer REASON_W = BGN_REASON_W;
   localparam [BGN_COL_W-1:0] NB_MAX = BGN_NB_MAX[BGN_COL_W-1:0];
 
   localparam integer CLIENT_SYN = 0;

@@ -1,16 +1,18 @@
 // Per-die LLR tables, written over APB and read by the demapper.
+`include "bgn_size.vh"
+
 module bgn_reg_llr (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        llr_wr_en,
-    input  wire [ 3:0] llr_wr_die,
-    input  wire [ 3:0] llr_wr_entry,
-    input  wire [ 5:0] llr_wr_value,
-    input  wire [ 3:0] llr_rd_die,
-    input  wire [ 3:0] llr_rd_entry,
-    output wire [ 5:0] llr_rd_value,
-    input  wire [ 3:0] llr_die,
-    output wire [59:0] reg_llr_table
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             llr_wr_en,
+    input  wire [      `BGN_SIZE_DIE_W-1:0] llr_wr_die,
+    input  wire [                      3:0] llr_wr_entry,
+    input  wire [      `BGN_SIZE_LLR_W-1:0] llr_wr_value,
+    input  wire [      `BGN_SIZE_DIE_W-1:0] llr_rd_die,
+    input  wire [                      3:0] llr_rd_entry,
+    output wire [      `BGN_SIZE_LLR_W-1:0] llr_rd_value,
+    input  wire [      `BGN_SIZE_DIE_W-1:0] llr_die,
+    output wire [`BGN_SIZE_LLR_TABLE_W-1:0] reg_llr_table
 );
 
   `include "bgn_defs.vh"

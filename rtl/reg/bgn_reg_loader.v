@@ -1,19 +1,21 @@
 // Sequential legality check of one code before VALID is set.
+`include "bgn_size.vh"
+
 module bgn_reg_loader (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        ldr_start,    // pulse, geometry stable until ldr_done
-    input  wire [ 7:0] ldr_z,
-    input  wire [ 5:0] ldr_nb,
-    input  wire [ 3:0] ldr_start0,
-    input  wire [ 3:0] ldr_start1,
-    output wire        ldr_rd_en,
-    output wire [ 5:0] ldr_rd_col,
-    input  wire [29:0] ldr_rd_desc,  // column descriptor, the cycle after ldr_rd_en
-    output reg         ldr_done,
-    output reg         ldr_ok,
-    output reg  [ 7:0] ldr_reason,
-    output wire        ldr_busy
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           ldr_start,    // pulse, geometry stable until ldr_done
+    input  wire [      `BGN_SIZE_Z_W-1:0] ldr_z,
+    input  wire [     `BGN_SIZE_NB_W-1:0] ldr_nb,
+    input  wire [  `BGN_SIZE_GROUP_W-1:0] ldr_start0,
+    input  wire [  `BGN_SIZE_GROUP_W-1:0] ldr_start1,
+    output wire                           ldr_rd_en,
+    output wire [    `BGN_SIZE_COL_W-1:0] ldr_rd_col,
+    input  wire [`BGN_SIZE_COLDESC_W-1:0] ldr_rd_desc,  // column descriptor, the cycle after ldr_rd_en
+    output reg                            ldr_done,
+    output reg                            ldr_ok,
+    output reg  [ `BGN_SIZE_REASON_W-1:0] ldr_reason,
+    output wire                           ldr_busy
 );
 
   `include "bgn_defs.vh"
@@ -149,7 +151,7 @@ module bgn_reg_loader (
       ldr_acc_sum[BGN_Z_W-1:0] - ldr_z : ldr_acc_sum[BGN_Z_W-1:0];
 
   // RESULT
-  reg [7:0] ldr_first_reason;
+  reg [BGN_REASON_W-1:0] ldr_first_reason;
   integer r;
   always @(*) begin
     ldr_first_reason = 8'd0;

@@ -1,16 +1,18 @@
 // Saturating statistics counters, cleared by a register write.
+`include "bgn_size.vh"
+
 module bgn_reg_stats (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        cmd_cpl_fire,
-    input  wire [63:0] cmd_cpl_data,
-    input  wire        cmd_dup_tag,
-    input  wire [ 1:0] cmd_ignored_aborts,
-    input  wire        pwr_soft_en_s1,      // soft enable, already one stage late
-    input  wire        stat_clear,
-    input  wire [ 4:0] stat_clear_idx,
-    input  wire [ 4:0] stat_rd_idx,
-    output wire [31:0] stat_rd_value
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             cmd_cpl_fire,
+    input  wire [      `BGN_SIZE_CPL_W-1:0] cmd_cpl_data,
+    input  wire                             cmd_dup_tag,
+    input  wire [`BGN_SIZE_ABORT_IGN_W-1:0] cmd_ignored_aborts,
+    input  wire                             pwr_soft_en_s1,      // soft enable, already one stage late
+    input  wire                             stat_clear,
+    input  wire [                      4:0] stat_clear_idx,
+    input  wire [                      4:0] stat_rd_idx,
+    output wire [ `BGN_SIZE_APB_DATA_W-1:0] stat_rd_value
 );
 
   `include "bgn_defs.vh"

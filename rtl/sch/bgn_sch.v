@@ -57,22 +57,22 @@ module bgn_sch (
   input wire rst_n;
   input wire cmd_sch_valid;
   output wire sch_cmd_ready;
-  input wire [59:0] cmd_sch_job;
+  input wire [BGN_SJOB_W-1:0] cmd_sch_job;
   input wire reg_esd;
-  input wire [4:0] reg_ems_max_iter;
-  input wire [63:0] reg_code_z;
-  input wire [47:0] reg_code_nb;
-  input wire [63:0] reg_code_start;
-  output wire [2:0] sch_col_code;
-  output wire [5:0] sch_col_idx;
-  input wire [29:0] reg_sch_col_desc;
-  output wire [3:0] sch_llr_die;
+  input wire [BGN_ITER_W-1:0] reg_ems_max_iter;
+  input wire [BGN_Z_TABLE_W-1:0] reg_code_z;
+  input wire [BGN_NB_TABLE_W-1:0] reg_code_nb;
+  input wire [BGN_START_TABLE_W-1:0] reg_code_start;
+  output wire [BGN_CODE_IDX_W-1:0] sch_col_code;
+  output wire [BGN_COL_W-1:0] sch_col_idx;
+  input wire [BGN_COLDESC_W-1:0] reg_sch_col_desc;
+  output wire [BGN_DIE_W-1:0] sch_llr_die;
   output wire sch_pg_rd_en;
-  output wire [8:0] sch_pg_rd_pages;
-  output wire [5:0] sch_pg_rd_col;
+  output wire [3*BGN_PAGE_W-1:0] sch_pg_rd_pages;
+  output wire [BGN_COL_W-1:0] sch_pg_rd_col;
   input wire [3*BGN_COL_BITS-1:0] cmd_sch_pg_rd_data;
-  input wire [31:0] cmd_kill_mask;
-  input wire [31:0] cmd_kill_timeout;
+  input wire [BGN_TAGS-1:0] cmd_kill_mask;
+  input wire [BGN_TAGS-1:0] cmd_kill_timeout;
   output wire sch_cnu_flush;
   output wire sch_cnu_in_valid;
   output wire sch_cnu_in_first;
@@ -88,7 +88,7 @@ module bgn_sch (
   output wire sch_llr_cfg_load;
   output wire sch_llr_in_valid;
   output wire sch_llr_in_soft;
-  output wire [287:0] sch_llr_in_bits;
+  output wire [3*BGN_ROW_BITS-1:0] sch_llr_in_bits;
   // The demapper runs at a fixed latency beside the read pipeline, and v2c
   // takes the floor of its own message, so these two are not read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -96,46 +96,46 @@ module bgn_sch (
   input wire [BGN_LANES*BGN_COST_W-1:0] llr_out_floor;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [BGN_LANES*BGN_MSG_W-1:0] llr_out_msg;
-  output wire [15:0] sch_slot_wr_en;
+  output wire [BGN_LANES-1:0] sch_slot_wr_en;
   output wire sch_slot_wr_slot;
   output wire [BGN_LANES*BGN_BANK_ADDR_W-1:0] sch_slot_wr_addr;
-  output wire [95:0] sch_slot_wr_data;
-  input wire [1:0] dma_soft_slot_free;
-  output wire [1:0] sch_soft_slot_claim;
+  output wire [BGN_ROW_BITS-1:0] sch_slot_wr_data;
+  input wire [BGN_SOFT_SLOTS-1:0] dma_soft_slot_free;
+  output wire [BGN_SOFT_SLOTS-1:0] sch_soft_slot_claim;
   output wire sch_res_valid;
   input wire dma_sres_ready;
-  output wire [64:0] sch_res_data;
+  output wire [BGN_SRES_W-1:0] sch_res_data;
   output wire sch_tok_req;
   input wire tok_gnt;
   output wire sch_idle;
 
   // CONTROL
-  wire          ctl_start;
-  wire          ctl_live;
-  wire          ctl_cnu_flush;
-  wire          ctl_slot_flush;
-  wire [   7:0] ctl_z;
-  wire [   3:0] ctl_groups;
-  wire [   3:0] ctl_start0;
-  wire [   3:0] ctl_start1;
-  wire [   5:0] ctl_degree0;
-  wire [   5:0] ctl_degree1;
-  wire [   5:0] ctl_last_layer;
-  wire [ 215:0] ctl_list0;
-  wire [ 215:0] ctl_list1;
-  wire [1079:0] ctl_desc;
-  wire [   8:0] ctl_pages;
-  wire          ctl_soft;
-  wire          ctl_slot;
-  wire [   5:0] ctl_tests_done;
-  wire          ctl_stop;
-  wire [   5:0] ctl_stop_layer;
-  wire          ssyn_done_valid;
-  wire          ssyn_done_zero;
-  wire          seq_busy;
-  wire          rd_busy;
-  wire          wb_busy;
-  wire          slot_idle;
+  wire                        ctl_start;
+  wire                        ctl_live;
+  wire                        ctl_cnu_flush;
+  wire                        ctl_slot_flush;
+  wire [         BGN_Z_W-1:0] ctl_z;
+  wire [     BGN_GROUP_W-1:0] ctl_groups;
+  wire [     BGN_GROUP_W-1:0] ctl_start0;
+  wire [     BGN_GROUP_W-1:0] ctl_start1;
+  wire [                 5:0] ctl_degree0;
+  wire [                 5:0] ctl_degree1;
+  wire [                 5:0] ctl_last_layer;
+  wire [  BGN_COL_LIST_W-1:0] ctl_list0;
+  wire [  BGN_COL_LIST_W-1:0] ctl_list1;
+  wire [BGN_DESC_TABLE_W-1:0] ctl_desc;
+  wire [    3*BGN_PAGE_W-1:0] ctl_pages;
+  wire                        ctl_soft;
+  wire                        ctl_slot;
+  wire [                 5:0] ctl_tests_done;
+  wire                        ctl_stop;
+  wire [                 5:0] ctl_stop_layer;
+  wire                        ssyn_done_valid;
+  wire                        ssyn_done_zero;
+  wire                        seq_busy;
+  wire                        rd_busy;
+  wire                        wb_busy;
+  wire                        slot_idle;
 
   bgn_sch_ctl u_ctl (
       .clk                (clk),
@@ -195,19 +195,19 @@ module bgn_sch (
 
   // GROUP SEQUENCER
   wire                      stamp_valid;
-  wire [               5:0] stamp_col;
-  wire [               3:0] stamp_group;
+  wire [     BGN_COL_W-1:0] stamp_col;
+  wire [   BGN_GROUP_W-1:0] stamp_group;
   wire [               2:0] stamp_layer;
   wire                      iss_valid;
-  wire [               5:0] iss_col;
+  wire [     BGN_COL_W-1:0] iss_col;
   wire [               7:0] iss_base;
   wire [               4:0] iss_live;
-  wire [               5:0] iss_coef;
+  wire [   BGN_GF_BITS-1:0] iss_coef;
   wire                      iss_first_touch;
   wire                      iss_c2v_zero;
   wire [BGN_C2V_ADDR_W-1:0] iss_c2v_addr;
   wire [               5:0] iss_layer;
-  wire [               3:0] iss_group;
+  wire [   BGN_GROUP_W-1:0] iss_group;
   wire                      iss_edge_first;
   wire                      iss_edge_last;
   wire                      iss_layer_end;
@@ -249,11 +249,11 @@ module bgn_sch (
 
   // READ PIPELINE
   wire                                mem_rd_pre_valid;
-  wire [                         5:0] mem_rd_pre_col;
+  wire [               BGN_COL_W-1:0] mem_rd_pre_col;
   wire [                         7:0] mem_rd_pre_base;
   wire                                mem_rd_en;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                         5:0] mem_rd_col;  // read by the bound checker
+  wire [               BGN_COL_W-1:0] mem_rd_col;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
   wire [                         7:0] mem_rd_base;
   wire [                         4:0] mem_rd_live;
@@ -265,20 +265,20 @@ module bgn_sch (
   wire [BGN_LANES*BGN_POST_MSG_W-1:0] v2c_in_post;
   wire [     BGN_LANES*BGN_C2V_W-1:0] v2c_in_c2v;
   wire                                v2c_in_c2v_zero;
-  wire [                         5:0] v2c_in_coef;
+  wire [             BGN_GF_BITS-1:0] v2c_in_coef;
   wire                                v2c_out_valid;
   wire [     BGN_LANES*BGN_MSG_W-1:0] v2c_out_msg;
   wire                                edge_valid;
-  wire [                         5:0] edge_col;
+  wire [               BGN_COL_W-1:0] edge_col;
   wire [                         7:0] edge_base;
   wire [                         4:0] edge_live;
-  wire [                         5:0] edge_coef;
+  wire [             BGN_GF_BITS-1:0] edge_coef;
   wire [          BGN_C2V_ADDR_W-1:0] edge_c2v_addr;
   wire [                         5:0] edge_layer;
-  wire [                         3:0] edge_group;
+  wire [             BGN_GROUP_W-1:0] edge_group;
   wire                                edge_last;
   wire                                edge_layer_end;
-  wire [                        95:0] edge_old_dec;
+  wire [            BGN_ROW_BITS-1:0] edge_old_dec;
 
   bgn_sch_rd u_rd (
       .clk               (clk),
@@ -358,7 +358,7 @@ module bgn_sch (
 
   // MEMORIES
   wire                                 mem_wr_pre_valid;
-  wire [                          5:0] mem_wr_pre_col;
+  wire [                BGN_COL_W-1:0] mem_wr_pre_col;
   wire [                          7:0] mem_wr_pre_base;
   wire [                          4:0] mem_wr_pre_live;
   wire [           BGN_C2V_ADDR_W-1:0] mem_c2v_wr_pre_addr;
@@ -396,19 +396,19 @@ module bgn_sch (
   wire                                vnu_in_valid;
   wire [     BGN_LANES*BGN_MSG_W-1:0] vnu_in_c2v;
   wire [     BGN_LANES*BGN_MSG_W-1:0] vnu_in_v2c;
-  wire [                         5:0] vnu_in_coef;
+  wire [             BGN_GF_BITS-1:0] vnu_in_coef;
   wire                                vnu_out_valid;
   wire [     BGN_LANES*BGN_C2V_W-1:0] vnu_out_c2v;
   wire [BGN_LANES*BGN_POST_MSG_W-1:0] vnu_out_post;
   wire [    BGN_LANES*BGN_POST_W-1:0] vnu_out_floor;
-  wire [                        95:0] vnu_out_dec;
+  wire [            BGN_ROW_BITS-1:0] vnu_out_dec;
   wire                                wb_upd_valid;
-  wire [                         5:0] wb_upd_col;
+  wire [               BGN_COL_W-1:0] wb_upd_col;
   wire [                         7:0] wb_upd_base;
-  wire [                        29:0] wb_upd_desc;
-  wire [                        15:0] wb_upd_mask;
-  wire [                        95:0] wb_upd_old;
-  wire [                        95:0] wb_upd_new;
+  wire [           BGN_COLDESC_W-1:0] wb_upd_desc;
+  wire [               BGN_LANES-1:0] wb_upd_mask;
+  wire [            BGN_ROW_BITS-1:0] wb_upd_old;
+  wire [            BGN_ROW_BITS-1:0] wb_upd_new;
   wire                                wb_upd_last;
   wire [                         5:0] wb_upd_layer;
   wire [                         4:0] wb_upd_live;

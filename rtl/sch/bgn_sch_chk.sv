@@ -2,44 +2,44 @@
 `include "bgn_size.vh"
 
 module bgn_sch_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        cmd_sch_valid,
-    input wire        sch_cmd_ready,
-    input wire        sch_res_valid,
-    input wire        dma_sres_ready,
-    input wire [64:0] sch_res_data,
-    input wire        sch_tok_req,
-    input wire        tok_gnt,
-    input wire        sch_pg_rd_en,
-    input wire        sch_llr_in_valid,
-    input wire        sch_cnu_in_valid,
-    input wire        sch_cnu_in_first,
-    input wire        sch_cnu_in_last,
-    input wire [15:0] sch_slot_wr_en,
-    input wire [ 1:0] sch_soft_slot_claim,
-    input wire        mem_rd_en,
-    input wire [ 5:0] mem_rd_col,
-    input wire        mem_c2v_rd_en,
-    input wire        mem_wr_en,
-    input wire [ 5:0] mem_wr_col,
-    input wire [ 7:0] mem_wr_base,
-    input wire [ 4:0] mem_wr_live,
-    input wire        mem_c2v_wr_en,
-    input wire        vnu_in_valid,
-    input wire        vnu_out_valid,
-    input wire        edge_valid,
-    input wire        ctl_live,
-    input wire        ctl_start,
-    input wire [ 7:0] ctl_z,
-    input wire        ctl_stop,
-    input wire [ 5:0] ctl_stop_layer,
-    input wire [ 5:0] slot_wr_layer,
-    input wire        iss_valid,
-    input wire [ 5:0] iss_col,
-    input wire [ 7:0] iss_base,
-    input wire [ 4:0] iss_live,
-    input wire        iss_first_touch
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            cmd_sch_valid,
+    input wire                            sch_cmd_ready,
+    input wire                            sch_res_valid,
+    input wire                            dma_sres_ready,
+    input wire [    `BGN_SIZE_SRES_W-1:0] sch_res_data,
+    input wire                            sch_tok_req,
+    input wire                            tok_gnt,
+    input wire                            sch_pg_rd_en,
+    input wire                            sch_llr_in_valid,
+    input wire                            sch_cnu_in_valid,
+    input wire                            sch_cnu_in_first,
+    input wire                            sch_cnu_in_last,
+    input wire [     `BGN_SIZE_LANES-1:0] sch_slot_wr_en,
+    input wire [`BGN_SIZE_SOFT_SLOTS-1:0] sch_soft_slot_claim,
+    input wire                            mem_rd_en,
+    input wire [     `BGN_SIZE_COL_W-1:0] mem_rd_col,
+    input wire                            mem_c2v_rd_en,
+    input wire                            mem_wr_en,
+    input wire [     `BGN_SIZE_COL_W-1:0] mem_wr_col,
+    input wire [                     7:0] mem_wr_base,
+    input wire [                     4:0] mem_wr_live,
+    input wire                            mem_c2v_wr_en,
+    input wire                            vnu_in_valid,
+    input wire                            vnu_out_valid,
+    input wire                            edge_valid,
+    input wire                            ctl_live,
+    input wire                            ctl_start,
+    input wire [       `BGN_SIZE_Z_W-1:0] ctl_z,
+    input wire                            ctl_stop,
+    input wire [                     5:0] ctl_stop_layer,
+    input wire [                     5:0] slot_wr_layer,
+    input wire                            iss_valid,
+    input wire [     `BGN_SIZE_COL_W-1:0] iss_col,
+    input wire [                     7:0] iss_base,
+    input wire [                     4:0] iss_live,
+    input wire                            iss_first_touch
 );
 
   localparam int NB_MAX = 36;
@@ -159,7 +159,7 @@ module bgn_sch_chk (
   // marks its symbols pending until their write lands, and a read that finds
   // a symbol still pending has passed a write.
   logic [READ_STAGE-1:0] rd_valid_q;
-  logic [5:0] rd_col_q[READ_STAGE];
+  logic [`BGN_SIZE_COL_W-1:0] rd_col_q[READ_STAGE];
   logic [7:0] rd_base_q[READ_STAGE];
   logic [4:0] rd_live_q[READ_STAGE];
   logic rd_touch_q[READ_STAGE];
@@ -189,7 +189,7 @@ module bgn_sch_chk (
   end
 
   wire read_now = rd_valid_q[READ_STAGE-1] && ctl_live;
-  wire [5:0] read_col = rd_col_q[READ_STAGE-1];
+  wire [`BGN_SIZE_COL_W-1:0] read_col = rd_col_q[READ_STAGE-1];
   wire [7:0] read_base = rd_base_q[READ_STAGE-1];
   wire [4:0] read_live = rd_live_q[READ_STAGE-1];
   wire read_touch = rd_touch_q[READ_STAGE-1];
@@ -285,20 +285,20 @@ bind bgn_sch bgn_sch_chk u_bgn_sch_chk (
 // The bank checker binds to bgn_sch_mem but shares this file with the scheduler checker
 /* verilator lint_off DECLFILENAME */
 module bgn_sch_mem_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [7:0] mem_z,
-    input wire       mem_rd_pre_valid,
-    input wire [5:0] mem_rd_pre_col,
-    input wire [7:0] mem_rd_pre_base,
-    input wire       mem_rd_en,
-    input wire [7:0] mem_rd_base,
-    input wire [4:0] mem_rd_live,
-    input wire       mem_wr_pre_valid,
-    input wire [5:0] mem_wr_pre_col,
-    input wire [7:0] mem_wr_pre_base,
-    input wire [4:0] mem_wr_pre_live,
-    input wire       mem_wr_en
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [  `BGN_SIZE_Z_W-1:0] mem_z,
+    input wire                       mem_rd_pre_valid,
+    input wire [`BGN_SIZE_COL_W-1:0] mem_rd_pre_col,
+    input wire [                7:0] mem_rd_pre_base,
+    input wire                       mem_rd_en,
+    input wire [                7:0] mem_rd_base,
+    input wire [                4:0] mem_rd_live,
+    input wire                       mem_wr_pre_valid,
+    input wire [`BGN_SIZE_COL_W-1:0] mem_wr_pre_col,
+    input wire [                7:0] mem_wr_pre_base,
+    input wire [                4:0] mem_wr_pre_live,
+    input wire                       mem_wr_en
 );
 
   localparam int LANES = 16;
@@ -311,7 +311,7 @@ module bgn_sch_mem_chk (
   // WRITE OF THIS CYCLE
   // The banks take their write addresses from the request of the cycle before.
   logic wr_pre_q;
-  logic [5:0] wr_col_q;
+  logic [`BGN_SIZE_COL_W-1:0] wr_col_q;
   logic [7:0] wr_base_q;
   logic [4:0] wr_live_q;
 
@@ -330,7 +330,7 @@ module bgn_sch_mem_chk (
   // READ OF THIS CYCLE
   // The banks also take their read addresses from the request of the cycle before.
   logic rd_pre_q;
-  logic [5:0] rd_col_q;
+  logic [`BGN_SIZE_COL_W-1:0] rd_col_q;
   logic [7:0] rd_base_q;
 
   always_ff @(posedge clk) begin

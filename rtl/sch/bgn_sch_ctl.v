@@ -59,24 +59,24 @@ module bgn_sch_ctl (
   input wire rst_n;
   input wire cmd_sch_valid;
   output wire sch_cmd_ready;
-  input wire [59:0] cmd_sch_job;
+  input wire [BGN_SJOB_W-1:0] cmd_sch_job;
   input wire reg_esd;
-  input wire [4:0] reg_ems_max_iter;
-  input wire [63:0] reg_code_z;
-  input wire [47:0] reg_code_nb;
-  input wire [63:0] reg_code_start;
-  output wire [2:0] sch_col_code;
-  output wire [5:0] sch_col_idx;
-  input wire [29:0] reg_sch_col_desc;
-  output wire [3:0] sch_llr_die;
+  input wire [BGN_ITER_W-1:0] reg_ems_max_iter;
+  input wire [BGN_Z_TABLE_W-1:0] reg_code_z;
+  input wire [BGN_NB_TABLE_W-1:0] reg_code_nb;
+  input wire [BGN_START_TABLE_W-1:0] reg_code_start;
+  output wire [BGN_CODE_IDX_W-1:0] sch_col_code;
+  output wire [BGN_COL_W-1:0] sch_col_idx;
+  input wire [BGN_COLDESC_W-1:0] reg_sch_col_desc;
+  output wire [BGN_DIE_W-1:0] sch_llr_die;
   output wire sch_llr_cfg_load;
-  input wire [31:0] cmd_kill_mask;
-  input wire [31:0] cmd_kill_timeout;
-  input wire [1:0] dma_soft_slot_free;
-  output reg [1:0] sch_soft_slot_claim;
+  input wire [BGN_TAGS-1:0] cmd_kill_mask;
+  input wire [BGN_TAGS-1:0] cmd_kill_timeout;
+  input wire [BGN_SOFT_SLOTS-1:0] dma_soft_slot_free;
+  output reg [BGN_SOFT_SLOTS-1:0] sch_soft_slot_claim;
   output wire sch_res_valid;
   input wire dma_sres_ready;
-  output wire [64:0] sch_res_data;
+  output wire [BGN_SRES_W-1:0] sch_res_data;
   output wire sch_tok_req;
   input wire tok_gnt;
   output wire sch_idle;
@@ -90,17 +90,17 @@ module bgn_sch_ctl (
   output wire ctl_live;
   output reg ctl_cnu_flush;
   output wire ctl_slot_flush;
-  output reg [7:0] ctl_z;
-  output reg [3:0] ctl_groups;
-  output reg [3:0] ctl_start0;
-  output reg [3:0] ctl_start1;
+  output reg [BGN_Z_W-1:0] ctl_z;
+  output reg [BGN_GROUP_W-1:0] ctl_groups;
+  output reg [BGN_GROUP_W-1:0] ctl_start0;
+  output reg [BGN_GROUP_W-1:0] ctl_start1;
   output reg [5:0] ctl_degree0;
   output reg [5:0] ctl_degree1;
   output reg [5:0] ctl_last_layer;
-  output reg [215:0] ctl_list0;
-  output reg [215:0] ctl_list1;
-  output reg [1079:0] ctl_desc;
-  output wire [8:0] ctl_pages;
+  output reg [BGN_COL_LIST_W-1:0] ctl_list0;
+  output reg [BGN_COL_LIST_W-1:0] ctl_list1;
+  output reg [BGN_DESC_TABLE_W-1:0] ctl_desc;
+  output wire [3*BGN_PAGE_W-1:0] ctl_pages;
   output wire ctl_soft;
   output reg ctl_slot;
   output reg [5:0] ctl_tests_done;
@@ -125,7 +125,7 @@ module bgn_sch_ctl (
   reg [BGN_SJOB_W-1:0] job_q;
   reg esd_q;
   reg [BGN_ITER_W-1:0] max_iter_q;
-  reg [5:0] nb_q;
+  reg [BGN_NB_W-1:0] nb_q;
   reg slot_valid_q;
   reg from_page_q;
   reg [BGN_CPL_STATUS_W-1:0] status_q;
@@ -147,11 +147,11 @@ module bgn_sch_ctl (
 
   wire accept = cmd_sch_valid && (state_q == CTL_IDLE);
   wire [BGN_CODE_IDX_W-1:0] in_code = cmd_sch_job[BGN_JOB_CODE_LSB+:BGN_CODE_IDX_W];
-  wire [7:0] in_z = reg_code_z[in_code*8+:8];
-  wire [7:0] in_start = reg_code_start[in_code*8+:8];
+  wire [BGN_Z_W-1:0] in_z = reg_code_z[in_code*8+:8];
+  wire [BGN_LAYERS*BGN_GROUP_W-1:0] in_start = reg_code_start[in_code*8+:8];
 
   // Budgets outside 1..16 are clamped rather than trusted
-  wire [4:0] in_iter = (reg_ems_max_iter == 5'd0) ? 5'd1 :
+  wire [BGN_ITER_W-1:0] in_iter = (reg_ems_max_iter == 5'd0) ? 5'd1 :
       (reg_ems_max_iter > 5'd16) ? 5'd16 : reg_ems_max_iter;
 
   // STOP TEST

@@ -28,9 +28,9 @@ module bgn_sch_mem (
 
   input wire clk;
   input wire rst_n;
-  input wire [7:0] mem_z;
+  input wire [BGN_Z_W-1:0] mem_z;
   input wire mem_rd_pre_valid;
-  input wire [5:0] mem_rd_pre_col;
+  input wire [BGN_COL_W-1:0] mem_rd_pre_col;
   input wire [7:0] mem_rd_pre_base;
   input wire mem_rd_en;
   input wire [7:0] mem_rd_base;
@@ -40,7 +40,7 @@ module bgn_sch_mem (
   output reg [BGN_LANES*BGN_POST_MSG_W-1:0] mem_rd_post;
   output wire [BGN_LANES*BGN_C2V_W-1:0] mem_rd_c2v;
   input wire mem_wr_pre_valid;
-  input wire [5:0] mem_wr_pre_col;
+  input wire [BGN_COL_W-1:0] mem_wr_pre_col;
   input wire [7:0] mem_wr_pre_base;
   input wire [4:0] mem_wr_pre_live;
   input wire [BGN_C2V_ADDR_W-1:0] mem_c2v_wr_pre_addr;

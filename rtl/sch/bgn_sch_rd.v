@@ -68,35 +68,35 @@ module bgn_sch_rd (
   input wire clk;
   input wire rst_n;
   input wire rd_live;
-  input wire [7:0] rd_z;
-  input wire [8:0] rd_pages;
+  input wire [BGN_Z_W-1:0] rd_z;
+  input wire [3*BGN_PAGE_W-1:0] rd_pages;
   input wire rd_soft;
   input wire iss_valid;
-  input wire [5:0] iss_col;
+  input wire [BGN_COL_W-1:0] iss_col;
   input wire [7:0] iss_base;
   input wire [4:0] iss_live;
-  input wire [5:0] iss_coef;
+  input wire [BGN_GF_BITS-1:0] iss_coef;
   input wire iss_first_touch;
   input wire iss_c2v_zero;
   input wire [BGN_C2V_ADDR_W-1:0] iss_c2v_addr;
   input wire [5:0] iss_layer;
-  input wire [3:0] iss_group;
+  input wire [BGN_GROUP_W-1:0] iss_group;
   input wire iss_edge_first;
   input wire iss_edge_last;
   input wire iss_layer_end;
   output wire sch_pg_rd_en;
-  output wire [8:0] sch_pg_rd_pages;
-  output wire [5:0] sch_pg_rd_col;
+  output wire [3*BGN_PAGE_W-1:0] sch_pg_rd_pages;
+  output wire [BGN_COL_W-1:0] sch_pg_rd_col;
   input wire [3*BGN_COL_BITS-1:0] cmd_sch_pg_rd_data;
   output wire sch_llr_in_valid;
   output wire sch_llr_in_soft;
-  output wire [287:0] sch_llr_in_bits;
+  output wire [3*BGN_ROW_BITS-1:0] sch_llr_in_bits;
   input wire [BGN_LANES*BGN_MSG_W-1:0] llr_out_msg;
   output wire mem_rd_pre_valid;
-  output wire [5:0] mem_rd_pre_col;
+  output wire [BGN_COL_W-1:0] mem_rd_pre_col;
   output wire [7:0] mem_rd_pre_base;
   output wire mem_rd_en;
-  output wire [5:0] mem_rd_col;
+  output wire [BGN_COL_W-1:0] mem_rd_col;
   output wire [7:0] mem_rd_base;
   output wire [4:0] mem_rd_live;
   output wire mem_c2v_rd_en;
@@ -107,7 +107,7 @@ module bgn_sch_rd (
   output wire [BGN_LANES*BGN_POST_MSG_W-1:0] v2c_in_post;
   output wire [BGN_LANES*BGN_C2V_W-1:0] v2c_in_c2v;
   output wire v2c_in_c2v_zero;
-  output wire [5:0] v2c_in_coef;
+  output wire [BGN_GF_BITS-1:0] v2c_in_coef;
   input wire v2c_out_valid;
   input wire [BGN_LANES*BGN_MSG_W-1:0] v2c_out_msg;
   output reg sch_cnu_in_valid;
@@ -115,16 +115,16 @@ module bgn_sch_rd (
   output reg sch_cnu_in_last;
   output reg [BGN_LANES*BGN_MSG_W-1:0] sch_cnu_in_msg;
   output wire edge_valid;
-  output wire [5:0] edge_col;
+  output wire [BGN_COL_W-1:0] edge_col;
   output wire [7:0] edge_base;
   output wire [4:0] edge_live;
-  output wire [5:0] edge_coef;
+  output wire [BGN_GF_BITS-1:0] edge_coef;
   output wire [BGN_C2V_ADDR_W-1:0] edge_c2v_addr;
   output wire [5:0] edge_layer;
-  output wire [3:0] edge_group;
+  output wire [BGN_GROUP_W-1:0] edge_group;
   output wire edge_last;
   output wire edge_layer_end;
-  output wire [95:0] edge_old_dec;
+  output wire [BGN_ROW_BITS-1:0] edge_old_dec;
   output wire rd_busy;
 
   localparam integer STAGES = 6;
@@ -132,15 +132,15 @@ module bgn_sch_rd (
 
   // SIDEBAND PIPELINE S0..S5
   reg [STAGES-1:0] s_valid_q;
-  reg [5:0] s_col_q[0:STAGES-1];
+  reg [BGN_COL_W-1:0] s_col_q[0:STAGES-1];
   reg [7:0] s_base_q[0:STAGES-1];
   reg [4:0] s_live_q[0:STAGES-1];
-  reg [5:0] s_coef_q[0:STAGES-1];
+  reg [BGN_GF_BITS-1:0] s_coef_q[0:STAGES-1];
   reg s_first_touch_q[0:STAGES-1];
   reg s_c2v_zero_q[0:STAGES-1];
   reg [BGN_C2V_ADDR_W-1:0] s_c2v_addr_q[0:STAGES-1];
   reg [5:0] s_layer_q[0:STAGES-1];
-  reg [3:0] s_group_q[0:STAGES-1];
+  reg [BGN_GROUP_W-1:0] s_group_q[0:STAGES-1];
   reg s_edge_first_q[0:STAGES-1];
   reg s_edge_last_q[0:STAGES-1];
   reg s_layer_end_q[0:STAGES-1];
@@ -191,8 +191,8 @@ module bgn_sch_rd (
   assign sch_pg_rd_col = s_col_q[0];
 
   // S1: READ WINDOWS, THREE PLANES
-  wire [95:0] win_plane  [0:2];
-  reg  [95:0] win_plane_q[0:2];
+  wire [BGN_ROW_BITS-1:0] win_plane  [0:2];
+  reg  [BGN_ROW_BITS-1:0] win_plane_q[0:2];
 
   genvar plane;
   generate

@@ -40,30 +40,30 @@ module bgn_sch_seq (
   input wire rst_n;
   input wire seq_start;
   input wire seq_enable;
-  input wire [7:0] seq_z;
-  input wire [3:0] seq_groups;
-  input wire [3:0] seq_start0;
-  input wire [3:0] seq_start1;
+  input wire [BGN_Z_W-1:0] seq_z;
+  input wire [BGN_GROUP_W-1:0] seq_groups;
+  input wire [BGN_GROUP_W-1:0] seq_start0;
+  input wire [BGN_GROUP_W-1:0] seq_start1;
   input wire [5:0] seq_degree0;
   input wire [5:0] seq_degree1;
   input wire [5:0] seq_last_layer;
-  input wire [215:0] seq_list0;
-  input wire [215:0] seq_list1;
-  input wire [1079:0] seq_desc;
+  input wire [BGN_COL_LIST_W-1:0] seq_list0;
+  input wire [BGN_COL_LIST_W-1:0] seq_list1;
+  input wire [BGN_DESC_TABLE_W-1:0] seq_desc;
   input wire seq_stamp_valid;
-  input wire [5:0] seq_stamp_col;
-  input wire [3:0] seq_stamp_group;
+  input wire [BGN_COL_W-1:0] seq_stamp_col;
+  input wire [BGN_GROUP_W-1:0] seq_stamp_group;
   input wire [2:0] seq_stamp_layer;
   output reg iss_valid;
-  output reg [5:0] iss_col;
+  output reg [BGN_COL_W-1:0] iss_col;
   output reg [7:0] iss_base;
   output reg [4:0] iss_live;
-  output reg [5:0] iss_coef;
+  output reg [BGN_GF_BITS-1:0] iss_coef;
   output reg iss_first_touch;
   output reg iss_c2v_zero;
   output reg [BGN_C2V_ADDR_W-1:0] iss_c2v_addr;
   output reg [5:0] iss_layer;
-  output reg [3:0] iss_group;
+  output reg [BGN_GROUP_W-1:0] iss_group;
   output reg iss_edge_first;
   output reg iss_edge_last;
   output reg iss_layer_end;
@@ -81,8 +81,8 @@ module bgn_sch_seq (
   // A: LAYER, GROUP AND EDGE COUNTERS
   reg a_active_q;
   reg [5:0] a_layer_q;
-  reg [3:0] a_group_idx_q;
-  reg [3:0] a_group_q;
+  reg [BGN_GROUP_W-1:0] a_group_idx_q;
+  reg [BGN_GROUP_W-1:0] a_group_q;
   reg [5:0] a_edge_q;
 
   wire a_odd = a_layer_q[0];
@@ -90,7 +90,7 @@ module bgn_sch_seq (
   wire a_edge_last = (a_edge_q == a_degree - 6'd1);
   wire a_group_last = (a_group_idx_q == seq_groups - 4'd1);
   wire [5:0] a_list_idx = a_odd ? (a_degree - 6'd1 - a_edge_q) : a_edge_q;
-  wire [5:0] a_col = a_odd ? seq_list1[a_list_idx*6+:6] : seq_list0[a_list_idx*6+:6];
+  wire [BGN_COL_W-1:0] a_col = a_odd ? seq_list1[a_list_idx*6+:6] : seq_list0[a_list_idx*6+:6];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,19 +130,19 @@ module bgn_sch_seq (
   // B: COLUMN
   reg b_valid_q;
   reg [5:0] b_layer_q;
-  reg [3:0] b_group_q;
+  reg [BGN_GROUP_W-1:0] b_group_q;
   reg [5:0] b_edge_q;
-  reg [5:0] b_col_q;
+  reg [BGN_COL_W-1:0] b_col_q;
   reg b_edge_last_q;
   reg b_group_last_q;
 
   // C: DESCRIPTOR
-  wire [29:0] b_desc = seq_desc[b_col_q*30+:30];
+  wire [BGN_COLDESC_W-1:0] b_desc = seq_desc[b_col_q*30+:30];
   wire b_odd = b_layer_q[0];
   wire [13:0] b_entry = b_odd ? b_desc[28:15] : b_desc[13:0];
-  wire [14:0] b_other = b_odd ? b_desc[14:0] : b_desc[29:15];
+  wire [BGN_ENTRY_W-1:0] b_other = b_odd ? b_desc[14:0] : b_desc[29:15];
   wire b_other_nz = b_other[BGN_ENTRY_NZ_BIT];
-  wire [7:0] b_shift = b_entry[BGN_ENTRY_SHIFT_LSB+:BGN_SHIFT_W];
+  wire [BGN_SHIFT_W-1:0] b_shift = b_entry[BGN_ENTRY_SHIFT_LSB+:BGN_SHIFT_W];
   wire [7:0] b_group_first = {b_group_q, 4'd0};
   wire [7:0] b_rest = seq_z - b_group_first;
   wire [BGN_C2V_ADDR_W-1:0] b_group_rec =
@@ -153,16 +153,16 @@ module bgn_sch_seq (
 
   reg c_valid_q;
   reg [5:0] c_layer_q;
-  reg [3:0] c_group_q;
-  reg [5:0] c_col_q;
+  reg [BGN_GROUP_W-1:0] c_group_q;
+  reg [BGN_COL_W-1:0] c_col_q;
   reg c_edge_first_q;
   reg c_edge_last_q;
   reg c_group_last_q;
   reg [8:0] c_sum_q;
-  reg [7:0] c_src_shift_q;
+  reg [BGN_SHIFT_W-1:0] c_src_shift_q;
   reg [2:0] c_src_layer_q;
   reg [4:0] c_live_q;
-  reg [5:0] c_coef_q;
+  reg [BGN_GF_BITS-1:0] c_coef_q;
   reg c_first_touch_q;
   reg [BGN_C2V_ADDR_W-1:0] c_c2v_addr_q;
 
@@ -172,16 +172,16 @@ module bgn_sch_seq (
 
   reg d_valid_q;
   reg [5:0] d_layer_q;
-  reg [3:0] d_group_q;
-  reg [5:0] d_col_q;
+  reg [BGN_GROUP_W-1:0] d_group_q;
+  reg [BGN_COL_W-1:0] d_col_q;
   reg d_edge_first_q;
   reg d_edge_last_q;
   reg d_group_last_q;
   reg [7:0] d_base_q;
-  reg [7:0] d_src_shift_q;
+  reg [BGN_SHIFT_W-1:0] d_src_shift_q;
   reg [2:0] d_src_layer_q;
   reg [4:0] d_live_q;
-  reg [5:0] d_coef_q;
+  reg [BGN_GF_BITS-1:0] d_coef_q;
   reg d_first_touch_q;
   reg [BGN_C2V_ADDR_W-1:0] d_c2v_addr_q;
 
@@ -194,8 +194,8 @@ module bgn_sch_seq (
 
   reg e_valid_q;
   reg [5:0] e_layer_q;
-  reg [3:0] e_group_q;
-  reg [5:0] e_col_q;
+  reg [BGN_GROUP_W-1:0] e_group_q;
+  reg [BGN_COL_W-1:0] e_col_q;
   reg e_edge_first_q;
   reg e_edge_last_q;
   reg e_group_last_q;
@@ -203,7 +203,7 @@ module bgn_sch_seq (
   reg [7:0] e_r0_q;
   reg [2:0] e_src_layer_q;
   reg [4:0] e_live_q;
-  reg [5:0] e_coef_q;
+  reg [BGN_GF_BITS-1:0] e_coef_q;
   reg e_first_touch_q;
   reg [BGN_C2V_ADDR_W-1:0] e_c2v_addr_q;
   reg e_conflict_q;
@@ -213,7 +213,7 @@ module bgn_sch_seq (
   // the group of lane 0, the next one, and group 0 when they wrap past Z
   wire [8:0] e_span_end = {1'b0, e_r0_q} + {4'd0, e_live_q} - 9'd1;
   wire e_wraps = (e_span_end >= {1'b0, seq_z});
-  wire [3:0] e_group_a = e_r0_q[7:4];
+  wire [BGN_GROUP_W-1:0] e_group_a = e_r0_q[7:4];
   wire [GROUP_IDX_W-1:0] e_group_b = e_group_a[GROUP_IDX_W-1:0] + 1'b1;
   wire e_need_b = e_wraps ? (e_group_a != seq_groups - 4'd1) : (e_span_end[7:4] != e_group_a);
   reg [BGN_GROUPS_MAX-1:0] e_need;
@@ -231,15 +231,15 @@ module bgn_sch_seq (
 
   reg f_valid_q;
   reg [5:0] f_layer_q;
-  reg [3:0] f_group_q;
-  reg [5:0] f_col_q;
+  reg [BGN_GROUP_W-1:0] f_group_q;
+  reg [BGN_COL_W-1:0] f_col_q;
   reg f_edge_first_q;
   reg f_edge_last_q;
   reg f_group_last_q;
   reg [7:0] f_base_q;
   reg [2:0] f_src_layer_q;
   reg [4:0] f_live_q;
-  reg [5:0] f_coef_q;
+  reg [BGN_GF_BITS-1:0] f_coef_q;
   reg f_first_touch_q;
   reg [BGN_C2V_ADDR_W-1:0] f_c2v_addr_q;
   reg f_conflict_q;

@@ -27,21 +27,21 @@ module bgn_sch_slot (
   input wire clk;
   input wire rst_n;
   input wire slot_flush;
-  input wire [7:0] slot_z;
+  input wire [BGN_Z_W-1:0] slot_z;
   input wire slot_sel;
   input wire [5:0] slot_tests_done;
   input wire slot_stop;
   input wire [5:0] slot_stop_layer;
   input wire slot_push;
   input wire [5:0] slot_push_layer;
-  input wire [5:0] slot_push_col;
+  input wire [BGN_COL_W-1:0] slot_push_col;
   input wire [7:0] slot_push_base;
   input wire [4:0] slot_push_live;
-  input wire [95:0] slot_push_dec;
-  output reg [15:0] sch_slot_wr_en;
+  input wire [BGN_ROW_BITS-1:0] slot_push_dec;
+  output reg [BGN_LANES-1:0] sch_slot_wr_en;
   output reg sch_slot_wr_slot;
   output reg [BGN_LANES*BGN_BANK_ADDR_W-1:0] sch_slot_wr_addr;
-  output reg [95:0] sch_slot_wr_data;
+  output reg [BGN_ROW_BITS-1:0] sch_slot_wr_data;
   output reg [5:0] slot_wr_layer;
   output wire slot_idle;
 
@@ -74,10 +74,10 @@ module bgn_sch_slot (
   );
 
   wire [5:0] head_layer = head[5:0];
-  wire [5:0] head_col = head[11:6];
+  wire [BGN_COL_W-1:0] head_col = head[11:6];
   wire [7:0] head_base = head[19:12];
   wire [4:0] head_live = head[24:20];
-  wire [95:0] head_dec = head[120:25];
+  wire [BGN_ROW_BITS-1:0] head_dec = head[120:25];
 
   // A layer's decisions go out once the test of the layer before it has
   // passed without a stop; a stop drops the rest of the queue, which is all
@@ -88,11 +88,11 @@ module bgn_sch_slot (
   // BANK MAPPING
   wire [ROW_W-1:0] col_row = {{(ROW_W - BGN_COL_W) {1'b0}}, head_col} * BGN_GROUP_ROWS[ROW_W-1:0];
   wire [8:0] span = {1'b0, slot_z} - {1'b0, head_base};
-  reg [15:0] dir_live;
-  reg [15:0] wrap_live;
-  reg [ROW_W-1:0] dir_row[0:15];
-  reg [5:0] dir_dec[0:15];
-  reg [5:0] wrap_dec[0:15];
+  reg [BGN_LANES-1:0] dir_live;
+  reg [BGN_LANES-1:0] wrap_live;
+  reg [ROW_W-1:0] dir_row[0:BGN_LANES-1];
+  reg [BGN_GF_BITS-1:0] dir_dec[0:BGN_LANES-1];
+  reg [BGN_GF_BITS-1:0] wrap_dec[0:BGN_LANES-1];
   reg [3:0] dir_lane;
   reg [8:0] dir_sym;
   reg [8:0] wrap_lane;
@@ -111,7 +111,7 @@ module bgn_sch_slot (
     end
   end
 
-  wire [15:0] split = dir_live & wrap_live;
+  wire [BGN_LANES-1:0] split = dir_live & wrap_live;
 
   // WRITE PASSES
   // A bank that takes a direct and a wrapped symbol of one window writes the

@@ -1,20 +1,22 @@
 // Incremental syndromes of both layers from decision changes, tested at layer boundaries.
+`include "bgn_size.vh"
+
 module bgn_sch_syn #(
     parameter integer LANES = 16
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               ssyn_clear,
-    input  wire [        7:0] ssyn_z,
-    input  wire               ssyn_upd_valid,
-    input  wire [       29:0] ssyn_upd_desc,
-    input  wire [        7:0] ssyn_upd_base,
-    input  wire [  LANES-1:0] ssyn_upd_mask,
-    input  wire [LANES*6-1:0] ssyn_upd_old,
-    input  wire [LANES*6-1:0] ssyn_upd_new,
-    input  wire               ssyn_upd_last,
-    output wire               ssyn_done_valid,
-    output wire               ssyn_done_zero
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           ssyn_clear,
+    input  wire [      `BGN_SIZE_Z_W-1:0] ssyn_z,
+    input  wire                           ssyn_upd_valid,
+    input  wire [`BGN_SIZE_COLDESC_W-1:0] ssyn_upd_desc,
+    input  wire [                    7:0] ssyn_upd_base,
+    input  wire [              LANES-1:0] ssyn_upd_mask,
+    input  wire [            LANES*6-1:0] ssyn_upd_old,
+    input  wire [            LANES*6-1:0] ssyn_upd_new,
+    input  wire                           ssyn_upd_last,
+    output wire                           ssyn_done_valid,
+    output wire                           ssyn_done_zero
 );
 
   `include "bgn_defs.vh"

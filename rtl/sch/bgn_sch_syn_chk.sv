@@ -5,17 +5,17 @@ module bgn_sch_syn_chk #(
     parameter integer LANES   = 16,
     parameter integer LATENCY = 3
 ) (
-    input wire             clk,
-    input wire             rst_n,
-    input wire             ssyn_clear,
-    input wire [      7:0] ssyn_z,
-    input wire             ssyn_upd_valid,
-    input wire [     29:0] ssyn_upd_desc,
-    input wire [      7:0] ssyn_upd_base,
-    input wire [LANES-1:0] ssyn_upd_mask,
-    input wire             ssyn_upd_last,
-    input wire             ssyn_done_valid,
-    input wire             ssyn_done_zero
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           ssyn_clear,
+    input wire [      `BGN_SIZE_Z_W-1:0] ssyn_z,
+    input wire                           ssyn_upd_valid,
+    input wire [`BGN_SIZE_COLDESC_W-1:0] ssyn_upd_desc,
+    input wire [                    7:0] ssyn_upd_base,
+    input wire [              LANES-1:0] ssyn_upd_mask,
+    input wire                           ssyn_upd_last,
+    input wire                           ssyn_done_valid,
+    input wire                           ssyn_done_zero
 );
 
   localparam integer ENTRY_W = 15;

@@ -2,7 +2,7 @@
 `include "bgn_size.vh"
 
 module bgn_sch_syn_rot (
-    input  wire [                  95:0] rot_lanes,  // lane l goes to row (start + l) mod Z
+    input  wire [`BGN_SIZE_ROW_BITS-1:0] rot_lanes,  // lane l goes to row (start + l) mod Z
     input  wire [                   7:0] rot_start,
     input  wire [                   7:0] rot_wrap,   // Z - start, at least 1
     output wire [`BGN_SIZE_COL_BITS-1:0] rot_out

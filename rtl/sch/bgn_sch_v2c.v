@@ -21,7 +21,7 @@ module bgn_sch_v2c #(
   input wire [LANES*BGN_POST_MSG_W-1:0] v2c_in_post;
   input wire [LANES*BGN_C2V_W-1:0] v2c_in_c2v;
   input wire v2c_in_c2v_zero;
-  input wire [5:0] v2c_in_coef;
+  input wire [BGN_GF_BITS-1:0] v2c_in_coef;
   output wire v2c_out_valid;
   output wire [LANES*BGN_MSG_W-1:0] v2c_out_msg;
 

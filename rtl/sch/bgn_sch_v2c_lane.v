@@ -14,7 +14,7 @@ module bgn_sch_v2c_lane (
   input wire [BGN_POST_MSG_W-1:0] lane_post;  // entries {cost, symbol}, entry 0 at the LSB
   input wire [BGN_C2V_W-1:0] lane_c2v;  // stored c2v, variable domain
   input wire lane_c2v_zero;
-  input wire [5:0] lane_coef;
+  input wire [BGN_GF_BITS-1:0] lane_coef;
   output wire [BGN_MSG_W-1:0] lane_msg;
 
   localparam integer ENTRIES = BGN_NM;

@@ -22,7 +22,7 @@ module bgn_sch_vnu #(
   input wire vnu_in_valid;
   input wire [LANES*BGN_MSG_W-1:0] vnu_in_c2v;
   input wire [LANES*BGN_MSG_W-1:0] vnu_in_v2c;
-  input wire [5:0] vnu_in_coef;
+  input wire [BGN_GF_BITS-1:0] vnu_in_coef;
   output wire vnu_out_valid;
   output wire [LANES*BGN_C2V_W-1:0] vnu_out_c2v;
   output wire [LANES*BGN_POST_MSG_W-1:0] vnu_out_post;

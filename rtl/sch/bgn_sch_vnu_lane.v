@@ -15,11 +15,11 @@ module bgn_sch_vnu_lane (
   input wire clk;
   input wire [BGN_MSG_W-1:0] lane_c2v;  // from the CNU, check domain
   input wire [BGN_MSG_W-1:0] lane_v2c;  // check domain
-  input wire [5:0] lane_coef_inv;  // h^-1
+  input wire [BGN_GF_BITS-1:0] lane_coef_inv;  // h^-1
   output wire [BGN_C2V_W-1:0] lane_c2v_word;
   output wire [BGN_POST_MSG_W-1:0] lane_post;
   output wire [BGN_POST_W-1:0] lane_floor;
-  output wire [5:0] lane_dec;
+  output wire [BGN_GF_BITS-1:0] lane_dec;
 
   localparam integer ENTRIES = BGN_NM;
   localparam integer CANDS = 2 * ENTRIES;  // v2c entries, then c2v entries

@@ -60,16 +60,16 @@ module bgn_sch_wb (
   input wire rst_n;
   input wire wb_live;
   input wire edge_valid;
-  input wire [5:0] edge_col;
+  input wire [BGN_COL_W-1:0] edge_col;
   input wire [7:0] edge_base;
   input wire [4:0] edge_live;
-  input wire [5:0] edge_coef;
+  input wire [BGN_GF_BITS-1:0] edge_coef;
   input wire [BGN_C2V_ADDR_W-1:0] edge_c2v_addr;
   input wire [5:0] edge_layer;
-  input wire [3:0] edge_group;
+  input wire [BGN_GROUP_W-1:0] edge_group;
   input wire edge_last;
   input wire edge_layer_end;
-  input wire [95:0] edge_old_dec;
+  input wire [BGN_ROW_BITS-1:0] edge_old_dec;
   input wire cnu_out_valid;
   input wire cnu_out_first;
   input wire [BGN_LANES*BGN_MSG_W-1:0] cnu_out_c2v;
@@ -77,15 +77,15 @@ module bgn_sch_wb (
   output wire vnu_in_valid;
   output wire [BGN_LANES*BGN_MSG_W-1:0] vnu_in_c2v;
   output wire [BGN_LANES*BGN_MSG_W-1:0] vnu_in_v2c;
-  output wire [5:0] vnu_in_coef;
+  output wire [BGN_GF_BITS-1:0] vnu_in_coef;
   input wire vnu_out_valid;
   input wire [BGN_LANES*BGN_C2V_W-1:0] vnu_out_c2v;
   input wire [BGN_LANES*BGN_POST_MSG_W-1:0] vnu_out_post;
   input wire [BGN_LANES*BGN_POST_W-1:0] vnu_out_floor;
-  input wire [95:0] vnu_out_dec;
-  input wire [1079:0] wb_desc;
+  input wire [BGN_ROW_BITS-1:0] vnu_out_dec;
+  input wire [BGN_DESC_TABLE_W-1:0] wb_desc;
   output wire mem_wr_pre_valid;
-  output wire [5:0] mem_wr_pre_col;
+  output wire [BGN_COL_W-1:0] mem_wr_pre_col;
   output wire [7:0] mem_wr_pre_base;
   output wire [4:0] mem_wr_pre_live;
   output wire [BGN_C2V_ADDR_W-1:0] mem_c2v_wr_pre_addr;
@@ -94,16 +94,16 @@ module bgn_sch_wb (
   output wire mem_c2v_wr_en;
   output wire [BGN_LANES*BGN_C2V_W-1:0] mem_c2v_wr_data;
   output wire stamp_valid;
-  output wire [5:0] stamp_col;
-  output wire [3:0] stamp_group;
+  output wire [BGN_COL_W-1:0] stamp_col;
+  output wire [BGN_GROUP_W-1:0] stamp_group;
   output wire [2:0] stamp_layer;
   output wire wb_upd_valid;
-  output wire [5:0] wb_upd_col;
+  output wire [BGN_COL_W-1:0] wb_upd_col;
   output wire [7:0] wb_upd_base;
-  output wire [29:0] wb_upd_desc;
-  output wire [15:0] wb_upd_mask;
-  output wire [95:0] wb_upd_old;
-  output wire [95:0] wb_upd_new;
+  output wire [BGN_COLDESC_W-1:0] wb_upd_desc;
+  output wire [BGN_LANES-1:0] wb_upd_mask;
+  output wire [BGN_ROW_BITS-1:0] wb_upd_old;
+  output wire [BGN_ROW_BITS-1:0] wb_upd_new;
   output wire wb_upd_last;
   output wire [5:0] wb_upd_layer;
   output wire [4:0] wb_upd_live;
@@ -258,7 +258,7 @@ module bgn_sch_wb (
     end
   end
 
-  wire [5:0] side_col = side_s2_q[CTX_COL_LSB+:6];
+  wire [BGN_COL_W-1:0] side_col = side_s2_q[CTX_COL_LSB+:6];
   wire [4:0] side_live = side_s2_q[CTX_LIVE_LSB+:5];
   reg [BGN_LANES-1:0] side_mask;
   integer lane;

@@ -2,31 +2,31 @@
 `include "bgn_size.vh"
 
 module bgn_syn (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          cmd_col_valid,
-    input  wire                          cmd_col_first,
-    input  wire                          cmd_col_last,
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            cmd_col_valid,
+    input  wire                            cmd_col_first,
+    input  wire                            cmd_col_last,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                   5:0] cmd_col_idx,       // read by the bound checker
+    input  wire [     `BGN_SIZE_COL_W-1:0] cmd_col_idx,       // read by the bound checker
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                   2:0] cmd_col_page,
-    input  wire [                   2:0] cmd_col_code,
-    input  wire [`BGN_SIZE_COL_BITS-1:0] cmd_col_data,
-    input  wire [                  63:0] reg_code_z,
-    input  wire [                  15:0] reg_erased_thr,
-    input  wire [                  29:0] reg_syn_col_desc,
-    output reg                           syn_page_valid,
-    output reg  [                   2:0] syn_page_idx,
-    output reg                           syn_page_zero,
-    output reg                           syn_page_erased,
-    input  wire                          syn_crc_in_valid,
-    input  wire [                 255:0] syn_crc_in_data,
-    input  wire [                   5:0] syn_crc_in_bytes,
-    input  wire                          syn_crc_in_first,
-    input  wire                          syn_crc_in_last,
-    output reg                           syn_crc_done,
-    output reg                           syn_crc_ok
+    input  wire [    `BGN_SIZE_PAGE_W-1:0] cmd_col_page,
+    input  wire [`BGN_SIZE_CODE_IDX_W-1:0] cmd_col_code,
+    input  wire [  `BGN_SIZE_COL_BITS-1:0] cmd_col_data,
+    input  wire [ `BGN_SIZE_Z_TABLE_W-1:0] reg_code_z,
+    input  wire [  `BGN_SIZE_ZCOUNT_W-1:0] reg_erased_thr,
+    input  wire [ `BGN_SIZE_COLDESC_W-1:0] reg_syn_col_desc,
+    output reg                             syn_page_valid,
+    output reg  [    `BGN_SIZE_PAGE_W-1:0] syn_page_idx,
+    output reg                             syn_page_zero,
+    output reg                             syn_page_erased,
+    input  wire                            syn_crc_in_valid,
+    input  wire [`BGN_SIZE_AXI_DATA_W-1:0] syn_crc_in_data,
+    input  wire [   `BGN_SIZE_BYTES_W-1:0] syn_crc_in_bytes,
+    input  wire                            syn_crc_in_first,
+    input  wire                            syn_crc_in_last,
+    output reg                             syn_crc_done,
+    output reg                             syn_crc_ok
 );
 
   `undef BGN_DEFS_VH
@@ -204,7 +204,7 @@ module bgn_syn (
   reg                       valid_c1;
   reg                       first_c1;
   reg                       last_c1;
-  reg  [               5:0] bytes_c1;
+  reg  [   BGN_BYTES_W-1:0] bytes_c1;
   reg  [BGN_AXI_DATA_W-1:0] data_c1;
   reg  [         CRC_W-1:0] crc_q;
   wire [         CRC_W-1:0] crc_next;

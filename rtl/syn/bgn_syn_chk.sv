@@ -1,37 +1,39 @@
 // Column framing, page answer and CRC framing assertions of the syndrome unit.
+`include "bgn_size.vh"
+
 module bgn_syn_chk #(
     parameter int PAGE_LATENCY = 5,
     parameter int CRC_LATENCY  = 2
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        cmd_col_valid,
-    input wire        cmd_col_first,
-    input wire        cmd_col_last,
-    input wire [ 5:0] cmd_col_idx,
-    input wire [ 2:0] cmd_col_page,
-    input wire [ 2:0] cmd_col_code,
-    input wire [29:0] reg_syn_col_desc,
-    input wire        syn_page_valid,
-    input wire [ 2:0] syn_page_idx,
-    input wire        syn_page_zero,
-    input wire        syn_page_erased,
-    input wire        syn_crc_in_valid,
-    input wire [ 5:0] syn_crc_in_bytes,
-    input wire        syn_crc_in_first,
-    input wire        syn_crc_in_last,
-    input wire        syn_crc_done,
-    input wire        syn_crc_ok
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            cmd_col_valid,
+    input wire                            cmd_col_first,
+    input wire                            cmd_col_last,
+    input wire [     `BGN_SIZE_COL_W-1:0] cmd_col_idx,
+    input wire [    `BGN_SIZE_PAGE_W-1:0] cmd_col_page,
+    input wire [`BGN_SIZE_CODE_IDX_W-1:0] cmd_col_code,
+    input wire [ `BGN_SIZE_COLDESC_W-1:0] reg_syn_col_desc,
+    input wire                            syn_page_valid,
+    input wire [    `BGN_SIZE_PAGE_W-1:0] syn_page_idx,
+    input wire                            syn_page_zero,
+    input wire                            syn_page_erased,
+    input wire                            syn_crc_in_valid,
+    input wire [   `BGN_SIZE_BYTES_W-1:0] syn_crc_in_bytes,
+    input wire                            syn_crc_in_first,
+    input wire                            syn_crc_in_last,
+    input wire                            syn_crc_done,
+    input wire                            syn_crc_ok
 );
 
   localparam int NB_MAX = 36;
   localparam int BEAT_BYTES = 32;
 
   // COLUMN FRAMING
-  logic       page_open_q;
-  logic [5:0] page_col_q;
-  logic [2:0] page_idx_q;
-  logic [2:0] page_code_q;
+  logic                            page_open_q;
+  logic [     `BGN_SIZE_COL_W-1:0] page_col_q;
+  logic [    `BGN_SIZE_PAGE_W-1:0] page_idx_q;
+  logic [`BGN_SIZE_CODE_IDX_W-1:0] page_code_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

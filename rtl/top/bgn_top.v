@@ -1,74 +1,76 @@
 // One Bongor-NBLDPC codec instance.
+`include "bgn_size.vh"
+
 module bgn_top (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         test_en,
-    input  wire         s_apb_psel,
-    input  wire         s_apb_penable,
-    input  wire         s_apb_pwrite,
-    input  wire [ 15:0] s_apb_paddr,
-    input  wire [ 31:0] s_apb_pwdata,
-    input  wire [  3:0] s_apb_pstrb,
-    input  wire [  2:0] s_apb_pprot,
-    output wire [ 31:0] s_apb_prdata,
-    output wire         s_apb_pready,
-    output wire         s_apb_pslverr,
-    input  wire         s_cmd_tvalid,
-    output wire         s_cmd_tready,
-    input  wire [127:0] s_cmd_tdata,
-    input  wire         s_cmd_tlast,
-    output wire         m_enc_tvalid,
-    input  wire         m_enc_tready,
-    output wire [255:0] m_enc_tdata,
-    output wire         m_enc_tlast,
-    output wire [  5:0] m_enc_tuser,
-    output wire         m_cpl_tvalid,
-    input  wire         m_cpl_tready,
-    output wire [ 63:0] m_cpl_tdata,
-    output wire         irq,
-    output wire [  3:0] m_axi_awid,
-    output wire [ 39:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire         m_axi_awlock,
-    output wire [  3:0] m_axi_awcache,
-    output wire [  2:0] m_axi_awprot,
-    output wire [  3:0] m_axi_awqos,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output wire [255:0] m_axi_wdata,
-    output wire [ 31:0] m_axi_wstrb,
-    output wire         m_axi_wlast,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-    input  wire [  3:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-    output wire [  3:0] m_axi_arid,
-    output wire [ 39:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    output wire         m_axi_arlock,
-    output wire [  3:0] m_axi_arcache,
-    output wire [  2:0] m_axi_arprot,
-    output wire [  3:0] m_axi_arqos,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    input  wire [  3:0] m_axi_rid,
-    input  wire [255:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-    input  wire         qreq_n,
-    output wire         qaccept_n,
-    output wire         qdeny,
-    output wire         qactive,
-    output wire         tok_req,
-    input  wire         tok_gnt
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            test_en,
+    input  wire                            s_apb_psel,
+    input  wire                            s_apb_penable,
+    input  wire                            s_apb_pwrite,
+    input  wire [`BGN_SIZE_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`BGN_SIZE_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [`BGN_SIZE_APB_STRB_W-1:0] s_apb_pstrb,
+    input  wire [                     2:0] s_apb_pprot,
+    output wire [`BGN_SIZE_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                            s_apb_pready,
+    output wire                            s_apb_pslverr,
+    input  wire                            s_cmd_tvalid,
+    output wire                            s_cmd_tready,
+    input  wire [     `BGN_SIZE_CMD_W-1:0] s_cmd_tdata,
+    input  wire                            s_cmd_tlast,
+    output wire                            m_enc_tvalid,
+    input  wire                            m_enc_tready,
+    output wire [     `BGN_SIZE_ENC_W-1:0] m_enc_tdata,
+    output wire                            m_enc_tlast,
+    output wire [`BGN_SIZE_ENC_USER_W-1:0] m_enc_tuser,
+    output wire                            m_cpl_tvalid,
+    input  wire                            m_cpl_tready,
+    output wire [     `BGN_SIZE_CPL_W-1:0] m_cpl_tdata,
+    output wire                            irq,
+    output wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`BGN_SIZE_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [ `BGN_SIZE_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [                     2:0] m_axi_awsize,
+    output wire [                     1:0] m_axi_awburst,
+    output wire                            m_axi_awlock,
+    output wire [                     3:0] m_axi_awcache,
+    output wire [                     2:0] m_axi_awprot,
+    output wire [                     3:0] m_axi_awqos,
+    output wire                            m_axi_awvalid,
+    input  wire                            m_axi_awready,
+    output wire [`BGN_SIZE_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`BGN_SIZE_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                            m_axi_wlast,
+    output wire                            m_axi_wvalid,
+    input  wire                            m_axi_wready,
+    input  wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                     1:0] m_axi_bresp,
+    input  wire                            m_axi_bvalid,
+    output wire                            m_axi_bready,
+    output wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`BGN_SIZE_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [ `BGN_SIZE_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [                     2:0] m_axi_arsize,
+    output wire [                     1:0] m_axi_arburst,
+    output wire                            m_axi_arlock,
+    output wire [                     3:0] m_axi_arcache,
+    output wire [                     2:0] m_axi_arprot,
+    output wire [                     3:0] m_axi_arqos,
+    output wire                            m_axi_arvalid,
+    input  wire                            m_axi_arready,
+    input  wire [  `BGN_SIZE_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [`BGN_SIZE_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                     1:0] m_axi_rresp,
+    input  wire                            m_axi_rlast,
+    input  wire                            m_axi_rvalid,
+    output wire                            m_axi_rready,
+    input  wire                            qreq_n,
+    output wire                            qaccept_n,
+    output wire                            qdeny,
+    output wire                            qactive,
+    output wire                            tok_req,
+    input  wire                            tok_gnt
 );
 
   `include "bgn_defs.vh"
@@ -83,7 +85,7 @@ module bgn_top (
   // REGISTER FILE
   wire reg_esd;
   wire [BGN_ITER_W-1:0] reg_hdd_max_iter;
-  wire [31:0] reg_cycle_limit;
+  wire [BGN_CYCLE_LIMIT_W-1:0] reg_cycle_limit;
   wire [BGN_ZCOUNT_W-1:0] reg_erased_thr;
   wire reg_abort_valid;
   wire [BGN_TAG_W-1:0] reg_abort_tag;
@@ -152,7 +154,7 @@ module bgn_top (
   wire [BGN_COL_W-1:0] enc_col_idx;
   wire enc_rd_req_valid;
   wire [BGN_BUF_ADDR_W-1:0] enc_rd_req_addr;
-  wire [7:0] enc_rd_req_beats;
+  wire [BGN_BEATS_W-1:0] enc_rd_req_beats;
   wire enc_rd_data_ready;
   wire enc_idle;
 
@@ -184,7 +186,7 @@ module bgn_top (
   wire dma_res_ready;
   wire syn_crc_in_valid;
   wire [BGN_AXI_DATA_W-1:0] syn_crc_in_data;
-  wire [5:0] syn_crc_in_bytes;
+  wire [BGN_BYTES_W-1:0] syn_crc_in_bytes;
   wire syn_crc_in_first;
   wire syn_crc_in_last;
   wire dma_cpl_valid;
