@@ -144,7 +144,7 @@ abort_overlap          seed_abort_overlap              at two iterations a codew
 soft_timeout           seed_soft_limit                 TIMEOUT at a quarter, half and three quarters of a 16-iteration decode, then clean jobs on the default code and Z = 100; TIMEOUT while the token request waits for a withheld grant, then a soft job
 token_withheld         seed_no_budget                  a fallback and a soft job wait 60,000 cycles for a withheld grant while hard jobs complete; neither completes early and the request stays high, then both complete
 early_stop_layer0      seed_layer_boundary             the stored case (``dv/tests/cases/early_stop_layer0.txt``) where layer 0 of iteration 3 ends on the codeword and layer 1 would change a decision, alone, behind another soft job and as a hard job
-early_stop_each_layer  seed_stop_walk, seed_stop_mix   soft jobs and fallbacks at EMS_ITER 16 whose decodes stop at many layer boundaries (layer n ends in iteration n / 2 + 1), layers 1 to 11 on the default code and 1 to 31 on an eight-column code at Z = 100, in batches of two or three back to back. Each word is drawn until the model stops it at a layer that has at most one word more than the fewest. Each batch has one of: an APB abort, an abort header or a cycle limit aimed at one of the last three layer boundaries of its first word, a Q-channel request once every frame is in (answered after the decodes) or while the next frame is offered, or nothing. The test fails unless enough distinct stop layers complete on each code (at full length 6 on the default code and 12 on the small one, at 35% 3 and 6), an aimed kill stops a soft decode and a Q-channel request is accepted
+early_stop_each_layer  seed_stop_walk, seed_stop_mix   soft jobs and fallbacks at EMS_ITER 16 whose decodes stop at many layer boundaries (layer n ends in iteration n / 2 + 1), layers 1 to 11 on the default code and 1 to 31 on an eight-column code at Z = 100, in batches of two or three back to back. Each word is drawn until the model stops it at a layer that has at most one word more than the fewest. Each batch has one of: an APB abort, an abort header or a cycle limit aimed at one of the last three layer boundaries of its first word, a Q-channel request once every frame is in (answered after the decodes) or while the next frame is offered, or nothing. A kill that acts while its word holds the token must end the word ABORTED or TIMEOUT on the soft path, and a request made once every frame is in must be accepted, because neither cause of a deny can occur. The spread of stop layers and the kills that land are cover points (``layer_stop``)
 demap_ties             seed_tied_levels                a table of two magnitudes (12 and 6) that ties at least half of the demapped vectors at the 16th and 17th entries, so the lower symbol value decides; soft jobs with it, and fallbacks on the default table, where every vector ties
 table_rewrite          seed_table_after_dispatch       a soft job that the graded table decodes waits for its grant while the die table is rewritten with every sign inverted; it must still decode with the table of its dispatch, and the next job takes the new table
 small_codes            seed_small_soft                 soft, fast and encode jobs on three-column codes at Z = 32 and Z = 48 (full parity); on the default code a fallback and a soft job stopped two edges after their first write burst (WREADY 3%), a failing fallback stopped 300 edges after its grant, and one stopped while its grant is withheld, each by TIMEOUT and by an APB abort except the fallback in its output pass. Each stopped word is first sent alone to time its stage, then again to be stopped
@@ -152,9 +152,24 @@ random_soft            seed_soft_mix, seed_soft_churn  the random traffic below 
 random_soft_reset      seed_soft_reset_rain            the same with a reset every 15 frames, 90 frames
 =====================  ==============================  ===========================================================================================
 
-The stop layer of each word of early_stop_each_layer comes from a run of the model's layer steps one layer at a time, which also counts the decisions that the layer after the stop would change. The test fails when that run and the model's decode disagree on the decisions or the iteration count. The kills are aimed from the token hold times of the first words of each code, sent alone, and ``+length`` scales the number of batches (18 at full length, at least 6). When kills leave a code short of its distinct stop layers, up to six more pairs of words are sent back to back before the check.
+The stop layer of each word of early_stop_each_layer comes from a run of the model's layer steps one layer at a time, which also counts the decisions that the layer after the stop would change. The test fails when that run and the model's decode disagree on the decisions or the iteration count. The kills are aimed from the token hold times of the first words of each code, sent alone, and ``+length`` scales the number of batches (18 at full length, at least 6). When kills leave a code short of its distinct stop layers, up to six more pairs of words are sent back to back.
 
-early_stop_each_layer was run alone with ``+test`` on commit 0a2aab4 on a loaded machine. seed_stop_walk at 35% passes in 37,793 cycles and 27 s with 22 words. Its decodes stopped at layers 3 to 6 of the default code and at ten layers from 1 to 13 of the small code, three aimed kills stopped a soft decode, one Q-channel request was accepted and one denied, and one word had a next layer that would change a decision. seed_stop_mix at full length passes in 80,567 cycles and 76 s with 50 words, at layers 3 to 8 of the default code and fourteen layers from 1 to 16 of the small code, with nine kills in the soft engine, five accepts and one deny. No run reached a stop past layer 8 of the default code or layer 16 of the small code, because late stops are rare at the error rates the search steers to and it takes any layer once its patience runs out.
+A kill is held to an outcome only when it acts while its word holds the token, after the grant and before ``tok_req`` falls. An abort header acts at its acceptance, an APB abort one edge after its write completes, and a cycle limit at some edge of the 32 after it is reached, so every one of those edges must lie in the hold. The job is then in the soft engine, or in its output pass if the decode ends at that edge, and the interface specification gives ABORTED or TIMEOUT on the soft path for both. A kill that lands elsewhere is checked by the scoreboard alone.
+
+Which stop layers complete is not a rule of the design. The words are drawn from the random stream that the bus models also draw from in every cycle, and a killed word does not count, so a change of RTL timing moves the spread with no fault. Whether an aimed kill lands in a hold depends on the fit of the hold times, and a request made while a frame is offered may be accepted or denied. The test therefore counts these in the ``layer_stop`` cover bins (see Cover points) and does not fail on them.
+
+early_stop_each_layer was run alone with ``+test``, ``+seed`` and ``+length`` on the model of ``make test-top-soft``, on the RTL of commit f8126a0 on a loaded machine. The four full-size runs gave the same cycle counts on commit 1aa218e. Every run passed and hit all four ``layer_stop`` bins. A kill counts as landed when it acted in its word's token hold.
+
+==============  ======  =======  =====  ==================  ==================  ============  ===============  ====
+seed            length  cycles   words  default code stops  small code stops    kills landed  accepts, denies  time
+==============  ======  =======  =====  ==================  ==================  ============  ===============  ====
+seed_stop_walk  35%     37,793   22     4 layers, 3 to 6    10 layers, 1 to 13  1 of 3        1, 1             13 s
+seed_stop_mix   35%     43,281   21     5 layers, 3 to 8    8 layers, 2 to 12   3 of 3        1, 1             17 s
+seed_stop_walk  100%    102,622  49     9 layers, 1 to 10   18 layers, 1 to 23  3 of 9        5, 1             42 s
+seed_stop_mix   100%    80,567   50     6 layers, 3 to 8    14 layers, 1 to 16  8 of 9        5, 1             42 s
+==============  ======  =======  =====  ==================  ==================  ============  ===============  ====
+
+Every kill ended its word on the soft path, including those that landed after the token was released. One to three words per run had a next layer that would have changed a decision. The reduced build (the entry of ``make test-top-reduced``, run alone at full length) passes seed_stop_walk in 51,921 cycles and 29 s with 46 words, 6 stop layers from 1 to 7 on code 0 and 18 from 1 to 29 on the small code, 6 of 9 kills landed and 6 requests accepted. No run stopped at layer 11 of the default code, because late stops are rare at the error rates the search steers to and it takes any layer once its patience runs out.
 
 The early-stop case was found with the model: default code, sector from ``std::mt19937_64`` with the stored seed (one byte per draw), the stored bit positions of the hard plane flipped, soft planes zero and the reset die table. The test recomputes it with the model and fails when the model no longer stops at layer 0 with a later change. The throughput seed of ``perf-soft`` is ``seed_soft_stream`` (16 codewords, the first 4 not counted).
 
@@ -292,7 +307,7 @@ The times were measured on two cores of a loaded eight-core machine. ``make test
 
 test_ems_cnu is also part of ``make test-model`` at the full length. It compares the model's check node with a reference written out again from the algorithm specification, 79,802 checks at any message length. Its first seed (0xC4EC) draws distinct input symbols, as the variable node sends them, and the second (0xC4ED) repeats them, which leaves few symbols for compaction and reaches its fill.
 
-``make test-top-reduced`` builds the top-level testbench in the same folder with ``TOP_REDUCED=1``, which takes the reduced list in place of ``rtl/bgn_top.f``, and runs each entry with ``+code_table=`` and the reduced code as code 0. Its expected values come from the model, as at full size. The testbench expects the loader to refuse every circulant other than 32 with reason 1, and the random tests draw codes 1 to 3 at Z = 32. The test list names every test of the top-level groups, either with the seeds it runs on or with the reason it is skipped, and the target fails on a test that the list leaves out. It runs 48 tests on 50 entries: the directed tests of the fast path, the encoder and the soft path that need no full-size sizes, the enable-drop and Q-channel tests, early_stop_each_layer, abort_storm and stray_axi_responses, and random_traffic, random_reset, random_soft and random_soft_reset on a seed of ``make test`` each, with seed_reduced_traffic and seed_reduced_soft_mix added for the reduced build. The figures in the table above are of the 49 entries before early_stop_each_layer joined. In a run of all 50 entries on commit 0a2aab4, 49 passed, and early_stop_each_layer (at full length, since the list passes no ``+length``) completed every word as the model did but failed its own check, with 10 of the 12 stop layers it needs on its small code. That code had eight columns at Z = 32, 256 symbols, which seldom stop past layer 10. At the reduced size it now has 24 columns, and the test then passes alone with 46 words, 6 stop layers on code 0 and 18 on the small code, in 41 s. The 33 skipped tests fall into four kinds:
+``make test-top-reduced`` builds the top-level testbench in the same folder with ``TOP_REDUCED=1``, which takes the reduced list in place of ``rtl/bgn_top.f``, and runs each entry with ``+code_table=`` and the reduced code as code 0. Its expected values come from the model, as at full size. The testbench expects the loader to refuse every circulant other than 32 with reason 1, and the random tests draw codes 1 to 3 at Z = 32. The test list names every test of the top-level groups, either with the seeds it runs on or with the reason it is skipped, and the target fails on a test that the list leaves out. It runs 48 tests on 50 entries: the directed tests of the fast path, the encoder and the soft path that need no full-size sizes, the enable-drop and Q-channel tests, early_stop_each_layer, abort_storm and stray_axi_responses, and random_traffic, random_reset, random_soft and random_soft_reset on a seed of ``make test`` each, with seed_reduced_traffic and seed_reduced_soft_mix added for the reduced build. The figures in the table above are of the 49 entries before early_stop_each_layer joined. early_stop_each_layer gives its small code 24 columns at the reduced size, because eight columns at Z = 32 (256 symbols) seldom stop past layer 10. Its spread of stop layers is a cover point and not part of its pass rule (see its entry above). The 33 skipped tests fall into four kinds:
 
 - tests that wait for a beat, a burst count or a byte offset of a full-size frame or sector (a reduced hard frame has 48 beats and a sector 720 bytes),
 - tests that load circulants other than 32 or the word of ``early_stop_layer0.txt``,
@@ -482,6 +497,7 @@ bins                                            counted when
 ``dram_error.<read|write>.<slverr|decerr>``     an R or B response with that code is accepted
 ``backpressure.<port>``                         a cycle with VALID high and READY low on cmd, cpl, enc, aw, w, b, ar or r, or PREADY low in an APB access phase
 ``event.<name>``                                the single events below
+``layer_stop.<point>``                          early_stop_each_layer only: spread_default_code and spread_small_code once per run whose words completed on the soft path at 6 or more distinct stop layers of the default code and 12 or more of the small code at full length (3 and 6 at 35%), kill_in_decode for each aimed kill that acts while its word holds the token, and next_layer_change for each word completed on the soft path whose next layer would have changed a decision
 ==============================================  ==========================================================================================
 
 The stages of the stop cross are seen at the ports:

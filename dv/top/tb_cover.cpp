@@ -79,6 +79,8 @@ Coverage::Coverage(Env& env) : env_(env) {
   for (const char* port : {"cmd", "cpl", "enc", "aw", "w", "b", "ar", "r", "apb"})
     declare(std::string("backpressure.") + port);
   for (const auto& event : kEvents) declare("event." + event);
+  for (const char* point : {"spread_default_code", "spread_small_code", "kill_in_decode", "next_layer_change"})
+    declare(std::string("layer_stop.") + point);
 }
 
 void Coverage::declare(const std::string& bin) { bins_[bin] = 0; }

@@ -666,6 +666,20 @@ struct StopRecord {
   bool killed = false;  // an abort or a cycle limit was aimed at it
 };
 
+// An aimed kill and the lead word's token hold. The kill acts at one edge from first to last: an
+// abort header at its acceptance, an APB abort one edge after its write completes, and a cycle
+// limit within 32 edges after it is reached.
+struct AimedKill {
+  size_t record = 0;
+  int status = bgn::kStAborted;
+  bool granted = false;
+  uint64_t grant = 0;
+  uint64_t release = 0;  // first edge with tok_req low after the grant
+  int command = -1;      // abort header, whose acceptance gives the edge
+  uint64_t first = 0;
+  uint64_t last = 0;
+};
+
 static void test_early_stop_each_layer(Env& env) {
   soft_setup(env);
   env.set_ems_iter(16);
@@ -722,8 +736,11 @@ static void test_early_stop_each_layer(Env& env) {
   // Batches back to back, each with one disturbance
   int accepts = 0;
   int denies = 0;
-  // Q-channel stop request, then run again after an accept or a deny
-  auto stop_and_resume = [&] {
+  std::vector<AimedKill> kills;
+
+  // Q-channel stop request, then run again after an accept or a deny. With every frame in and
+  // nothing offered, no cause for a deny exists, so the request must be accepted.
+  auto stop_and_resume = [&](bool nothing_offered) {
     env.qchannel.request_stop();
     env.run_until([&] { return env.qchannel.accepted() || env.qchannel.denied(); }, 400000, "a Q-channel answer");
     if (env.qchannel.accepted()) {
@@ -735,9 +752,23 @@ static void test_early_stop_each_layer(Env& env) {
       env.run_until([&] { return !env.qchannel.accepted(); }, 200, "QACCEPTn to rise");
     } else {
       ++denies;
+      if (nothing_offered) env.fail("Q-channel request denied with no header offered or taken");
       env.qchannel.request_run();
       env.run_until([&] { return !env.qchannel.denied(); }, 200, "QDENY to fall");
     }
+  };
+
+  // The lead word is the first of its batch bound for the soft engine, so the first grant of the
+  // batch is its own unless it was stopped before one
+  auto hold_of = [&](AimedKill& kill, int grants) {
+    const int id = records[kill.record].id;
+    env.run_until([&] { return watch.grants > grants || env.sb.job(id).state == Job::kDone; }, 400000,
+                  "the lead word's grant");
+    if (watch.grants == grants) return;
+    kill.granted = true;
+    kill.grant = watch.grant_rise;
+    env.run_until([&] { return watch.request_fall > kill.grant; }, 400000, "the lead word's token release");
+    kill.release = watch.request_fall;
   };
 
   const int rounds = std::max(6, 18 * env.length_percent / 100);
@@ -754,6 +785,8 @@ static void test_early_stop_each_layer(Env& env) {
     if (kind == 0 || kind == 1) {
       // APB abort or abort header at a layer boundary up to the stop
       const StopRecord lead = send(lead_ladder, true, true);
+      AimedKill kill;
+      kill.record = records.size() - 1;
       if (kind == 0) follow();
       env.run_until([&] { return watch.grants > grants; }, 400000, "the lead word's grant");
       const int boundary = std::max(0, lead.layer - env.uniform(0, 2));
@@ -761,10 +794,13 @@ static void test_early_stop_each_layer(Env& env) {
       env.run_until([&] { return env.cycle() >= at; }, 400000, "the abort point");
       if (kind == 0) {
         env.apb_abort(env.sb.job(lead.id).tag);
+        kill.first = kill.last = env.apb_master.result().done_cycle + 1;
       } else {
-        env.abort_header(env.sb.job(lead.id).tag);
+        kill.command = env.abort_header(env.sb.job(lead.id).tag);
         follow();
       }
+      hold_of(kill, grants);
+      kills.push_back(kill);
     } else if (kind == 2) {
       // Cycle limit at a layer boundary up to the stop, cleared once the header is taken
       StopWord word = stop_word(env, lead_ladder, true);
@@ -779,27 +815,55 @@ static void test_early_stop_each_layer(Env& env) {
       records.push_back(record);
       env.run_until([&] { return env.sb.job(record.id).state != Job::kBuilt; }, 40000, "the header");
       env.set_cycle_limit(0);
+      AimedKill kill;
+      kill.record = records.size() - 1;
+      kill.status = bgn::kStTimeout;
+      kill.first = env.sb.job(record.id).accept_cycle + env.sb.job(record.id).cycle_limit;
+      kill.last = kill.first + 32;
       follow();
+      hold_of(kill, grants);
+      kills.push_back(kill);
     } else if (kind == 3) {
       // Stop request once every frame is in, answered only after the decodes
       send(lead_ladder, true, false);
       follow();
       env.run_until([&] { return env.cmd.idle(); }, 400000, "the frames to load");
       env.run(env.uniform(0, 400));
-      stop_and_resume();
+      stop_and_resume(true);
     } else if (kind == 4) {
       // Stop request while the next frame is offered
       send(lead_ladder, true, false);
       follow();
       env.run_until([&] { return watch.grants > grants; }, 400000, "the lead word's grant");
       env.run(env.uniform(0, 600));
-      stop_and_resume();
+      stop_and_resume(false);
     } else {
       // Back to back only
       send(lead_ladder, env.chance(0.5), false);
       follow();
     }
     env.finish();
+  }
+
+  // A kill that acts while the lead word holds the token after its grant finds it in the soft
+  // engine, or in its output pass if the decode ends on that edge, and both end it on the soft path
+  int landed = 0;
+  for (AimedKill& kill : kills) {
+    if (kill.command >= 0) kill.first = kill.last = env.sb.job(kill.command).accept_cycle;
+    if (!kill.granted || kill.grant > kill.first || kill.last >= kill.release) continue;
+    ++landed;
+    env.cover("layer_stop.kill_in_decode");
+    const Job& job = env.sb.job(records[kill.record].id);
+    if (job.status_seen != kill.status || job.path_seen != bgn::kPathSoft) {
+      char text[240];
+      std::snprintf(text, sizeof text,
+                    "a kill at edges %llu to %llu, inside the token hold from %llu to %llu, ended its word %s on "
+                    "path %d, expected %s on the soft path",
+                    static_cast<unsigned long long>(kill.first), static_cast<unsigned long long>(kill.last),
+                    static_cast<unsigned long long>(kill.grant), static_cast<unsigned long long>(kill.release),
+                    status_name(job.status_seen), job.path_seen, status_name(kill.status));
+      env.fail(text);
+    }
   }
 
   // Stop layers that completed on the soft path, and kills that stopped a decode
@@ -841,12 +905,18 @@ static void test_early_stop_each_layer(Env& env) {
   }
   env.monitors.clear();
 
-  char text[200];
+  // Spread and reach, as cover bins
+  if (distinct[0] >= needed[0]) env.cover("layer_stop.spread_default_code");
+  if (distinct[1] >= needed[1]) env.cover("layer_stop.spread_small_code");
+  for (int k = 0; k < changed; ++k) env.cover("layer_stop.next_layer_change");
+
+  char text[240];
   std::snprintf(text, sizeof text,
-                "%zu words: %d stop layers on code 0, %d on code 1, %d with a change in the next layer, %d kills "
-                "in the soft engine, %d accepts and %d denies, %d and %d draws",
-                records.size(), distinct[0], distinct[1], changed, stopped, accepts, denies, ladders[0].draws,
-                ladders[1].draws);
+                "%zu words: %d stop layers on code 0 and %d on code 1 (aimed at %d and %d), %d with a change in the "
+                "next layer, %d of %zu kills landed in a token hold, %d kills on the soft path, %d accepts and %d "
+                "denies, %d and %d draws",
+                records.size(), distinct[0], distinct[1], needed[0], needed[1], changed, landed, kills.size(), stopped,
+                accepts, denies, ladders[0].draws, ladders[1].draws);
   env.note(text);
   for (int c = 0; c < 2; ++c) {
     std::string layers = "code " + std::to_string(c) + " stop layers completed (layer:words):";
@@ -854,9 +924,6 @@ static void test_early_stop_each_layer(Env& env) {
       if (seen[c][layer]) layers += " " + std::to_string(layer) + ":" + std::to_string(seen[c][layer]);
     env.note(layers);
   }
-  if (distinct[0] < needed[0] || distinct[1] < needed[1]) env.fail("too few distinct stop layers completed");
-  if (!stopped) env.fail("no aimed abort or cycle limit stopped a soft decode");
-  if (!accepts) env.fail("no Q-channel request was accepted after soft work");
   env.check_statistics();
 }
 
