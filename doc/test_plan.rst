@@ -688,7 +688,7 @@ A framing flag (``cmd_col_first``, ``cmd_col_last``, and the first and last flag
 
 The cells are the platform's models everywhere but in bgn_sch. Its Icarus build with those models passed 3 GB and was killed when the machine ran out of memory, so its run reads the cells as Yosys imports them from the Liberty files (as the top-level test does). Their flip-flops take an unknown reset as inactive, which does not matter here because ``rst_n`` is known from the first reset on. The build with the imported cells also reached 2.2 GB in its first 90 seconds and was stopped for the same reason, because most of that memory holds the 400,000 instances themselves. A later attempt with memory to spare held 3.4 GB for 23 minutes (19 minutes of processor time) without finishing the Icarus build and was stopped. The run with the imported cells was then left to finish. It took 1,605 s after a 746 s synthesis, with a peak of 4.2 GB, on two cores shared with a layout (make gate-sch).
 
-The top-level test on the netlist is ``make gate-top``. It builds the top-level testbench under Verilator on the rest run of ``make synth-top`` (``$(BUILD)/synth-top-rest/netlist.v``, the units as hierarchy), with the lanes as their Verilated RTL libraries, the cells as Yosys imports them from the Liberty files and the same macro models, and runs ``correctable`` (seed_light_errors), eight hard jobs that decode on the fast path and complete, each checked against the model by the scoreboard. The soft and power groups read wires of the RTL and are not built into this model. ``make gate-top-mixed`` builds the same test on bgn_top from its RTL with the units of GATE_MIXED_UNITS as their own netlists.
+The top-level test on the netlist is ``make gate-top``. It builds the top-level testbench under Verilator on the rest run of ``make synth-top`` (``$(BUILD)/synth-top-rest/netlist.v``, the units as hierarchy), with the lanes as their Verilated RTL libraries, the cells as Yosys imports them from the Liberty files and the same macro models, and runs ``correctable`` (seed_light_errors), eight hard jobs that decode on the fast path and complete, each checked against the model by the scoreboard. The soft and power groups read wires of the RTL and are not built into this model. ``make gate-top-mixed`` builds the same test on bgn_top from its RTL with the units of GATE_MIXED_UNITS as their own netlists, and while bgn_pwr and bgn_dma stand as RTL its model holds every group and the probe of bgn_dma.
 
 Results
 ~~~~~~~
@@ -765,6 +765,7 @@ Options of ``make gate-top-mixed``, all off by default:
 * GATE_REDUCED=1 builds the RTL, the lane libraries and the netlists with BGN_REDUCED, takes each unit netlist from ``make synth-<unit>-reduced`` and runs the test with ``+code_table=`` and the reduced code (``dv/tests/cases/reduced_code.txt``), whose expected values come from the model like those of any other code.
 * GATE_TOP_TEST is a list of ``test:seed`` pairs, run one after another on the same model (by default ``correctable:seed_light_errors``). The target fails if any of them fails.
 * GATE_VERILATOR_FLAGS passes options to Verilator.
+* GATE_TOP_ARGS passes plusargs to every test of the list (for example ``+length=17``, which sends 20 frames of ``random_soft``).
 
 Every netlist is first flattened by Yosys onto the imported cells. Verilator's inlining step had spent over 35 minutes on the netlist of bgn_cnu_lane, and after the flattening the lane library took about 2 minutes in Verilator and 3 in compilation, at up to 3.3 GB for the flattening of a 200,000-cell netlist. A netlist has no parameters, but bgn_top sets ``USER_W`` of bgn_llr (to its default of 8). When a netlist is flattened, slang elaborates the unit's top module alone with the defines of its synthesis run, and ``dv/gate/gate_params.py`` declares every parameter that the module takes from outside in the flat netlist (and in the stub of a unit library) with that value, together with a ``$fatal`` in a generate branch for any other value. The mixed build makes that ``$fatal`` an error (``-Werror-USERFATAL``), so an override that equals the synthesized value builds and any other stops the build with the parameter's name. bgn_llr is the only unit with such a parameter. With the reduced bgn_llr library, a wrapper that sets ``USER_W`` to 8 passes Verilator's lint and one that sets 4 fails with the message of the check.
 
@@ -801,6 +802,53 @@ command                                             cells     result      synthe
 In both runs ``correctable`` passed with 3,470 cycles and 8 of 8 completions matched against the model, and ``soft_short_outcomes`` with 7,191 cycles and its 7 completions as the test expects. At full size that test takes the soft engine through a fallback, an erased page and soft decodes, so the netlist of bgn_syn carried the erased-page count and the incremental syndrome as well as the stream syndrome and the CRC. Neither test sends an encode job, so the run with bgn_enc shows only that its netlist leaves reset, stays idle and does not disturb the decode paths. The earlier reduced run of bgn_enc had the same limit.
 
 So bgn_syn and bgn_enc have now also passed as full-size netlists. bgn_cmd has passed at full size only on an older commit (the 672 s run above), and the run of its netlist on commit 0a2aab4 did not get its turn on the shared machine before these results were written. bgn_hdd (329,434 cells) was not run at full size for the same reason. bgn_dma (519,985 cells) and bgn_sch (395,119 cells without its lanes) are not run at full size, because the reduced bgn_sch run already took 7.0 GB and their full-size builds would not fit beside the whole-instance synthesis and layouts that share this machine. All three have passed at the reduced size.
+
+The full-size netlists of bgn_sch with its v2c and variable-node lanes, of bgn_cnu_lane and of bgn_llr then ran on commit 014083c in two builds, each with JOBS=2 beside layouts and another netlist run:
+
+* ``make gate-top-mixed GATE_MIXED_UNITS=sch GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"``,
+* ``make gate-top-mixed GATE_MIXED_UNITS=llr GATE_MIXED_LIBRARIES=llr GATE_MIXED_LANES=cnu_lane``, with no waiver of ``USER_W``.
+
+Both took ``GATE_VERILATOR_FLAGS=-fno-dfg``, ``GATE_TOP_ARGS=+length=17`` and four tests: ``correctable`` (seed_light_errors, 3,470 cycles, 8 completions), ``soft_short_outcomes`` (seed_one_iteration, 7,191 cycles, 7 completions), ``soft_table_floor`` (seed_table_at_minus_32, 11,567 cycles, three soft decodes that end OK_SOFT) and ``random_soft`` (seed_soft_mix, 20 frames, 41,905 cycles, 19 completions). Every completion matched the model. The wall time counts the synthesis of the unit, the flattening, the libraries, the Verilated build and the tests, and peak memory is that of the largest process.
+
+================  =======  ====  ==============  ========  =======================  =======================
+unit              commit   size  tests           result    wall time                peak memory
+================  =======  ====  ==============  ========  =======================  =======================
+bgn_sch           014083c  full  the four above  all pass  1,286 s                  5.7 GB (flattening)
+bgn_sch_v2c_lane  014083c  full  the four above  all pass  in the bgn_sch run       in the bgn_sch run
+bgn_sch_vnu_lane  014083c  full  the four above  all pass  in the bgn_sch run       in the bgn_sch run
+bgn_cnu_lane      014083c  full  the four above  all pass  1,728 s                  3.2 GB (synth-llr)
+bgn_llr           014083c  full  the four above  all pass  in the bgn_cnu_lane run  in the bgn_cnu_lane run
+================  =======  ====  ==============  ========  =======================  =======================
+
+The bgn_sch run took 307 s for synth-sch (2.9 GB), 52 s for the two lane syntheses, 160 s for the flattening and the lane libraries, and 767 s for the Verilated build (3.9 GB) and the tests (45 s of simulation). The bgn_cnu_lane and bgn_llr run took 192 s for synth-cnu (1.6 GB), 526 s for synth-llr, and 1,010 s for the make run in two attempts, whose largest process held 2.7 GB. Its simulation took 113 s, because sixteen netlists of the lane run in every cycle.
+
+Two changes to ``dv/gate/gate.mk`` made the full-size bgn_sch fit in 6 GB beside the layouts that share the machine. Its flattening stopped at 6.1 GB, so the source attributes, the names inside each cell and the scope records of flatten are now dropped before it, which brought the flattening to 5.8 GB. Verilator then held 4.8 GB of its own through the C++ build that it runs itself, which took the build past 6 GB with two compile jobs, so the top-level model now compiles its C++ in a separate make step. ``-fno-dfg`` took the front end of Verilator from 4.8 GB to 3.9 GB. One attempt of each run was also stopped when the machine fell below 2 GB free beside a layout. The times count every step once, in the attempt in which it finished, and leave out the work lost in the stopped attempts.
+
+Before these runs the v2c and variable-node lanes had last run at full size on commit 48df58b, and bgn_llr on 48df58b only with the command-line waiver. Since 48df58b the sources of the two lanes and ``bgn_gf_mul.v`` are unchanged, but ``bgn_defs.vh`` and ``bgn_size.vh``, which they read, changed in 9d817fb (BGN_LANES and BGN_BANK_ADDR_W taken from the size header, with the same values), and ``bgn_llr_sym.v`` took its entry count and widths from the size header in the same commit. All three were therefore run again above. Their reduced runs were on ad0f1e2 with the size header of f7a7165 in the tree. Since f7a7165 only a comment in ``bgn_ram_tiling.vh`` has changed in ``rtl/include``, and none of the three reads that file, so their RTL is unchanged since f7a7165 as far as that tree held the whole commit. The reduced bgn_sch run came before its decision queue moved into a RAM (96d4220), and the full-size run above is the first on the queue RAM. bgn_cnu_lane at four message entries (BGN_REDUCED_NM) was not run, because the full size fitted. bgn_top lints with that define, but the top-level model and its expected outcomes are built for 16 entries only.
+
+The other units ran on commit 014083c too, one make command at a time with JOBS=2 on two cores (``taskset``), from a checkout of that commit, beside layouts and the runs above. Every run took ``correctable`` (seed_light_errors) and ``soft_short_outcomes`` (seed_one_iteration), and the run of bgn_enc also took ``encode`` (seed_encode_stream). The wall time counts the unit's synthesis, the flattening, the libraries, the Verilated build and the tests. Peak memory is that of the largest process (``/usr/bin/time -v``) and, in parentheses, of the run as a whole, sampled every 5 seconds. The reference model, the RTL lane libraries, synth-pwr and the cell import were built first (54 s, 0.5 GB) and are not counted.
+
+=======  =======  =======  ========================================  =======  ======================================  ============  ===============
+unit     commit   size     tests                                     cells    result                                  wall time     peak memory
+=======  =======  =======  ========================================  =======  ======================================  ============  ===============
+bgn_enc  014083c  full     correctable, encode, soft_short_outcomes  262,912  all three pass                          853 s         3.4 GB (5.3 GB)
+bgn_hdd  014083c  full     correctable, soft_short_outcomes          329,434  both pass                               1,535 s       3.1 GB (5.8 GB)
+bgn_dma  014083c  reduced  correctable, soft_short_outcomes          122,988  both pass                               304 s         1.5 GB (1.9 GB)
+bgn_cmd  014083c  full     correctable, soft_short_outcomes          124,856  both pass                               492 s         2.2 GB (4.5 GB)
+bgn_syn  014083c  full     correctable, soft_short_outcomes          129,905  both pass                               452 s         2.9 GB (5.1 GB)
+bgn_reg  014083c  full     correctable, soft_short_outcomes          21,945   both pass                               261 s         1.6 GB (2.2 GB)
+bgn_pwr  014083c  full     correctable, soft_short_outcomes          142      both pass, RTL unchanged since 48df58b  with bgn_reg  with bgn_reg
+=======  =======  =======  ========================================  =======  ======================================  ============  ===============
+
+The commands were ``make gate-top-mixed GATE_MIXED_UNITS=<unit>``, with ``GATE_MIXED_LIBRARIES=hdd`` for bgn_hdd, ``GATE_REDUCED=1`` for bgn_dma and ``GATE_MIXED_UNITS="pwr reg"`` for the last two rows. ``correctable`` passed with 3,470 cycles and 8 completions at full size and 5,546 cycles at the reduced size, and ``soft_short_outcomes`` with 7,191 cycles and 7 completions at full size and 2,484 cycles at the reduced size, every completion matched against the model.
+
+``encode`` sends three encode jobs on the default code and two on a seven-column code at Z = 37 with full parity, one more on the default code with a read error, and an encode header with data and one on an invalid code. The scoreboard compares every frame bit for bit with the model's codeword. All five good frames matched, the read error ended DMA_ERROR and the two bad headers LENGTH_ERROR and CODE_ERROR, and the five codewords then decoded on the fast path in zero iterations. So the netlist of bgn_enc has now encoded in a top-level test. The test is in the soft group's file, which reads the clock enables of bgn_pwr and the probe of bgn_dma, so the mixed model holds every group and the probe only while both units stand as RTL.
+
+bgn_hdd was built in three steps. synth-hdd took 369 s at 2.0 GB. The first make run flattened the netlist and Verilated the library, and was stopped at 6.0 GB when two compile jobs ran beside the front end of Verilator, which stays resident through the build it runs itself (410 s). The library was then built alone with JOBS=1 (630 s, 5.8 GB), and the top-level model and the tests with JOBS=2 (126 s, 2.6 GB). bgn_reg took two attempts. The first (131 s, synth-reg and the Verilated build) was stopped in its C++ build when the machine fell below 2 GB free, and the second compiled and ran the tests (130 s). Both times are counted.
+
+bgn_dma was not run at full size, because its build would not fit in 6 GB. synth-dma took 337 s at 3.3 GB (520,068 cells). Its flattening had reached 4.6 GB after 81 s when it was stopped because the machine fell below 2 GB free, and that of bgn_hdd peaked at 4.1 GB for 329,434 cells, which puts bgn_dma at about 6.4 GB. Verilator's front end held 3.1 GB for the library of bgn_hdd, so about 5 GB for bgn_dma, resident while compile jobs of up to 2.6 GB each run. The lighter flattening and the separate C++ step described above were not tried on it. The reduced netlist passed instead, synthesized with ``make synth-dma-reduced`` in the same run (69 s).
+
+Before these runs bgn_pwr and bgn_reg had last run as netlists on commit 48df58b, bgn_syn on 0a2aab4, and bgn_cmd at full size on the RTL of commit c6c2e9d and reduced on ad0f1e2. ``git log`` over the RTL files of each unit and the include files they read shows no change to bgn_pwr since 48df58b. bgn_reg, bgn_cmd and bgn_syn read ``bgn_defs.vh`` and ``bgn_size.vh``, which changed in 9d817fb with the same values, and bgn_reg and bgn_cmd also changed in 80dea88 (named widths) and b8f1380 (comments), so those three were run again. bgn_pwr ran beside bgn_reg on the same commit.
 
 CI and regression
 -----------------

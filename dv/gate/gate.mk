@@ -66,7 +66,8 @@ gate: gate-units gate-top
 # gate-top-mixed builds bgn_top from its RTL with the units of GATE_MIXED_UNITS as the netlists
 # of their own synthesis runs, for a machine on which the whole netlist does not fit. A lane of
 # GATE_MIXED_LANES stands as its netlist in all sixteen instances. GATE_TOP_TEST is a list of
-# test:seed pairs, run one after another on the same model. GATE_REDUCED=1 builds the RTL
+# test:seed pairs, run one after another on the same model with the plusargs of GATE_TOP_ARGS
+# (for example +length=17 for a short random test). GATE_REDUCED=1 builds the RTL
 # and every netlist with BGN_REDUCED and loads code 0 from GATE_REDUCED_CODE, because the default
 # code's circulant does not fit that configuration.
 GATE_TOP_NETLIST ?= $(BUILD)/synth-top-rest/netlist.v
@@ -76,9 +77,16 @@ GATE_MIXED_LANES ?=
 GATE_REDUCED     ?=
 GATE_REDUCED_CODE ?= dv/tests/cases/reduced_code.txt
 GATE_VERILATOR_FLAGS ?=
+GATE_TOP_ARGS    ?=
 GATE_TOP_SRCS    := $(filter-out dv/top/tb_power.cpp dv/top/tb_soft.cpp,$(sort $(wildcard dv/top/*.cpp))) \
                     dv/gate/tb_gate_groups.cpp
 GATE_TOP_LANES   := $(foreach lane,$(LANE_MODULES),$(BUILD)/lane-$(lane)/$(lane).sv)
+
+# With bgn_pwr and bgn_dma as RTL, the clock enables and the probe's wires are there, so the mixed
+# model takes every group and the probe. The encoder's loopback test (encode) is in the soft file.
+GATE_MIXED_ALL_GROUPS = $(if $(filter pwr dma,$(GATE_MIXED_UNITS)),,yes)
+GATE_MIXED_SRCS  = $(if $(GATE_MIXED_ALL_GROUPS),$(sort $(wildcard dv/top/*.cpp)),$(GATE_TOP_SRCS))
+GATE_MIXED_PROBE = $(if $(GATE_MIXED_ALL_GROUPS),dv/top/tb_probe.sv)
 GATE_TOP_MODELS  := dv/gate/gate_icg.v $(GATE_MACROS)
 
 # REDUCED CONFIGURATION
@@ -156,6 +164,8 @@ $(BUILD)/gate-cells/cells.v: | $(BUILD)/synth-pwr/netlist.v
 # would fail the build. slang elaborates the top module alone as the synthesis run read it, and
 # every parameter it can take from outside is declared in the flat netlist with that value and a
 # $fatal for any other, which GATE_PARAMETER_CHECK makes an error.
+# Source attributes, the names inside each cell and the scope records of flatten are dropped before
+# flattening, because the full-size bgn_sch otherwise takes over 6 GB in Yosys.
 GATE_PARAMETER_CHECK := -Werror-USERFATAL
 gate_top_file = $(filter %/$(SYN_TOP_$(1)).v,$(call flist_files,$(SYN_FILELISTS_$(1))))
 
@@ -168,22 +178,30 @@ $(BUILD)/gate-flat/%.v: $(BUILD)/synth-%/netlist.v $(BUILD)/gate-cells/cells.v $
 	  || { echo "$@: slang could not elaborate $(SYN_TOP_$*)"; exit 1; }
 	$(YOSYS) -q -l $(@D)/$*.log -p "read_verilog -lib $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
 	  $(if $(SYN_BLACKBOX_$*),$(BUILD)/synth-$*/boxes.v); read_verilog $(BUILD)/gate-cells/cells.v $<; \
-	  hierarchy -check -top $(SYN_TOP_$*); proc; flatten; opt_clean -purge; write_verilog -noattr $@.tmp" \
+	  hierarchy -check -top $(SYN_TOP_$*); proc; setattr -unset src; setattr -mod -unset src; \
+	  rename -hide t:*_ASAP7_75t_R; rename -hide *_ASAP7_75t_R/w:*; flatten -noscopeinfo; opt_clean -purge; \
+	  write_verilog -noattr $@.tmp" \
 	  || { echo "$@: flattening failed, see $(@D)/$*.log"; exit 1; }
 	$(PYTHON) dv/gate/gate_params.py --ast $(@D)/$*.params.json --top $(SYN_TOP_$*) $@.tmp && mv $@.tmp $@
 
 # Both are reached only through patterns, so make would delete them as intermediate files
 .PRECIOUS: $(BUILD)/synth-%/netlist.v $(BUILD)/gate-flat/%.v
 
-# Verilated top-level model: directory, Verilog sources, library stubs, libraries, defines
+# Verilated top-level model: directory, Verilog sources, library stubs, libraries, defines, C++ sources
+# Verilator stays resident at its peak (4.8 GB for the full-size bgn_sch) through a build that it
+# runs itself, so the C++ is compiled in a step of its own with the make flags of VFLAGS_LIB.
+GATE_TOP_VFLAGS = $(filter-out --build,$(VFLAGS))
+GATE_TOP_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 define gate_top_build
 	@mkdir -p $(1)
-	$(VERILATOR) $(VFLAGS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN $(GATE_PARAMETER_CHECK) $(GATE_VERILATOR_FLAGS) --top-module bgn_top -Irtl/include $(5) \
+	$(VERILATOR) $(GATE_TOP_VFLAGS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN $(GATE_PARAMETER_CHECK) $(GATE_VERILATOR_FLAGS) --top-module bgn_top -Irtl/include $(5) \
 	  $(3) $(2) $(BUILD)/gate-cells/cells.v $(GATE_MACRO_DEFINES) $(GATE_TOP_MODELS) \
 	  $(abspath $(4)) --Mdir $(1)/obj -o $(abspath $(1))/Vbgn_top \
 	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath dv/top)" -LDFLAGS "$(abspath $(MODEL_LIB))" \
-	  $(abspath $(GATE_TOP_SRCS)) > $(1)/build.log 2>&1 \
+	  $(abspath $(6)) > $(1)/build.log 2>&1 \
 	  || { tail -n 40 $(1)/build.log; echo "$(1): build failed"; exit 1; }
+	$(MAKE) -C $(1)/obj -f Vbgn_top.mk -j $(JOBS) $(GATE_TOP_CXX_OPT) >> $(1)/build.log 2>&1 \
+	  || { tail -n 40 $(1)/build.log; echo "$(1): C++ build failed"; exit 1; }
 endef
 
 # Runs each test:seed of GATE_TOP_TEST on the model in directory $(1) with the plusargs $(2), and
@@ -200,11 +218,11 @@ endef
 
 $(BUILD)/gate-top/Vbgn_top: $(GATE_TOP_NETLIST) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) $(GATE_TOP_SRCS) \
                             $(wildcard dv/top/*.h) $(LANE_LIBS) $(MODEL_LIB)
-	$(call gate_top_build,$(BUILD)/gate-top,$(GATE_TOP_NETLIST),$(GATE_TOP_LANES),$(LANE_LIBS))
+	$(call gate_top_build,$(BUILD)/gate-top,$(GATE_TOP_NETLIST),$(GATE_TOP_LANES),$(LANE_LIBS),,$(GATE_TOP_SRCS))
 
 $(GATE_MIXED_DIR)/Vbgn_top: $(GATE_MIXED_NETLISTS) $(BUILD)/gate-cells/cells.v $(GATE_TOP_MODELS) \
-                                  $(GATE_TOP_SRCS) $(wildcard dv/top/*.h) $(GATE_MIXED_LIBS) $(MODEL_LIB) $(LANE_DEPS)
-	$(call gate_top_build,$(GATE_MIXED_DIR),$(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS),$(GATE_MIXED_STUBS),$(GATE_MIXED_LIBS),$(GATE_REDUCED_DEFINES))
+                                  $(GATE_MIXED_SRCS) $(GATE_MIXED_PROBE) $(wildcard dv/top/*.h) $(GATE_MIXED_LIBS) $(MODEL_LIB) $(LANE_DEPS)
+	$(call gate_top_build,$(GATE_MIXED_DIR),$(GATE_MIXED_RTL) $(GATE_MIXED_NETLISTS) $(GATE_MIXED_PROBE),$(GATE_MIXED_STUBS),$(GATE_MIXED_LIBS),$(GATE_REDUCED_DEFINES),$(GATE_MIXED_SRCS))
 
 # A name that matches no unit or lane would leave that part as RTL and pass unnoticed. The
 # check-node unit's netlist is its lane, so it is given as the lane cnu_lane.
@@ -222,8 +240,8 @@ gate-mixed-names:
 	@test -z "$(GATE_REDUCED_SUFFIX)" -o -f "$(GATE_REDUCED_CODE)" || { echo "gate-top-mixed: no code table $(GATE_REDUCED_CODE)"; exit 1; }
 
 gate-top: $(BUILD)/gate-top/Vbgn_top
-	$(call gate_top_run,$(BUILD)/gate-top)
+	$(call gate_top_run,$(BUILD)/gate-top,$(GATE_TOP_ARGS))
 
 gate-top-mixed: gate-mixed-names
 	@$(MAKE) --no-print-directory $(GATE_MIXED_DIR)/Vbgn_top
-	$(call gate_top_run,$(GATE_MIXED_DIR),$(GATE_REDUCED_ARGS))
+	$(call gate_top_run,$(GATE_MIXED_DIR),$(GATE_REDUCED_ARGS) $(GATE_TOP_ARGS))
