@@ -12,10 +12,11 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang bgn_clk_gate.v bgn_pwr.v bgn_fv_reset.sv bgn_pwr_fv.sv --top bgn_pwr_fv
+read_slang -I. bgn_clk_gate.v bgn_pwr.v bgn_fv_reset.sv bgn_pwr_fv.sv --top bgn_pwr_fv
 prep -top bgn_pwr_fv
 
 [files]
+../../rtl/include/bgn_size.vh
 ../../rtl/common/bgn_clk_gate.v
 ../../rtl/pwr/bgn_pwr.v
 bgn_fv_reset.sv

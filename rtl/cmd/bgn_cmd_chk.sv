@@ -71,8 +71,8 @@ module bgn_cmd_chk (
     input wire [      `BGN_SIZE_PAGES-1:0] pg_dma_hit
 );
 
-  localparam integer TAGS = 32;
-  localparam integer PAGES = 8;
+  localparam integer TAGS = `BGN_SIZE_TAGS;
+  localparam integer PAGES = `BGN_SIZE_PAGES;
   localparam [1:0] KIND_ENCODE = 2'd3;
   localparam [1:0] PATH_ENCODE = 2'd3;
   localparam [1:0] KIND_SOFT = 2'd1;

@@ -148,7 +148,8 @@ module bgn_enc (
   // JOB QUEUE
   // Two jobs wait here ready to run, so reads run up to three jobs ahead of the
   // front end and cover the DRAM latency
-  localparam integer JOB_W = BGN_TAG_W + 3 + Z_W + 6 + 3 * BEATS_W + 6 + 1 + CFG_W;
+  localparam integer JOB_W =
+      BGN_TAG_W + BGN_CODE_IDX_W + Z_W + BGN_NB_W + BEATS_W + BGN_BYTES_W + 1 + 2 * BEATS_W + CFG_W;
   localparam integer QUEUE_DEPTH = 2;
   localparam integer QUEUE_ADDR_W = 1;
 
@@ -392,10 +393,10 @@ module bgn_enc (
       .fifo_count(info_count)
   );
 
-  wire info_frame = info_data[0];
-  wire [BGN_TAG_W-1:0] info_tag = info_data[1+:BGN_TAG_W];
-  wire [BGN_CPL_STATUS_W-1:0] info_status = info_data[1+BGN_TAG_W+:BGN_CPL_STATUS_W];
-  wire [BEATS_W-1:0] info_data_beats = info_data[1+BGN_TAG_W+BGN_CPL_STATUS_W+:BEATS_W];
+  wire info_frame = info_data[BGN_INFO_FRAME_BIT];
+  wire [BGN_TAG_W-1:0] info_tag = info_data[BGN_INFO_TAG_LSB+:BGN_TAG_W];
+  wire [BGN_CPL_STATUS_W-1:0] info_status = info_data[BGN_INFO_STAT_LSB+:BGN_CPL_STATUS_W];
+  wire [BEATS_W-1:0] info_data_beats = info_data[BGN_INFO_DATA_BEATS_LSB+:BEATS_W];
 
   // OUTPUT STAGE
   // Each frame takes its full data beats from the buffer and the rest from the packer

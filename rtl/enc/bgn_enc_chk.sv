@@ -35,8 +35,9 @@ module bgn_enc_chk (
     input logic [     `BGN_SIZE_TAG_W-1:0] solve_tag
 );
 
-  localparam int TAG_W = 5;
-  localparam int FRAME_BEATS_LSB = 18;
+  localparam int TAG_W = `BGN_SIZE_TAG_W;
+  localparam int BEATS_W = `BGN_SIZE_BEATS_W;
+  localparam int FRAME_BEATS_LSB = 1 + TAG_W + `BGN_SIZE_CPL_STATUS_W + BEATS_W;
   localparam logic [1:0] PATH_ENCODE = 2'd3;
 
   // STREAM HANDSHAKE
@@ -50,7 +51,7 @@ module bgn_enc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_enc_tvalid));
 
   a_bad_on_last :
-  assert property (@(posedge clk) disable iff (!rst_n) m_enc_tvalid && m_enc_tuser[5] |-> m_enc_tlast);
+  assert property (@(posedge clk) disable iff (!rst_n) m_enc_tvalid && m_enc_tuser[TAG_W] |-> m_enc_tlast);
 
   // The tag stays the same from the first beat of a frame to its last
   logic             in_frame_q;
@@ -87,11 +88,11 @@ module bgn_enc_chk (
   a_frame_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       skid_in_valid && skid_in_ready && skid_last |->
-      info_valid && beats_q + 8'd1 == info_data[FRAME_BEATS_LSB+:8]);
+      info_valid && beats_q + 8'd1 == info_data[FRAME_BEATS_LSB+:BEATS_W]);
 
   a_frame_not_long :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skid_in_valid && info_valid |-> beats_q < info_data[FRAME_BEATS_LSB+:8]);
+      skid_in_valid && info_valid |-> beats_q < info_data[FRAME_BEATS_LSB+:BEATS_W]);
 
   a_pack_tag :
   assert property (@(posedge clk) disable iff (!rst_n)

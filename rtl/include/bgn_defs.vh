@@ -29,6 +29,7 @@ localparam integer BGN_ENTRY_W      = `BGN_SIZE_ENTRY_W;  // 15
 localparam integer BGN_ENTRY_COEF_LSB  = 0;
 localparam integer BGN_ENTRY_SHIFT_LSB = BGN_GF_BITS;
 localparam integer BGN_ENTRY_NZ_BIT    = BGN_GF_BITS + BGN_SHIFT_W;
+localparam integer BGN_ENTRY_VALUE_W   = BGN_SHIFT_W + BGN_GF_BITS;  // 14, {shift, coefficient}
 // Column descriptor: layer 1 entry above layer 0 entry
 localparam integer BGN_COLDESC_W    = `BGN_SIZE_COLDESC_W;  // 30
 // Packed tables, one field per code or per column
@@ -94,7 +95,6 @@ localparam integer BGN_CMD_W        = `BGN_SIZE_CMD_W;
 localparam integer BGN_ENC_W        = `BGN_SIZE_ENC_W;
 localparam integer BGN_ENC_USER_W   = `BGN_SIZE_ENC_USER_W;  // {bad, tag}
 localparam integer BGN_CPL_W        = `BGN_SIZE_CPL_W;
-localparam integer BGN_ENC_INFO_W   = `BGN_SIZE_ENC_INFO_W;  // 26, encoder frame record
 
 // AXI4 MASTER
 localparam integer BGN_AXI_ADDR_W   = `BGN_SIZE_AXI_ADDR_W;
@@ -191,6 +191,12 @@ localparam [15:0] BGN_REG_CODE_BASE   = 16'h1000;  // code c at BASE + c * 0x400
 localparam [15:0] BGN_REG_LLR_BASE    = 16'h4000;  // die d entry k at BASE + d * 0x40 + k * 4
 localparam [31:0] BGN_ID_VALUE        = 32'h42474E31;  // "BGN1"
 
+// CODE_GEOM FIELDS {layer 1 start, layer 0 start, reserved, Nb, Z}
+localparam integer BGN_GEOM_Z_LSB        = 0;
+localparam integer BGN_GEOM_NB_LSB       = BGN_GEOM_Z_LSB + BGN_Z_W;   // 8
+localparam integer BGN_GEOM_START_LSB    = `BGN_SIZE_GEOM_START_LSB;   // 16
+localparam integer BGN_GEOM_W            = `BGN_SIZE_GEOM_W;           // 24
+
 localparam integer BGN_CTRL_ESD_BIT      = 0;      // early-stop disable
 localparam integer BGN_CTRL_FALLBACK_BIT = 1;      // fast-path failure falls back to soft
 localparam integer BGN_ERASED_THR_RST    = 64;
@@ -246,6 +252,15 @@ localparam integer BGN_SRES_PAGE_A_LSB = BGN_SRES_PAGE_LSB + BGN_PAGE_W;        
 localparam integer BGN_SRES_PAGE_B_LSB = BGN_SRES_PAGE_A_LSB + BGN_PAGE_W;      // 62
 localparam integer BGN_SRES_W          = `BGN_SIZE_SRES_W;                      // 65
 
+// ENCODER FRAME RECORD {frame beats, data beats, status, tag, frame}
+// A record without the frame bit carries only a completion.
+localparam integer BGN_INFO_FRAME_BIT       = 0;
+localparam integer BGN_INFO_TAG_LSB         = BGN_INFO_FRAME_BIT + 1;                // 1
+localparam integer BGN_INFO_STAT_LSB        = BGN_INFO_TAG_LSB + BGN_TAG_W;          // 6
+localparam integer BGN_INFO_DATA_BEATS_LSB  = BGN_INFO_STAT_LSB + BGN_CPL_STATUS_W;  // 10
+localparam integer BGN_INFO_FRAME_BEATS_LSB = BGN_INFO_DATA_BEATS_LSB + BGN_BEATS_W; // 18
+localparam integer BGN_ENC_INFO_W           = `BGN_SIZE_ENC_INFO_W;                  // 26
+
 // SOFT ENGINE
 localparam integer BGN_SOFT_SLOTS   = `BGN_SIZE_SOFT_SLOTS;
 localparam integer BGN_GROUPS_MAX   = (BGN_Z_MAX + BGN_LANES - 1) / BGN_LANES;   // 12
@@ -257,3 +272,31 @@ localparam integer BGN_C2V_DEPTH    = BGN_LAYERS * BGN_GROUPS_MAX * BGN_NB_MAX; 
 localparam integer BGN_C2V_ADDR_W   = 10;
 
 // verilator lint_on UNUSEDPARAM
+
+// RECORD WIDTHS
+// The ports take each record width from bgn_size.vh, which repeats the field lists laid out
+// here. Verilog-2005 has no static assertion, so a generate branch with $fatal stops elaboration
+// when a field changes in one file and not in the other.
+generate
+  if (BGN_JOB_ADDR_LSB + BGN_BUF_ADDR_W != BGN_JOB_PAGE_LSB
+      || BGN_JOB_PAGE_LSB + BGN_PAGE_W != BGN_JOB_W) begin : g_bgn_job_width
+    $fatal(1, "job descriptor fields end at bit %0d, but bgn_size.vh gives %0d bits",
+           BGN_JOB_ADDR_LSB + BGN_BUF_ADDR_W + BGN_PAGE_W, BGN_JOB_W);
+  end
+  if (BGN_SJOB_ERASED_BIT + 1 != BGN_SJOB_W) begin : g_bgn_sjob_width
+    $fatal(1, "soft job fields end at bit %0d, but bgn_size.vh gives %0d bits",
+           BGN_SJOB_ERASED_BIT + 1, BGN_SJOB_W);
+  end
+  if (BGN_RES_F10_LSB + BGN_FLIP_W != BGN_RES_W) begin : g_bgn_res_width
+    $fatal(1, "fast-path result fields end at bit %0d, but bgn_size.vh gives %0d bits",
+           BGN_RES_F10_LSB + BGN_FLIP_W, BGN_RES_W);
+  end
+  if (BGN_SRES_PAGE_B_LSB + BGN_PAGE_W != BGN_SRES_W) begin : g_bgn_sres_width
+    $fatal(1, "soft result fields end at bit %0d, but bgn_size.vh gives %0d bits",
+           BGN_SRES_PAGE_B_LSB + BGN_PAGE_W, BGN_SRES_W);
+  end
+  if (BGN_INFO_FRAME_BEATS_LSB + BGN_BEATS_W != BGN_ENC_INFO_W) begin : g_bgn_info_width
+    $fatal(1, "encoder frame record fields end at bit %0d, but bgn_size.vh gives %0d bits",
+           BGN_INFO_FRAME_BEATS_LSB + BGN_BEATS_W, BGN_ENC_INFO_W);
+  end
+endgenerate

@@ -54,6 +54,8 @@
 `define BGN_SIZE_REASON_TABLE_W (`BGN_SIZE_CODES * `BGN_SIZE_REASON_W)
 `define BGN_SIZE_COL_LIST_W (`BGN_SIZE_NB_MAX * `BGN_SIZE_COL_W)  // column indices of one layer
 `define BGN_SIZE_DESC_TABLE_W (`BGN_SIZE_NB_MAX * `BGN_SIZE_COLDESC_W)  // descriptors of one code
+`define BGN_SIZE_GEOM_START_LSB 16  // CODE_GEOM start groups, above two reserved bits
+`define BGN_SIZE_GEOM_W (`BGN_SIZE_GEOM_START_LSB + `BGN_SIZE_LAYERS * `BGN_SIZE_GROUP_W)
 
 // LLR TABLES
 `define BGN_SIZE_LLR_W 6
@@ -96,6 +98,7 @@
 
 // RECORDS
 // Each record width is the sum of its fields, so a field change moves every port that carries it.
+// Elaboration stops when a record's field chain in bgn_defs.vh does not end at its width here.
 `define BGN_SIZE_JOB_PAGE_LSB (`BGN_SIZE_TAG_W + `BGN_SIZE_JOB_KIND_W + `BGN_SIZE_CODE_IDX_W + \
     `BGN_SIZE_DIE_W + `BGN_SIZE_BUF_ADDR_W)
 `define BGN_SIZE_JOB_W (`BGN_SIZE_JOB_PAGE_LSB + `BGN_SIZE_PAGE_W)

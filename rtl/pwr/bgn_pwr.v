@@ -1,4 +1,6 @@
 // Power unit: Q-channel device side and the per-engine clock enables.
+`include "bgn_size.vh"
+
 module bgn_pwr (
     input wire clk,
     input wire rst_n,
@@ -16,7 +18,7 @@ module bgn_pwr (
     input wire dma_idle,
     input wire hdd_idle,
     input wire hdd_res_valid,
-    input wire [1:0] hdd_slot_claim,
+    input wire [`BGN_SIZE_FAST_SLOTS-1:0] hdd_slot_claim,
     input wire hdd_slot_wr_en,
     input wire cmd_enc_valid,
     input wire enc_idle,
@@ -24,7 +26,7 @@ module bgn_pwr (
     input wire sch_idle,
     input wire cmd_sch_valid,
     input wire sch_res_valid,
-    input wire [1:0] sch_soft_slot_claim,
+    input wire [`BGN_SIZE_SOFT_SLOTS-1:0] sch_soft_slot_claim,
     input wire tok_req,
     input wire tok_gnt,
     output wire pwr_cmd_close,
@@ -134,8 +136,9 @@ module bgn_pwr (
   assign pwr_busy[ENG_HDD] = !hdd_idle || cmd_hdd_valid;
   // A decoder's slot writes fall between its claim and its result, and the
   // output path stays busy from the claim until the slot is released.
-  assign pwr_busy[ENG_OUT]  = !dma_idle || hdd_res_valid || (hdd_slot_claim != 2'b00) ||
-      hdd_slot_wr_en || sch_res_valid || (sch_soft_slot_claim != 2'b00) || enc_rd_req_valid;
+  assign pwr_busy[ENG_OUT]  = !dma_idle || hdd_res_valid ||
+      (hdd_slot_claim != {`BGN_SIZE_FAST_SLOTS{1'b0}}) || hdd_slot_wr_en || sch_res_valid ||
+      (sch_soft_slot_claim != {`BGN_SIZE_SOFT_SLOTS{1'b0}}) || enc_rd_req_valid;
   assign pwr_busy[ENG_SOFT] = !sch_idle || cmd_sch_valid || pwr_token_held;
   assign pwr_busy[ENG_ENC] = !enc_idle || cmd_enc_valid;
 

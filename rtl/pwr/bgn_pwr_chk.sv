@@ -1,4 +1,6 @@
 // Q-channel handshake and clock-enable assertions for bgn_pwr.
+`include "bgn_size.vh"
+
 module bgn_pwr_chk (
     input wire clk,
     input wire rst_n,
@@ -22,7 +24,7 @@ module bgn_pwr_chk (
     input wire cmd_hdd_valid,
     input wire hdd_idle,
     input wire hdd_res_valid,
-    input wire [1:0] hdd_slot_claim,
+    input wire [`BGN_SIZE_FAST_SLOTS-1:0] hdd_slot_claim,
     input wire hdd_slot_wr_en,
     input wire cmd_enc_valid,
     input wire enc_idle,
@@ -30,7 +32,7 @@ module bgn_pwr_chk (
     input wire cmd_sch_valid,
     input wire sch_idle,
     input wire sch_res_valid,
-    input wire [1:0] sch_soft_slot_claim
+    input wire [`BGN_SIZE_SOFT_SLOTS-1:0] sch_soft_slot_claim
 );
 
   localparam integer ENGINES = 4;
@@ -107,7 +109,7 @@ module bgn_pwr_chk (
   // The formal proof of the Q-channel assumes these of the parser, the tracker and the soft engine
   wire chk_engine_work = !hdd_idle || !enc_idle || !sch_idle || cmd_hdd_valid || cmd_enc_valid
       || cmd_sch_valid || hdd_res_valid || sch_res_valid || enc_rd_req_valid
-      || (hdd_slot_claim != 2'b00) || hdd_slot_wr_en || (sch_soft_slot_claim != 2'b00);
+      || (hdd_slot_claim != '0) || hdd_slot_wr_en || (sch_soft_slot_claim != '0);
 
   a_fire_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_hdr_fire |-> cmd_hdr_idle && s_cmd_tvalid);
@@ -185,7 +187,7 @@ module bgn_pwr_chk (
 
   // A decoder that holds a job but has not claimed a slot is not output work
   wire chk_out_work = !dma_idle || hdd_res_valid || sch_res_valid || enc_rd_req_valid ||
-      (hdd_slot_claim != 2'b00) || hdd_slot_wr_en || (sch_soft_slot_claim != 2'b00);
+      (hdd_slot_claim != '0) || hdd_slot_wr_en || (sch_soft_slot_claim != '0);
 
   // OUTPUT PATH AFTER RESET
   // Its slot free flags need one edge after reset before either decoder can claim

@@ -290,9 +290,10 @@ module bgn_reg (
         rd_value[23:16] = tbl_reason[dec_code*8+:8];
       end
       CLS_CODE_GEOM: begin
-        rd_value[7:0]   = reg_code_z[dec_code*BGN_Z_W+:BGN_Z_W];
-        rd_value[13:8]  = reg_code_nb[dec_code*BGN_NB_W+:BGN_NB_W];
-        rd_value[23:16] = reg_code_start[dec_code*2*BGN_GROUP_W+:2*BGN_GROUP_W];
+        rd_value[BGN_GEOM_Z_LSB+:BGN_Z_W] = reg_code_z[dec_code*BGN_Z_W+:BGN_Z_W];
+        rd_value[BGN_GEOM_NB_LSB+:BGN_NB_W] = reg_code_nb[dec_code*BGN_NB_W+:BGN_NB_W];
+        rd_value[BGN_GEOM_START_LSB+:2*BGN_GROUP_W] =
+            reg_code_start[dec_code*2*BGN_GROUP_W+:2*BGN_GROUP_W];
       end
       CLS_LLR:         rd_value[BGN_LLR_W-1:0] = llr_rd_value;
       default:         rd_value = {DATA_W{1'b0}};
@@ -441,7 +442,7 @@ module bgn_reg (
       .tbl_entry_col   (acc_col_q),
       .tbl_entry_data  (acc_wdata_q[BGN_ENTRY_W-1:0]),
       .tbl_geom_wr     (wr_commit && (acc_class_q == CLS_CODE_GEOM)),
-      .tbl_geom_data   (acc_wdata_q[23:0]),
+      .tbl_geom_data   (acc_wdata_q[BGN_GEOM_W-1:0]),
       .tbl_load_start  (apb_decide && dec_start_load),
       .tbl_load_busy   (tbl_load_busy),
       .tbl_load_done   (tbl_load_done),

@@ -15,7 +15,7 @@ module bgn_reg_code (
     input  wire [         `BGN_SIZE_COL_W-1:0] tbl_entry_col,
     input  wire [       `BGN_SIZE_ENTRY_W-1:0] tbl_entry_data,
     input  wire                                tbl_geom_wr,
-    input  wire [                        23:0] tbl_geom_data,     // CODE_GEOM write value
+    input  wire [        `BGN_SIZE_GEOM_W-1:0] tbl_geom_data,     // CODE_GEOM write value
     input  wire                                tbl_load_start,
     output wire                                tbl_load_busy,
     output wire                                tbl_load_done,
@@ -93,9 +93,10 @@ module bgn_reg_code (
       code_load_idx_q <= {BGN_CODE_IDX_W{1'b0}};
     end else begin
       if (tbl_geom_wr) begin
-        code_z_q[tbl_code*BGN_Z_W+:BGN_Z_W] <= tbl_geom_data[7:0];
-        code_nb_q[tbl_code*BGN_NB_W+:BGN_NB_W] <= tbl_geom_data[13:8];
-        code_start_q[tbl_code*2*BGN_GROUP_W+:2*BGN_GROUP_W] <= tbl_geom_data[23:16];
+        code_z_q[tbl_code*BGN_Z_W+:BGN_Z_W] <= tbl_geom_data[BGN_GEOM_Z_LSB+:BGN_Z_W];
+        code_nb_q[tbl_code*BGN_NB_W+:BGN_NB_W] <= tbl_geom_data[BGN_GEOM_NB_LSB+:BGN_NB_W];
+        code_start_q[tbl_code*2*BGN_GROUP_W+:2*BGN_GROUP_W] <=
+            tbl_geom_data[BGN_GEOM_START_LSB+:2*BGN_GROUP_W];
       end
       if (tbl_load_start) begin
         code_load_idx_q <= tbl_rd_code;
@@ -276,6 +277,6 @@ module bgn_reg_code (
   assign reg_enc_col_desc = client_desc[CLIENT_ENC*BGN_COLDESC_W+:BGN_COLDESC_W];
   assign reg_sch_col_desc = client_desc[CLIENT_SCH*BGN_COLDESC_W+:BGN_COLDESC_W];
 
-  wire tbl_unused = ^tbl_geom_data[15:14];
+  wire tbl_unused = ^tbl_geom_data[BGN_GEOM_START_LSB-1:BGN_GEOM_NB_LSB+BGN_NB_W];
 
 endmodule

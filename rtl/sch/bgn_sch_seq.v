@@ -137,10 +137,12 @@ module bgn_sch_seq (
   reg b_group_last_q;
 
   // C: DESCRIPTOR
-  wire [BGN_COLDESC_W-1:0] b_desc = seq_desc[b_col_q*30+:30];
+  wire [BGN_COLDESC_W-1:0] b_desc = seq_desc[b_col_q*BGN_COLDESC_W+:BGN_COLDESC_W];
   wire b_odd = b_layer_q[0];
-  wire [13:0] b_entry = b_odd ? b_desc[28:15] : b_desc[13:0];
-  wire [BGN_ENTRY_W-1:0] b_other = b_odd ? b_desc[14:0] : b_desc[29:15];
+  wire [BGN_ENTRY_VALUE_W-1:0] b_entry =
+      b_odd ? b_desc[BGN_ENTRY_W+:BGN_ENTRY_VALUE_W] : b_desc[0+:BGN_ENTRY_VALUE_W];
+  wire [BGN_ENTRY_W-1:0] b_other =
+      b_odd ? b_desc[0+:BGN_ENTRY_W] : b_desc[BGN_ENTRY_W+:BGN_ENTRY_W];
   wire b_other_nz = b_other[BGN_ENTRY_NZ_BIT];
   wire [BGN_SHIFT_W-1:0] b_shift = b_entry[BGN_ENTRY_SHIFT_LSB+:BGN_SHIFT_W];
   wire [7:0] b_group_first = {b_group_q, 4'd0};

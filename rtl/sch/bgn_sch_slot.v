@@ -47,7 +47,15 @@ module bgn_sch_slot (
 
   localparam integer DEPTH = 64;
   localparam integer ADDR_W = 6;
-  localparam integer ENTRY_W = 6 + 6 + 8 + 5 + 96;
+  localparam integer LAYER_W = BGN_ITER_W + $clog2(BGN_LAYERS);  // layers of a decode
+  localparam integer LIVE_W = $clog2(BGN_LANES + 1);  // live symbols of a window
+
+  // Queue entry {decisions, live, base, column, layer}
+  localparam integer COL_LSB = LAYER_W;
+  localparam integer BASE_LSB = COL_LSB + BGN_COL_W;
+  localparam integer LIVE_LSB = BASE_LSB + BGN_Z_W;
+  localparam integer DEC_LSB = LIVE_LSB + LIVE_W;
+  localparam integer ENTRY_W = DEC_LSB + BGN_ROW_BITS;
   localparam integer ROW_W = BGN_BANK_ADDR_W;
 
   // PENDING DECISIONS
@@ -73,11 +81,11 @@ module bgn_sch_slot (
       .queue_head(head)
   );
 
-  wire [5:0] head_layer = head[5:0];
-  wire [BGN_COL_W-1:0] head_col = head[11:6];
-  wire [7:0] head_base = head[19:12];
-  wire [4:0] head_live = head[24:20];
-  wire [BGN_ROW_BITS-1:0] head_dec = head[120:25];
+  wire [LAYER_W-1:0] head_layer = head[LAYER_W-1:0];
+  wire [BGN_COL_W-1:0] head_col = head[COL_LSB+:BGN_COL_W];
+  wire [BGN_Z_W-1:0] head_base = head[BASE_LSB+:BGN_Z_W];
+  wire [LIVE_W-1:0] head_live = head[LIVE_LSB+:LIVE_W];
+  wire [BGN_ROW_BITS-1:0] head_dec = head[DEC_LSB+:BGN_ROW_BITS];
 
   // A layer's decisions go out once the test of the layer before it has
   // passed without a stop; a stop drops the rest of the queue, which is all
