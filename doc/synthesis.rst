@@ -275,7 +275,22 @@ syn/pnr/constraint.sdc reads the port budgets of syn/port_budgets.tcl and applie
 * on a lane's ports, the maximum delays of their port groups in syn/port_budgets.tcl instead, as in the whole-instance synthesis,
 * no delay on the four gated clocks that bgn_pwr hands to bgn_top (``pwr_hdd_clk``, ``pwr_out_clk``, ``pwr_soft_clk``, ``pwr_enc_clk``), which are listed as clock outputs in syn/port_budgets.tcl. They belong to the clock network like ``clk``, and an output delay would time the clock edge as data.
 
-The 100 ps of the minimum delays is the hold budget of a port (bgn_hold_ps). The driving side must not change an output earlier than 100 ps after the ideal clock edge, its own clock insertion delay and clock-to-output included, and the receiving side counts on that. One balanced clock tree feeds both sides in the instance, so a unit with a deeper tree than the budget pads its inputs only by the difference, and a unit with a shallower one pads its outputs. The first layouts took 0 ps on both sides, and the hold repair then padded every input to the lane's whole fast-corner insertion delay (see Layout results).
+The 100 ps of the minimum delays is the hold budget of a port (bgn_hold_ps). The driving side must not change an output earlier than 100 ps after the clock edge at its registers, and the receiving side counts on that.
+
+Port clock
+~~~~~~~~~~
+
+In the instance one balanced clock tree feeds every unit, so a unit's neighbours launch and capture its port signals at about the insertion delay that its own registers see. The ports of a layout are therefore timed from the clock as it reaches one of the unit's registers, not from the ideal edge:
+
+* Until CTS the clock is ideal, and constraint.sdc times the ports from its edge like every register.
+* After CTS, syn/pnr/cts_ports.tcl picks the register clock pin whose slow-corner arrival is the median of the unit's, and sets every port delay again with that pin as ``-reference_pin``. The port budgets and the port-to-port limits are unchanged, and a port-to-port limit is not moved at all, because both of its ends refer to the same pin.
+* The flow's timing repair of the CTS stage is skipped (SKIP_CTS_REPAIR_TIMING) and run by the same script after the move, so that the hold repair sees the final constraints. The SDC that CTS writes carries the reference into the later stages and the corner report.
+
+The latency is measured in the run itself and not set per unit, because it depends on the unit's tree and changes with every layout. A virtual clock with a source latency was not used, because a source latency is one figure for every corner, while a tree is about twice as slow at WC as at BC (bgn_pwr reaches its reference register after 111.4 ps at WC and 54.8 ps at BC, make pnr UNIT=bgn_pwr). The reference pin carries its own propagated latency at each corner. syn/pnr/corners.tcl reads the reference from the SDC it loads and prints it with its late and early arrival, and it fails on a clocked unit whose ports are still timed from the ideal edge after CTS. make pnr-report gives both figures in its port clock column.
+
+Output hold now asks for 100 ps after the reference register's clock, which the repair meets to the picosecond. HOLD_SLACK_MARGIN of 20 ps keeps the routed wires from undoing it (bgn_pwr missed hold by 1.2 ps at BC without it).
+
+PNR_ROUTE_THREADS sets the detailed router's thread count alone (syn/pnr/route_threads.tcl, a hook before that step) and leaves NUM_CORES to the other steps, because the router's peak memory grows with its threads.
 
 The units receive the reset already synchronized in bgn_top, so ``rst_n`` is an ordinary budgeted input here. It is buffered by the placement repair, and the recovery and removal checks of every asynchronous set and reset pin are part of the setup and hold figures. The SDC has no timing exception.
 
@@ -334,7 +349,7 @@ bgn_hdd at 32     0a2aab4  routed  51,397   7,632.5   42.1  +571.8    +65.0    +
 
 The rows marked "at 32" are the reduced configuration (BGN_REDUCED, largest circulant 32). n/k marks a figure that was not kept from that run. The two placed rows, bgn_cnu_lane and bgn_syn at full size, stop at ``PNR_TARGET=place_repair_timing``. Their timing is taken with an ideal clock and wires estimated from placement, after the flow's design repair and its timing repair on the placed design, which also repairs hold. They are described under Placed units below.
 
-bgn_pwr and the lanes have no macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 5 to 18. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs. The first run of the variable-node lane was terminated before its routing step wrote that figure, so its entry is the largest resident size seen with ps. The rows marked "at 32" are reduced runs, described under Runs of this release with the third run of the variable-node lane. The runs below the first three and above bgn_llr_sym ran on the previous release, two at a time: the variable-node lane on cores 4 to 7, and the three bgn_reg runs one after another on cores 2 and 3 (the first two stopped by the flow in global routing, the third terminated in detailed routing). They are described under Units not taken through the flow.
+bgn_pwr and the lanes have no macro. The bgn_pwr run used NUM_CORES=2 on a machine shared with other work, at a load average of 13 to 18 on its 8 cores, and was measured with /usr/bin/time -v. The lane runs used NUM_CORES=4 on four cores of their own (taskset -c 4-7), at a load average of 5 to 18. Their wall time runs from the start that runs.txt records to the end of the corner report, and their peak memory is the largest of the per-step figures in the flow's logs. The first run of the variable-node lane was terminated before its routing step wrote that figure, so its entry is the largest resident size seen with ps. The rows marked "at 32" are reduced runs, described under Runs before the port clock with the third run of the variable-node lane. The runs below the first three and above bgn_llr_sym ran on the previous release, two at a time: the variable-node lane on cores 4 to 7, and the three bgn_reg runs one after another on cores 2 and 3 (the first two stopped by the flow in global routing, the third terminated in detailed routing). They are described under Units not taken through the flow.
 
 ================  =========  =========================  ===================
 unit              NUM_CORES  wall time                  peak memory
@@ -385,8 +400,49 @@ Reduced configuration
 
 Six units and the CNU lane hold 125,000 to 520,000 cells each in synthesis, and detailed routing here takes 9 to 12 GB for 20,000 to 30,000 cells, so they are laid out at a reduced size of the same RTL. syn/pnr/config.mk sets BGN_REDUCED (largest circulant 32, column word 192 bits, two soft groups per column) for bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch, and BGN_REDUCED_NM (four message entries) for bgn_cnu_lane. The full-size build is the product. The reduced lane synthesizes to 21,133 cells and 2 macros (make synth-cnu_reduced), against 215,729 cells at sixteen entries and 62,597 at eight. bgn_llr has no size parameter, so its symbol block bgn_llr_sym, sixteen of which make the unit, is laid out on its own (make pnr UNIT=bgn_llr_sym). Its ports take the 1,250 ps shares like a unit's, although inside bgn_llr its inputs come from the die table lookup and its outputs go to registers of the unit.
 
-Runs of this release
---------------------
+Runs under the port clock
+-------------------------
+
+These runs time the ports from the reference register after CTS (see Port clock) and replace the rows of the same units in the table above. Each ran from its own copy of the tree, with NUM_CORES=2 and PNR_ROUTE_THREADS=2 unless the table says otherwise, beside other layouts and builds on the eight-core machine. Wall time and peak memory are those of /usr/bin/time -v around make pnr.
+
+================  =======  ============  ========  =========  ==========  ==========  ==========  ==========  =========  ==============  ======
+unit              commit   stage         cells     util (%)   WC setup    WC hold     BC setup    BC hold     DRC        wall time       peak
+================  =======  ============  ========  =========  ==========  ==========  ==========  ==========  =========  ==============  ======
+bgn_pwr           45fd134  routed        374       7.7        +909.2      +88.4       +1,094.5    +13.9       0          3 min 24 s      1.0 GB
+bgn_syn at 32     014083c  routed        25,232    51.0       +742.3      +59.8       +990.8      +20.3       0          59 min 37 s     7.2 GB
+bgn_sch_v2c_lane  45fd134  routed        14,905    52.5       +56.4       +64.6       +443.6      +16.6       0          51 min 53 s     4.9 GB
+bgn_llr_sym       a01fd65  routed        18,220    53.8       +12.0       +73.2       +681.2      +16.9       0          39 min 27 s     5.3 GB
+bgn_reg           a01fd65  routed        31,713    37.2       +105.3      +77.0       +685.5      +4.3        0          1 h 3 min 52 s  11.2 GB
+bgn_hdd at 32     a01fd65  CTS           47,807    40.7       +503.9      +64.2       +888.7      +19.1       not run    10 min 6 s      1.1 GB
+bgn_cnu_lane (4)  a01fd65  CTS           27,600    35.7       +312.8      +61.8       +457.7      +19.5       not run    7 min 9 s       0.8 GB
+bgn_cmd at 32     a01fd65  CTS           see text  32         -184.8      +40.3       +203.0      +19.7       not run    58 min          16.3 GB
+================  =======  ============  ========  =========  ==========  ==========  ==========  ==========  =========  ==============  ======
+
+The slack is in ps, and (4) marks four message entries (BGN_REDUCED_NM). bgn_pwr ran on one core (NUM_CORES=1, PNR_ROUTE_THREADS=1). bgn_syn ran on commit 014083c with the 20 ps hold margin of the next commit in its configuration before its CTS stage, so its result is that of 45fd134. The port-to-port limits changed after that (a01fd65), and neither bgn_pwr, bgn_syn nor the v2c lane has such a path. The reference registers reach their clock after 111.4 ps (WC) and 54.8 ps (BC) in bgn_pwr, 183.1 and 96.5 ps in bgn_syn, 129.5 and 69.3 ps in the v2c lane, 139.8 and 74.3 ps in bgn_llr_sym, 280.8 and 159.4 ps in bgn_reg, 367.3 and 232.1 ps in the reduced bgn_hdd and 287.6 and 178.3 ps in the check-node lane at four message entries. The reduced bgn_hdd and the check-node lane were run through CTS only (``PNR_TARGET=cts``), because their detailed routing would not have fitted in memory beside the other runs of the session. bgn_sch_vnu_lane, the reduced bgn_enc, bgn_dma and bgn_sch were not run.
+
+* bgn_llr_sym and bgn_reg are routed as before. The worst setup path of bgn_llr_sym at WC (+12.0 ps) is an output of the symbol sort against its 1,250 ps share. bgn_reg keeps the settings of its last routed run (20% layer adjustment, no repair after global routing), and its least hold margin is +4.3 ps at BC.
+
+* The v2c lane's worst setup path at WC (+56.4 ps) is a registered output against its lane share. Under the ideal-edge constraints the lane had +29.2 ps, so the port clock costs the lane nothing on the output side.
+* The reduced bgn_cmd is the unit whose hold repair failed under the ideal-edge constraints (-136.4 ps at WC after CTS). With the port clock its hold repair closes at both corners (1,919 buffers on 569 endpoints, +40.3 ps at WC and +19.7 ps at BC after CTS). Its reference register sees 517.7 ps at WC and 332.4 ps at BC. Setup still misses at WC on budgeted port-to-port paths into ``cmd_hdr_fire`` (10 endpoints after the CTS repair). The worst runs from ``s_cmd_tdata`` through the header decode, 684.7 ps of logic and wire against its 500 ps share. make synth-cmd gives that path +109.8 ps before placement, so about 300 ps come from the wires between the pins, which the flow places around the die without regard to the path. After the global route and its repair the flow's metrics give -106.6 ps of setup and +8.0 ps of hold at WC. Detailed routing was stopped by plan in its first pass, at 16.3 GB on two threads and 40% of the pass, because it would have taken the memory of the netlist runs and the CI measurement. This is the first of its two attempts. Its synthesis, floorplan and placement ran before the port-to-port change, on 45fd134, and are the same for both commits. The run that found the port-to-port limit short of the reference latency (-702.3 ps on the same paths) was stopped after CTS and is not counted.
+
+Detailed routing memory
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The detailed routing step of the reduced bgn_syn was run again from the same global route at one, two and four threads, and once at 35% utilization from its own global route. The table gives the router's own figures (DRT-0267) at the end of its first pass and the largest figure seen.
+
+==========  =======  ============  =================  =====================  =========================================
+util        threads  die (um2)     first pass         peak after pass 1      largest peak seen
+==========  =======  ============  =================  =====================  =========================================
+50%         1        6,072         21 min 1 s         6.33 GB                6.33 GB, stopped in pass 2 for memory
+50%         2        6,072         11 min 45 s        6.49 GB                7.01 GB, whole step in 48 min (routed)
+50%         4        6,072         7 min 38 s         6.92 GB                7.75 GB, stopped in pass 4 for memory
+35%         2        8,697         11 min 1 s         7.31 GB                7.62 GB, stopped in pass 2 for memory
+==========  =======  ============  =================  =====================  =========================================
+
+Each thread adds about 0.2 GB here, and a die 43% larger about 0.8 GB. The router's memory is set by the design, not by its threads: the reduced bgn_cmd (72,119 instances at 32%) held 16.3 GB at 40% of its first pass on two threads. Two threads are therefore the setting for detailed routing (PNR_ROUTE_THREADS=2), and lowering them does not bring the reduced bgn_enc (71,247 cells) or bgn_dma (122,204 cells) into this machine's 23 GB.
+
+Runs before the port clock
+--------------------------
 
 The whole-instance synthesis ran first, and the layouts beside it, each with its own copy of the tree and a core set of its own. The machine was shared with other builds throughout.
 
@@ -400,67 +456,6 @@ The whole-instance synthesis ran first, and the layouts beside it, each with its
 * The reduced bgn_hdd (commit 0a2aab4) holds 46,505 cells after the flow's synthesis and 51,404 after global routing, at 42%. Through CTS it took 26 min 33 s and 1.1 GB. After CTS it has +470.8 ps of setup and +22.6 ps of hold slack at WC, and -1.8 ps of hold at BC, and after global routing +525.4 ps and +7.6 ps at WC. It was then taken from CTS through finish with NUM_CORES=5 (make pnr UNIT=bgn_hdd on the same copy of the tree), in 2 h 0 min at 16.0 GB, the peak set by detailed routing, with the build of another CI run and unit builds beside it. Detailed routing went from 12,801 violations after its first pass to 1,690, 1,076, 38, 3, 3 and none. The routed unit is DRC clean and meets setup and hold at both corners (+571.8 ps and +65.0 ps at WC, +892.6 ps and +14.7 ps at BC, register to register +1,106.0 ps at WC). It is the first unit routed at the reduced size with RAM macros (7).
 * The reduced bgn_cmd (commit 0a2aab4, 30% utilization) holds 59,298 cells and 24 macros after the flow's synthesis and 72,119 instances after CTS, at 32% (22% of the core in standard cells). Through CTS it took 1 h 24 min 47 s and 1.4 GB. After CTS it misses setup by 194.7 ps and hold by 136.4 ps at WC (hold -121.4 ps at BC), on 93 and 115 endpoints, while its register-to-register paths keep +625.4 ps. The clock tree reaches the unit's flip-flops 533 ps after the ideal edge, and the SDC gives every input a minimum delay of 100 ps from that ideal edge, so the hold repair has to delay every input into a flip-flop by about 450 ps. On the budgeted port-to-port paths of bgn_cmd (300 ps for ``dma_cpl_valid`` to ``cmd_dma_cpl_ready``) those buffers break setup, and the repair gave up on both (7,176 endpoints with hold violations found, 8 buffers inserted). The constraints are at fault here, not the unit. The neighbours of a unit sit on the same balanced clock tree of the instance, so the ports should be timed against a clock that carries the unit's own insertion delay (a virtual clock with that source latency), not against the ideal edge. That change to the SDC was not made, and bgn_cmd was not routed, so this run is not counted as an attempt.
 * The flow's Yosys step gives 71,247 cells for the reduced bgn_enc and 122,204 for the reduced bgn_dma. A 60,000-cell layout takes about 18 GB of the machine's 23 GB in detailed routing, so neither was laid out, and neither has a smaller size in the RTL than the largest circulant of 32 that the requirements allow.
-
-Units not taken through the flow.
-
-================  =========  =========================  ===================
-unit              NUM_CORES  wall time                  peak memory
-================  =========  =========================  ===================
-bgn_pwr           2          5 min 45 s                 1.2 GB
-bgn_sch_v2c_lane  4          1 h 7 min                  5.2 GB
-bgn_sch_vnu_lane  4          terminated at 2 h 24 min   at least 10.8 GB
-bgn_sch_vnu_lane  4          terminated at 4 h 0 min    11.3 GB
-bgn_reg           2          stopped at 49 min 40 s     1.1 GB
-bgn_reg           2          stopped at 45 min 35 s     1.1 GB
-bgn_reg           2          terminated at 1 h 45 min   at least 9.0 GB
-bgn_cnu_lane      2          1 h 20 min                 3.6 GB
-bgn_cmd           2          stopped at 32 min          2.8 GB
-bgn_syn           2          25 min                     1.9 GB
-bgn_cmd           2          terminated at 1 h 3 min    at least 3.0 GB
-bgn_llr_sym       2          1 h 21 min                 5.2 GB
-bgn_reg           4          killed at 40 min           8.8 GB
-bgn_reg           4          56 min                     11.9 GB
-bgn_cnu_lane      4          stopped at 42 min          at least 11.4 GB
-bgn_syn at 32     3          34 min 25 s                7.7 GB
-bgn_sch_vnu_lane  n/k        terminated at 3 h 32 min   11.9 GB
-bgn_hdd at 32     2          26 min 33 s, through CTS   1.1 GB
-bgn_cmd at 32     2          1 h 24 min, through CTS    1.4 GB
-bgn_hdd at 32     5          2 h 0 min, from CTS        16.0 GB
-================  =========  =========================  ===================
-
-bgn_pwr is routed, DRC clean and has no negative slack at either corner (make pnr UNIT=bgn_pwr). Its enable paths now end at the clock gates inside the unit, and the gates' enable checks are part of the setup figures. An earlier run with the gates in place but without the clock-output entries of syn/port_budgets.tcl showed -94.5 ps, which was the clock edge at the gated clock outputs timed as data against the 1,250 ps output delay. Before the gates moved, the unit failed by 234.9 ps on its port-to-port enable paths.
-
-bgn_sch_v2c_lane is routed, DRC clean and meets setup and hold at both corners (make pnr UNIT=bgn_sch_v2c_lane). Detailed routing took 50 minutes of the run and set its peak memory. The worst setup path at the slow corner is a registered ``lane_msg`` output, whose flip-flop and output buffer take 270.8 ps of the 300 ps that the lane side of a registered port had on that commit, 137.0 ps of it clock latency.
-
-The paths from ``lane_post`` into the ``diff_s1`` registers, which failed before, have +128.1 ps at the slow corner (report_checks from ``lane_post`` on the routed result). The previous run, on commit ae5c878 with an even split of ``lane_post``, missed setup on them by 5.5 ps. They run through the symbol compare, the first-match select and the cost subtraction. The hold repair puts buffers on ``lane_post`` (about 200 ps in that run and 125 ps in this one), because the same input also feeds ``sym_s1`` directly and had a minimum input delay of 0 ps in both runs. The rest run of make synth-top shows 896.2 ps of slack on the driving side of that port (bgn_sch, in sta_budgets.txt), so the driver's share was cut from 1,250 ps to 1,050 ps, which gives the lane 200 ps more. The shortest hold margin of the lane is still from ``lane_post`` into ``sym_s1``, +16.4 ps at the fast corner.
-
-bgn_sch_vnu_lane was started with make pnr UNIT=bgn_sch_vnu_lane on commit 3184959, with 300 ps on the lane side of a registered port, and did not finish (see below). The flow's metrics after global routing give 35,309 cells at 55.0% utilization and a worst setup slack of -62.1 ps at the slow corner (hold +23.9 ps). Timed again with OpenROAD on the flow's global-routing result and its parasitics, 380 endpoints fail. 377 of them are registered output ports (``lane_post``, ``lane_c2v_word``, ``lane_floor``, ``lane_dec``), each a flip-flop behind up to 229 ps of the lane's clock tree, with about 110 ps from clock to output and an output buffer. The other three are ``dec_cost_s1[15]`` from ``lane_c2v`` at -8.3 ps. With 600 ps on the lane side, the registered outputs have +237.9 ps on the same result, and the three ``lane_c2v`` paths are unchanged.
-
-The hold repair padded the lane inputs heavily in these runs. Every input had a minimum delay of 0 ps, which the repair meets against the lane's own propagated clock at the fast corner. Each input path is therefore padded to about the clock insertion delay at that corner, and the same buffers take longer at the slow corner. The v2c lane got 1,475 hold buffers and the variable-node lane 4,493 (13% of its cells). The failing ``lane_c2v`` path carries 26 of them, 834 ps at the slow corner, and the first pass of detailed routing left 22,053 violations in the variable-node lane, against 7,885 in the v2c lane. The minimum delays now split a hold budget of 100 ps between the two sides (see Constraints). In the second run of the variable-node lane (make pnr UNIT=bgn_sch_vnu_lane on commit 4c1c602, with 40% utilization), the hold repair inserted 953 buffers instead of 4,493, the lane held 30,627 cells at 41% after global routing, and the flow's timing after global routing met setup (+234.4 ps worst) and hold with no violation. Its first pass of detailed routing still left 21,306 violations, mostly end-of-line keep-out and shorts on M2, which later passes reduced to one (see below).
-
-Placed units
-------------
-
-The units too large to route here stop after placement with ``PNR_TARGET=place_repair_timing``. On the previous release they ran one after another with NUM_CORES=2 on two cores of their own (``taskset -c 0,1``), beside other work on the remaining six, in the order bgn_cnu_lane, bgn_cmd, bgn_syn and bgn_cmd again. Wall time and peak memory are those of /usr/bin/time -v around the make run, less the 19 minutes 31 s for which the second bgn_cmd run was held stopped to keep the machine free for a CI measurement.
-
-* bgn_cnu_lane (make pnr UNIT=bgn_cnu_lane PNR_TARGET=place_repair_timing) meets setup at both corners. Its worst setup path (+92.8 ps at the slow corner) runs from the sequencer's read pointer into the message register of a merge slot. One registered output, ``cnu_out_v2c[85]``, misses its 100 ps hold share by 1.5 ps at the fast corner behind one hold buffer. That check has an ideal clock, and the clock tree will add its insertion delay to the launch, so we expect it to pass after CTS, but the run does not show it.
-* bgn_syn (make pnr UNIT=bgn_syn PNR_TARGET=place_repair_timing) misses setup by 48.4 ps at the slow corner and 24.7 ps at the fast corner, on paths from the input ``cmd_col_code`` to the output ``syn_col_code`` (and likewise ``cmd_col_idx`` to ``syn_col_idx``) through two buffers. bgn_syn passes the column's code and index on to the descriptor lookup of bgn_reg without a register, and with 1,250 ps before the unit and 1,250 ps after it, a wire through the unit has no time at all. Register to register it has +780.6 ps. bgn_top now connects the command unit's column code and index to bgn_reg, and bgn_syn has no port-to-port path left (make synth-syn). The unit has not been laid out again.
-* bgn_cmd's first run (commit a25830e, 35% utilization) stopped in detailed placement, which found no legal site within its default reach (500 sites and 100 rows) for 1,919 buffers of the placement repair among the 144 page macros. The design then held 172,573 cells at a standard-cell utilization of 16.8%, so the failure was one of reach, not of room. syn/pnr/config.mk now gives bgn_cmd a reach of 3,000 sites and 600 rows and 30% utilization. Its second run (commit 3807b0f) held 178,480 cells at a standard-cell utilization of 13.9% after the placement repair. The flow reads that reach in microns, so detailed placement searched up to 55,555 sites and 2,222 rows, and it had run for 26 minutes without a result when the run was stopped from outside at the end of that release's layout time. bgn_cmd therefore has no placed figures. A reach given in microns of about 30 by 6 is the next thing to try.
-
-Reduced configuration
----------------------
-
-Six units and the CNU lane hold 125,000 to 520,000 cells each in synthesis, and detailed routing here takes 9 to 12 GB for 20,000 to 30,000 cells, so they are laid out at a reduced size of the same RTL. syn/pnr/config.mk sets BGN_REDUCED (largest circulant 32, column word 192 bits, two soft groups per column) for bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch, and BGN_REDUCED_NM (four message entries) for bgn_cnu_lane. The full-size build is the product. The reduced lane synthesizes to 21,133 cells and 2 macros (make synth-cnu_reduced), against 215,729 cells at sixteen entries and 62,597 at eight. bgn_llr has no size parameter, so its symbol block bgn_llr_sym, sixteen of which make the unit, is laid out on its own (make pnr UNIT=bgn_llr_sym). Its ports take the 1,250 ps shares like a unit's, although inside bgn_llr its inputs come from the die table lookup and its outputs go to registers of the unit.
-
-Runs of this release
---------------------
-
-The whole-instance synthesis ran first, and the layouts beside it, each with its own copy of the tree and a core set of its own. The machine was shared with other builds throughout.
-
-* bgn_llr_sym (commit 125c89f, NUM_CORES=2) is routed, DRC clean and meets setup and hold at both corners. Detailed routing took four passes (2,406, 5,808, 945 and 0 violations at their last reports). Its worst setup path at the slow corner (+99.6 ps) is an output against its 1,250 ps share, and register to register it has +767.3 ps.
-* bgn_reg (commit 48df58b, NUM_CORES=4) is routed, DRC clean and meets setup and hold at both corners, with the APB response and the die table registered and the APB inputs off the client copies of the code table. Its first run of this release was killed by the kernel for memory at 20% of its first detailed-routing pass (8.8 GB), beside the whole-instance timing step. The second reached detailed routing 12 minutes after its start, and detailed routing took 31 minutes and 11.9 GB, from 1,113 violations in the first pass to none. Its controlling make was stopped from outside during detailed routing by mistake, so the last stages were started again on the same results with make pnr UNIT=bgn_reg, which took 2 min 51 s.
-* bgn_cnu_lane at four message entries (commit 48df58b, NUM_CORES=4) reached detailed routing and was stopped from outside in its second pass (7,492 violations at 20% of that pass, 11.4 GB), to free memory for bgn_reg. Its detailed routing was started again from the global route on two cores, finished its first pass with 8,514 violations after about 20 minutes, and was stopped at the end of this release's layout time, so the lane has no layout figures.
-* bgn_sch_vnu_lane, and the reduced bgn_syn, bgn_cmd, bgn_hdd, bgn_enc, bgn_dma and bgn_sch, were not run. The time went to the runs above, and the memory of detailed routing allows two layouts of this size at a time only when nothing else runs.
 
 Units not taken through the flow
 --------------------------------

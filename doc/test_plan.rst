@@ -801,7 +801,7 @@ command                                             cells     result      synthe
 
 In both runs ``correctable`` passed with 3,470 cycles and 8 of 8 completions matched against the model, and ``soft_short_outcomes`` with 7,191 cycles and its 7 completions as the test expects. At full size that test takes the soft engine through a fallback, an erased page and soft decodes, so the netlist of bgn_syn carried the erased-page count and the incremental syndrome as well as the stream syndrome and the CRC. Neither test sends an encode job, so the run with bgn_enc shows only that its netlist leaves reset, stays idle and does not disturb the decode paths. The earlier reduced run of bgn_enc had the same limit.
 
-So bgn_syn and bgn_enc have now also passed as full-size netlists. bgn_cmd has passed at full size only on an older commit (the 672 s run above), and the run of its netlist on commit 0a2aab4 did not get its turn on the shared machine before these results were written. bgn_hdd (329,434 cells) was not run at full size for the same reason. bgn_dma (519,985 cells) and bgn_sch (395,119 cells without its lanes) are not run at full size, because the reduced bgn_sch run already took 7.0 GB and their full-size builds would not fit beside the whole-instance synthesis and layouts that share this machine. All three have passed at the reduced size.
+That left bgn_cmd at full size on an older commit only, and bgn_hdd, bgn_dma and bgn_sch at the reduced size only. The runs below took every unit and lane at full size on one commit.
 
 The full-size netlists of bgn_sch with its v2c and variable-node lanes, of bgn_cnu_lane and of bgn_llr then ran on commit 014083c in two builds, each with JOBS=2 beside layouts and another netlist run:
 
@@ -834,6 +834,7 @@ unit     commit   size     tests                                     cells    re
 bgn_enc  014083c  full     correctable, encode, soft_short_outcomes  262,912  all three pass                          853 s         3.4 GB (5.3 GB)
 bgn_hdd  014083c  full     correctable, soft_short_outcomes          329,434  both pass                               1,535 s       3.1 GB (5.8 GB)
 bgn_dma  014083c  reduced  correctable, soft_short_outcomes          122,988  both pass                               304 s         1.5 GB (1.9 GB)
+bgn_dma  014083c  full     correctable, soft_short_outcomes          520,068  both pass                               2,132 s       5.5 GB
 bgn_cmd  014083c  full     correctable, soft_short_outcomes          124,856  both pass                               492 s         2.2 GB (4.5 GB)
 bgn_syn  014083c  full     correctable, soft_short_outcomes          129,905  both pass                               452 s         2.9 GB (5.1 GB)
 bgn_reg  014083c  full     correctable, soft_short_outcomes          21,945   both pass                               261 s         1.6 GB (2.2 GB)
@@ -846,7 +847,9 @@ The commands were ``make gate-top-mixed GATE_MIXED_UNITS=<unit>``, with ``GATE_M
 
 bgn_hdd was built in three steps. synth-hdd took 369 s at 2.0 GB. The first make run flattened the netlist and Verilated the library, and was stopped at 6.0 GB when two compile jobs ran beside the front end of Verilator, which stays resident through the build it runs itself (410 s). The library was then built alone with JOBS=1 (630 s, 5.8 GB), and the top-level model and the tests with JOBS=2 (126 s, 2.6 GB). bgn_reg took two attempts. The first (131 s, synth-reg and the Verilated build) was stopped in its C++ build when the machine fell below 2 GB free, and the second compiled and ran the tests (130 s). Both times are counted.
 
-bgn_dma was not run at full size, because its build would not fit in 6 GB. synth-dma took 337 s at 3.3 GB (520,068 cells). Its flattening had reached 4.6 GB after 81 s when it was stopped because the machine fell below 2 GB free, and that of bgn_hdd peaked at 4.1 GB for 329,434 cells, which puts bgn_dma at about 6.4 GB. Verilator's front end held 3.1 GB for the library of bgn_hdd, so about 5 GB for bgn_dma, resident while compile jobs of up to 2.6 GB each run. The lighter flattening and the separate C++ step described above were not tried on it. The reduced netlist passed instead, synthesized with ``make synth-dma-reduced`` in the same run (69 s).
+bgn_dma's first full-size attempt was stopped for memory. synth-dma took 337 s at 3.3 GB (520,068 cells), and its flattening had reached 4.6 GB after 81 s when it was stopped because the machine fell below 2 GB free. The reduced netlist passed first, synthesized with ``make synth-dma-reduced`` in the same run (69 s). The full-size netlist then passed with the lighter flattening and the separate C++ build described above, on the RTL and the netlist of commit 014083c with the gate.mk of commit dc2d2ce (``make gate-top-mixed GATE_MIXED_UNITS=dma GATE_MIXED_LIBRARIES=dma JOBS=1 GATE_VERILATOR_FLAGS=-fno-dfg``, the same two tests, 3,470 cycles and 8 completions, 7,191 cycles and 7 completions). The make run took 2,132 s for the flattening, the library, the top model and the tests, with one compile job on four cores beside a CI run, and 5.5 GB in its largest process.
+
+After commit 014083c the RTL of every unit changed only by the naming of record widths (commits 1aa218e and f9a4c8e). Both elaborate to the same logic in every unit and lane, checked by comparing the RTLIL of each unit before and after without source attributes (new localparams aside), so the runs above were not repeated.
 
 Before these runs bgn_pwr and bgn_reg had last run as netlists on commit 48df58b, bgn_syn on 0a2aab4, and bgn_cmd at full size on the RTL of commit c6c2e9d and reduced on ad0f1e2. ``git log`` over the RTL files of each unit and the include files they read shows no change to bgn_pwr since 48df58b. bgn_reg, bgn_cmd and bgn_syn read ``bgn_defs.vh`` and ``bgn_size.vh``, which changed in 9d817fb with the same values, and bgn_reg and bgn_cmd also changed in 80dea88 (named widths) and b8f1380 (comments), so those three were run again. bgn_pwr ran beside bgn_reg on the same commit.
 

@@ -74,7 +74,7 @@ Outside CI:
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl`. A unit run fails on a path from an input to an output with no register on it unless that path has a budget of its own there (sta_port_paths.txt). `make synth-cnu_reduced` synthesizes the reduced check-node lane |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners. bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch are laid out at the reduced size (BGN_REDUCED, largest circulant 32) and bgn_cnu_lane at four message entries (BGN_REDUCED_NM), because they do not route on this machine at full size. bgn_llr_sym is the demapper's symbol block, sixteen of which make bgn_llr |
 | `make test-reduced`, `make test-cnu-reduced` | the testbenches of bgn_hdd, bgn_syn and bgn_sch (test-hdd-reduced, test-syn-reduced, test-sch-reduced) built with BGN_REDUCED on Z = 32 codes, and the check-node testbench built with BGN_REDUCED_NM against the model at four entries; on two cores of a loaded machine they took 23 s, 14 s, 191 s and 36 s with their builds |
-| `make test-top-reduced` | the top-level testbench on bgn_top built from `rtl/bgn_top_reduced.f` (BGN_REDUCED), with code 0 from the reduced code and codes 1 to 3 of the random tests drawn at Z = 32. It runs the 50 test and seed entries of `dv/tests/cases/reduced_top_tests.txt` (48 tests), which gives each of the other 33 top-level tests the reason it is skipped, and fails on a test that the list leaves out. On commit 0a2aab4 the 49 entries of that time all passed (751,575 cycles, 2,123 completions checked against the model) in 1 min 58 s on two cores, its model rebuilt from a warm compiler cache. The entry added since, early_stop_each_layer, passes alone on the reduced build, and the whole list has not been run again. The cold build of the reduced model, lane libraries and top took 5 min 30 s and 0.64 GB |
+| `make test-top-reduced` | the top-level testbench on bgn_top built from `rtl/bgn_top_reduced.f` (BGN_REDUCED), with code 0 from the reduced code and codes 1 to 3 of the random tests drawn at Z = 32. It runs the 50 test and seed entries of `dv/tests/cases/reduced_top_tests.txt` (48 tests), which gives each of the other 33 top-level tests the reason it is skipped, and fails on a test that the list leaves out. On commit f9a4c8e all 50 entries pass (803,496 cycles, 2,169 completions checked against the model) in 7 min 9 s with a cold build of the reduced model on two jobs, beside a CI run and a netlist build. The cold build of the reduced model, lane libraries and top took 5 min 30 s and 0.64 GB |
 | `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 45 minutes of Icarus time together in their last runs, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
 | `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS and the lanes of GATE_MIXED_LANES as their own netlists, and GATE_REDUCED=1 for the reduced configuration with a Z = 32 code (see the test plan, Gate-level checks). `make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"` passes in 6 min 41 s on two cores with 4.0 GB. GATE_TOP_TEST takes a list of test:seed pairs, and `make gate-top-mixed GATE_REDUCED=1 GATE_MIXED_UNITS=sch GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane" GATE_TOP_TEST="correctable:seed_light_errors soft_short_outcomes:seed_one_iteration"` passes in 826 s with 7.0 GB. gate-top has not run, because the whole netlist does not fit in Verilator or Icarus here (see Known issues) |
 
@@ -107,12 +107,12 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +500.7 ps (registered outputs against their 600 ps share) | synth-cnu |
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,012 cells, 1,076 macros, slack +29.0 ps (v2c lane), no failing path; every unit positive, least outside the lanes +162.7 ps (bgn_sch) and +169.7 ps (bgn_reg), on commit 0a2aab4 | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
-| top-level test `correctable` (seed_light_errors) on a netlist | the synthesized netlist passes one top-level test | passes with bgn_pwr and bgn_reg as netlists and the v2c and variable-node lanes as netlists in all sixteen instances (commit 48df58b, 6 min 41 s, 4.0 GB), and with bgn_llr and bgn_cnu_lane as netlists (commit 48df58b, with a waiver of bgn_llr's parameter pin given on the command line, see Known issues); bgn_cmd passed on an older commit; bgn_syn, bgn_hdd, bgn_dma, bgn_enc, bgn_cmd, bgn_sch with its two lanes and bgn_llr (no waiver) pass at the reduced size, with soft_short_outcomes too (three runs, 185 s to 831 s, at most 7.0 GB); bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch not run at full size; not run on the whole netlist | gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"; gate-top-mixed GATE_REDUCED=1 with the units of the test plan's table |
+| top-level tests on each unit's netlist, the rest of bgn_top as RTL | the synthesized netlist passes one top-level test | full size on commit 014083c: bgn_enc (`correctable`, `encode`, `soft_short_outcomes`, 853 s, 3.4 GB), bgn_hdd (1,535 s), bgn_cmd (492 s), bgn_syn (452 s), bgn_reg with bgn_pwr (261 s), each with `correctable` and `soft_short_outcomes`; bgn_sch with both scheduler lanes as netlists (1,286 s, 5.8 GB) and bgn_cnu_lane with bgn_llr (1,728 s, 3.2 GB), each also with `soft_table_floor` and `random_soft`; bgn_dma (`correctable` and `soft_short_outcomes`, 2,132 s without its synthesis, 5.5 GB, and at the reduced size); all pass. Times include synthesis; two cores each, beside layouts | gate-top-mixed with the units of the test plan's table (Gate-level checks) |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
-| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 minutes on eight | 3,692 s (62 minutes) on two cores (`taskset -c 2,3`, other CI runs and a layout on the other cores): top model 672 s, then make test 2,302 s, make mutants 2,530 s and make coverage 3,015 s side by side; 1,424 s (24 minutes) on six cores (`taskset -c 0,1,4-7`, beside the two-core run), so eight cores take less; 2,053 s on four cores; all three `7 passed, 0 failed`. The eight-core run was not measured | .ci/run |
+| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 on eight | 3,019 s (50 minutes) on two cores (`taskset -c 0,1`, commit 3fbd93d, with layouts and netlist builds on the other cores): lint 556 s, elab 321 s, prove 68 s, top model 490 s, then make test 1,918 s, make mutants 2,122 s and make coverage 2,527 s side by side, `7 passed, 0 failed`; 1,094 s (18 minutes) on eight cores (commit f9a4c8e, beside a reduced top-level run and a netlist build of bgn_dma on one core each): lint 198 s, elab 96 s, prove 28 s, top model 205 s, test 541 s, mutants 712 s, coverage 887 s, `7 passed, 0 failed` | .ci/run |
 | mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
 | line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines and reachable branch points 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
-| cover bins of the test plan, CI tests | every cover point hit | 130 of 132 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit | coverage |
+| cover bins of the test plan, CI tests | every cover point hit | 134 of 136 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit | coverage |
 
 Fast-path frame error rate on the default code with the model, 10,000 frames per point, 16 iterations (make model-hdd-rates):
 
@@ -121,24 +121,24 @@ Fast-path frame error rate on the default code with the model, 10,000 frames per
 | before the check counts | 1.1e-3 | 4.5e-3 | 2.4e-2 | 9.0e-2 | 3.0e-1 | 5.5e-1 | 8.7e-1 | 9.8e-1 | 9.99e-1 |
 | with the check counts | 0 | 0 | 6.0e-4 | 2.4e-3 | 1.4e-2 | 5.2e-2 | 2.2e-1 | 4.6e-1 | 8.0e-1 |
 
-Layout with make pnr (OpenROAD flow on ASAP7, slow corner WC and fast corner BC, port budgets of `syn/port_budgets.tcl`). Figures from make pnr-report. A placed unit is timed with an ideal clock and wires estimated from placement, after the flow's timing repair:
+Layout with make pnr (OpenROAD flow on ASAP7, slow corner WC and fast corner BC, port budgets of `syn/port_budgets.tcl`). From CTS on, every port is timed from the clock at the unit's register of median insertion delay (the port clock of the synthesis note), whose late (WC) and early (BC) arrival is given. Figures from make pnr-report, each for the commit named. A unit stopped at CTS is timed with its propagated clock and wires estimated from placement:
 
-| unit | configuration | cells at full size (synthesis) | stage | cells laid out | util | WC setup / hold (ps) | BC setup / hold (ps) | DRC | make target |
-|---|---|---|---|---|---|---|---|---|---|
-| bgn_pwr | full | 142 | routed | 425 | 8.7% | +831.9 / +8.2 | +1,060.3 / +1.3 | 0 | pnr UNIT=bgn_pwr |
-| bgn_sch_v2c_lane | full | 12,119 | routed | 15,282 | 53.3% | +29.2 / +52.8 | +156.9 / +16.4 | 0 | pnr UNIT=bgn_sch_v2c_lane |
-| bgn_llr_sym (one of the sixteen symbol blocks of bgn_llr) | full | 205,040 for bgn_llr | routed | 17,030 | 51.4% | +99.6 / +73.2 | +734.8 / +30.1 | 0 | pnr UNIT=bgn_llr_sym |
-| bgn_reg | full | 21,945 | routed | 31,654 | 37.2% | +104.8 / +58.9 | +709.1 / +25.5 | 0 | pnr UNIT=bgn_reg |
-| bgn_cnu_lane | four message entries (BGN_REDUCED_NM) | 215,729 | stopped in detailed routing three times (last run at 35% killed by the kernel for memory in its first pass) | 21,133 in synthesis | | | | | pnr UNIT=bgn_cnu_lane |
-| bgn_sch_vnu_lane | full | 28,613 | not routed clean after two attempts, best 1 violation (40%); 131 violations at 30% | | 30% | | | 131 | pnr UNIT=bgn_sch_vnu_lane |
-| bgn_syn | largest circulant 32 (BGN_REDUCED) | 129,905 | routed | 27,025 | 53.2% | +797.0 / +39.1 | +1,068.4 / +25.7 | 0 | pnr UNIT=bgn_syn |
-| bgn_cmd | largest circulant 32 | 124,856 | stopped after CTS by plan, not routed: -194.7 / -136.4 ps at WC on budgeted port-to-port paths and inputs, an SDC fault (see Known issues) | 72,119 after CTS | 32% | -194.7 / -136.4 | +22.8 / -121.4 | | pnr UNIT=bgn_cmd PNR_TARGET=cts |
-| bgn_hdd | largest circulant 32 | 329,434 | routed | 51,397 | 42.1% | +571.8 / +65.0 | +892.6 / +14.7 | 0 | pnr UNIT=bgn_hdd |
-| bgn_enc | largest circulant 32 | 262,912 | not laid out: 71,247 cells after the flow's synthesis, beyond this machine's memory for detailed routing | 71,247 in synthesis | | | | | pnr UNIT=bgn_enc PNR_TARGET=netlist |
-| bgn_dma | largest circulant 32 | 519,985 | not laid out: 122,204 cells after the flow's synthesis, beyond this machine's memory for detailed routing | 122,204 in synthesis | | | | | pnr UNIT=bgn_dma PNR_TARGET=netlist |
-| bgn_sch (lanes as blocks) | largest circulant 32 | 362,117 without its lanes | not laid out: 322,984 cells and 229 macros besides its 32 lane blocks after the flow's synthesis | 322,984 in synthesis | | | | | pnr UNIT=bgn_sch PNR_TARGET=netlist |
-| bgn_cnu (sixteen lanes) | | 3,451,679 | not run, stands as bgn_cnu_lane | | | | | | |
-| bgn_llr (sixteen symbol blocks) | | 205,040 | not run as a whole, stands as bgn_llr_sym | | | | | | |
+| unit | configuration | cells at full size (synthesis) | commit | stage | cells laid out | util | WC setup / hold (ps) | BC setup / hold (ps) | port clock WC / BC (ps) | DRC | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| bgn_pwr | full | 142 | 45fd134 | routed | 374 | 7.7% | +909.2 / +88.4 | +1,094.5 / +13.9 | 111.4 / 54.8 | 0 | pnr UNIT=bgn_pwr |
+| bgn_sch_v2c_lane | full | 12,119 | 45fd134 | routed | 14,905 | 52.5% | +56.4 / +64.6 | +443.6 / +16.6 | 129.5 / 69.3 | 0 | pnr UNIT=bgn_sch_v2c_lane |
+| bgn_llr_sym (one of the sixteen symbol blocks of bgn_llr) | full | 205,040 for bgn_llr | a01fd65 | routed | 18,220 | 53.8% | +12.0 / +73.2 | +681.2 / +16.9 | 139.8 / 74.3 | 0 | pnr UNIT=bgn_llr_sym |
+| bgn_reg | full | 21,945 | a01fd65 | routed | 31,713 | 37.2% | +105.3 / +77.0 | +685.5 / +4.3 | 280.8 / 159.4 | 0 | pnr UNIT=bgn_reg |
+| bgn_syn | largest circulant 32 (BGN_REDUCED) | 129,905 | 014083c | routed | 25,232 | 51.0% | +742.3 / +59.8 | +990.8 / +20.3 | 183.1 / 96.5 | 0 | pnr UNIT=bgn_syn |
+| bgn_cnu_lane | four message entries (BGN_REDUCED_NM) | 215,729 | a01fd65 | CTS, detailed routing not run (memory) | 27,600 | 35.7% | +312.8 / +61.8 | +457.7 / +19.5 | 287.6 / 178.3 | | pnr UNIT=bgn_cnu_lane PNR_TARGET=cts |
+| bgn_hdd | largest circulant 32 | 329,434 | a01fd65 | CTS, detailed routing not run (memory); routed clean under the ideal-edge constraints on 0a2aab4 | 47,807 | 40.7% | +503.9 / +64.2 | +888.7 / +19.1 | 367.3 / 232.1 | | pnr UNIT=bgn_hdd PNR_TARGET=cts |
+| bgn_cmd | largest circulant 32 | 124,856 | a01fd65 | attempt 1: global routing, detailed routing stopped by plan at 16.3 GB in its first pass; setup misses on budgeted port-to-port paths (see Known issues) | 72,119 after CTS | 32% | -184.8 / +40.3 at CTS, -106.6 / +8.0 after global routing | +203.0 / +19.7 at CTS | 517.7 / 332.4 | | pnr UNIT=bgn_cmd |
+| bgn_sch_vnu_lane | full | 28,613 | 9d41cba | not run under the port clock; missed after two attempts under the ideal-edge constraints, best 1 violation (40%), 131 violations at 30% | | 30% | | | | 131 | pnr UNIT=bgn_sch_vnu_lane |
+| bgn_enc | largest circulant 32 | 262,912 | | not laid out: 71,247 cells after the flow's synthesis, beyond this machine's memory for detailed routing | 71,247 in synthesis | | | | | | pnr UNIT=bgn_enc PNR_TARGET=netlist |
+| bgn_dma | largest circulant 32 | 519,985 | | not laid out: 122,204 cells after the flow's synthesis, beyond this machine's memory for detailed routing | 122,204 in synthesis | | | | | | pnr UNIT=bgn_dma PNR_TARGET=netlist |
+| bgn_sch (lanes as blocks) | largest circulant 32 | 362,117 without its lanes | 1f57b1c | not laid out: 322,984 cells and 229 macros besides its 32 lane blocks after the flow's synthesis | 322,984 in synthesis | | | | | | pnr UNIT=bgn_sch PNR_TARGET=netlist |
+| bgn_cnu (sixteen lanes) | | 3,451,679 | | stands as bgn_cnu_lane; 15 cells of its own around the sixteen lane blocks | | | | | | | pnr UNIT=bgn_cnu PNR_TARGET=netlist |
+| bgn_llr (sixteen symbol blocks) | | 205,040 | | stands as bgn_llr_sym; 10,702 cells of its own around the sixteen symbol blocks | | | | | | | pnr UNIT=bgn_llr PNR_TARGET=netlist |
 
 The full-size cell counts come from make synth-<unit> on the current RTL (bgn_cnu from make synth-top). A routed unit is timed with its propagated clock and extracted parasitics.
 
@@ -166,14 +166,15 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
-- The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
+- Every record, packed table, address and bus width at a unit port takes its name from the size header, and elaboration stops when a record's field list in the definitions and its width in the size header disagree (a generate branch with $fatal, which Verilator's test builds report only as a warning, because they run with -Wno-fatal; make lint and make elab stop on it). Single fields keep numbered widths in a few places: the symbol, Z and iteration ports of the scheduler's slot and sequencer blocks, the result bits of the fast-path checker and two ports of the scheduler checker. The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) takes 194.6 ps of its 500 ps share in make synth-top on commit 0a2aab4. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
-- make synth-top on commit 0a2aab4 meets 400 MHz (+29.0 ps, v2c lane) in 1 h 34 min at 13.7 GB. It was not run alone on the machine. Two layouts ran their steps before detailed routing beside it, with unit builds, at most about 8 GB in all. Later changes to the RTL are checked by their unit synthesis runs only (see the synthesis note, Whole instance).
 - The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 33 of the 81 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
-- Layout: make pnr runs every unit and lane from one config and SDC, both corners. Routed, DRC clean and without negative setup or hold slack at WC and BC: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, and bgn_syn at the reduced size (27,025 cells, +797.0 ps at WC, commit 9d41cba, 34 min and 7.7 GB on three cores). The reduced bgn_hdd is routed and clean too (51,397 cells and 7 macros, +571.8 ps at WC, commit 0a2aab4, 2 h 27 min in all and 16.0 GB). bgn_sch_vnu_lane misses after two attempts: at 40% utilization its detailed routing stalled on one violation for four passes, and at 30% (commit 9d41cba) it was stopped from outside after 16 passes and 3 h 32 min with 131 violations left, at 11.9 GB. Its best figure is therefore one router violation at 40%, with setup and hold not timed after routing. The reduced check-node lane (35%) was killed by the kernel for memory in its first pass of detailed routing (8.0 GB) beside another layout, which does not count as an attempt, and was not run again. The reduced bgn_enc (71,247 cells) and bgn_dma (122,204 cells) are past what detailed routing fits in this machine's 23 GB (a 60,000-cell layout takes about 18 GB), and the RTL has no size below the largest circulant of 32, so they are not laid out. bgn_llr, bgn_cnu and bgn_sch are not yet assembled from their blocks. The block runs now use the platform's macro grid up to M5 and the unit a grid that reaches them and its RAM macros, which routes a small test unit through finish, but no lane has been routed under the M5 limit. See the synthesis note for every run.
-- The layout SDC times every port against the ideal clock edge, with a minimum input delay of 100 ps, while a unit's own flip-flops see its clock tree's insertion delay. In the reduced bgn_cmd (72,119 instances and 24 macros after CTS, commit 0a2aab4, make pnr UNIT=bgn_cmd PNR_TARGET=cts) that delay is 533 ps, so the hold repair must delay every input into a flip-flop by about 450 ps. On the budgeted port-to-port paths of bgn_cmd those buffers break setup (-194.7 ps at WC from `dma_cpl_valid` to `cmd_dma_cpl_ready`), and hold is left at -136.4 ps. A unit's neighbours share the instance's balanced clock tree, so the ports should be timed against a clock that carries the unit's own insertion delay. The SDC has not been changed, so bgn_cmd was not routed, and the units routed so far were timed with the present SDC, whose hold repair only padded their inputs.
-- Netlists in a top-level test (make gate-top-mixed): the whole netlist does not fit in Verilator or Icarus here, so each unit's netlist stands in a run with the rest as RTL. At full size, bgn_pwr and bgn_reg, with the v2c and variable-node lanes as netlists in all sixteen instances, pass `correctable` on commit 48df58b, bgn_llr and bgn_cnu_lane passed it with a Verilator waiver of bgn_llr's parameter pin `USER_W` given on the command line, and bgn_cmd passed on an older commit. The mixed build now declares each parameter of a netlist's top module with the value of its synthesis run and stops on an override of any other value, so bgn_top's `USER_W` of 8 builds with no waiver. bgn_syn, bgn_hdd, bgn_dma, bgn_enc, bgn_cmd, bgn_sch (with the v2c and variable-node lanes as netlists) and bgn_llr pass `correctable` and `soft_short_outcomes` as reduced netlists (GATE_REDUCED=1, largest circulant 32, code 0 of `dv/tests/cases/reduced_code.txt`) in three runs of 185 s to 831 s, at most 7.0 GB (see the test plan, Gate-level checks). The full-size netlists of bgn_syn and bgn_enc also pass both tests, on commit 0a2aab4 (make gate-top-mixed GATE_MIXED_UNITS=syn, 840 s and 3.0 GB, and GATE_MIXED_UNITS=enc, 1,651 s and 3.5 GB, on two cores). Neither test sends an encode job, so the netlist of bgn_enc has not encoded in a top-level test at either size, only left reset and stayed idle beside the decode paths. bgn_hdd, bgn_dma and bgn_sch have not run as full-size netlists in a top-level test, and bgn_cnu_lane has not run at the reduced size. The reduced bgn_sch run came before its decision queue moved into a RAM, and has not been repeated. At full size `correctable` decodes every job on the fast path, so there the soft engine's netlists are not exercised by it, and the full-size models above also passed soft_short_outcomes, soft_table_floor, full_parity_loop_zero and random_soft (seed_soft_mix, 20 frames). Each unit's netlist also leaves reset from X in Icarus with every listed control output known (make gate-<unit>, 12 of 12 on the RTL before this release's width changes).
+- Layout: make pnr runs every unit and lane from one config and SDC, both corners. From CTS on, the ports are timed from the clock at one of the unit's registers (the port clock of the synthesis note), because a unit's neighbours share the instance's balanced tree. Before that change every port was timed from the ideal edge, which made input hold and output setup pessimistic by the unit's insertion delay, and the hold repair of the reduced bgn_cmd failed on it. Routed, DRC clean and without negative setup or hold slack at WC and BC under the port clock: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, and bgn_syn at the reduced size. The reduced bgn_hdd and the reduced check-node lane were taken through CTS under the port clock, with positive setup and hold at both corners, and not routed again, because their detailed routing did not fit in memory beside the netlist runs and the CI measurement. bgn_hdd's routed row under the ideal-edge constraints (commit 0a2aab4) is in the synthesis note. bgn_sch_vnu_lane has not run under the port clock, and its two attempts under the ideal-edge constraints missed (best one router violation at 40%).
+- The reduced bgn_cmd misses setup at WC on budgeted port-to-port paths into `cmd_hdr_fire` (header acceptance), -184.8 ps after CTS and -106.6 ps after global routing and its repair, in its first attempt under the port clock (commit a01fd65, make pnr UNIT=bgn_cmd). The worst path runs from `s_cmd_tdata` through the header decode in 684.7 ps against its 500 ps share, of which make synth-cmd gives +109.8 ps before placement, so the flow's placement of the pins around the die adds about 300 ps. Its hold repair now closes (+40.3 ps at WC and +19.7 ps at BC after CTS, where the ideal-edge constraints left -136.4 ps). Detailed routing was stopped by plan in its first pass at 16.3 GB on two threads. A second attempt with the pins of that path placed together has not been run.
+- Detailed routing memory is set by the design, not by the router's threads: on the reduced bgn_syn the first pass took 6.3, 6.5 and 6.9 GB on one, two and four threads, and a die 43% larger added about 0.8 GB (see the synthesis note, Detailed routing memory). The reduced bgn_enc (71,247 cells) and bgn_dma (122,204 cells) are therefore past this machine's 23 GB, and the RTL has no size below the largest circulant of 32, so they are not laid out. bgn_llr, bgn_cnu and bgn_sch are not assembled from their blocks, and no lane has been routed under the block limit of M5.
+- make synth-top on commit 0a2aab4 meets 400 MHz (+29.0 ps, v2c lane) in 1 h 34 min at 13.7 GB, not alone on the machine (two layouts before detailed routing and unit builds beside it, at most about 8 GB in all). It has not been run on the RTL since. The decision queue's RAM came after it and has its unit synthesis (make synth-sch, +892.2 ps), and the renaming of widths elaborates to the same logic in every unit (RTLIL compared without source attributes).
+- Netlists in a top-level test (make gate-top-mixed): the whole netlist does not fit in Verilator or Icarus here, so each unit's netlist stands in a run with the rest of bgn_top as RTL (see the test plan, Gate-level checks). On commit 014083c every unit and lane passed at full size except bgn_dma: bgn_enc with `correctable`, `encode` and `soft_short_outcomes` (so its netlist has encoded in a top-level test), bgn_hdd, bgn_cmd, bgn_syn, bgn_reg and bgn_pwr with `correctable` and `soft_short_outcomes`, and bgn_sch with its v2c and variable-node lanes as netlists, and bgn_cnu_lane in all sixteen instances with bgn_llr (no waiver of `USER_W`), with those two and `soft_table_floor` and `random_soft` (seed_soft_mix, 20 frames). bgn_dma passed at the reduced size on 014083c and then at full size, with the lighter flattening and the separate C++ build of the mixed build, on the RTL of 014083c (35 min 32 s with its flattening and library build on one compile job, 5.5 GB, its netlist from make synth-dma on that commit). The RTL changed after 014083c only by the renaming of widths, which elaborates to the same logic in every unit (RTLIL of both commits compared without source attributes), so these runs were not repeated. Each unit's netlist also leaves reset from X in Icarus with every listed control output known (make gate-<unit>, 12 of 12 on the RTL before the named widths).
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive bursts one beat short, without RLAST and one beat long (with pauses of up to 200 cycles after the extra beat), and a stray R beat on a full read buffer, and all five pass.
 - A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. The top-level test rlast_missing shows this for a burst without RLAST, and a reset then lets the next jobs read. This is the price of never reading while the slave may still send beats of an earlier burst.
 - A stray R beat with RID 0 and RLAST that arrives while a read burst is outstanding cannot be told from a burst cut short. That burst is filled with error beats and the resync ends with no RLAST owed. If the slave then pauses until the next read burst has been accepted before it sends the cut burst's own beats, those beats are taken as the next burst's data with RLAST in place, so an encode job can complete OK_ENCODE with another job's sector. A compliant slave never sends such a beat, and no test drives one (the stray beats of stray_axi_responses come only while the slave holds no read burst).
@@ -184,7 +185,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) and kill_sweep (a scheduler test that kills a job every few cycles) run only for their mutant rows, not in CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - The soft slot's decision queue keeps its words in a two-port RAM behind a three-word head buffer (see the soft engine note). Its RAM form is proved equal to a plain queue at 8 words of 2 bits only, and the queue RAM is not in the scheduler checker's token rule, although it is accessed only while the queue holds words. With the queue empty, its head keeps the last word, so the soft slot's write address and data can differ from the flop queue's while their write enable is low. The scheduler and top-level tests pass on it, but how often they take the queue past its three buffered words was not counted.
-- early_stop_each_layer stops soft decodes at layers 1 to 10 of the default code (never 11) and up to layer 23 of its small code, and a stop that drops queued decisions which would have changed the output happens 0 to 3 times per run. Its check on the spread of stop layers depends on the shared random stream, so a change of RTL timing can move it without a fault. At 35% of its length it runs 24 to 36 s.
+- early_stop_each_layer stops soft decodes at layers 1 to 10 of the default code (never 11) and up to layer 23 of its small code, and 1 to 3 words per run have a next layer that would change a decision. The spread of stop layers, the aimed kills that land while their word holds the token, and those words are counted in the `layer_stop` cover bins and do not fail the test, because they depend on the shared random stream and on RTL timing. A run that misses one still passes, and make coverage prints it as a hole without failing. The fit of hold times that aims the kills still fails the test if four words in a row stop at the same layer, which the draw's balancing of layers makes unlikely but not impossible. At 35% of its length it runs 13 to 17 s alone.
 - The code coverage tables of the test plan name unreachable lines by number, so an edit that moves lines in a listed file fails the coverage report until its row is moved. The report names such a row. Testbench cover bins and RTL cover properties that were never hit are printed as holes but do not fail the report.
 - The flows no longer set their own temporary folder. An older note said that ABC stalls in a long temporary path, which could not be reproduced with a path of 206 characters on small runs, and a long path was not tried on a large one.
-- CI time was last measured alone at 3,692 s of its 6,000 s on two cores (commit 2d60153) and 1,424 s of 1,800 s on six cores, with coverage the longest phase on both. On commit f3f187a, .ci/run passed on six cores (taskset -c 2-7) in 2,373 s, with a second CI run on the other two cores and a top-level model build beside it, so that figure is not a measure of the limit. The two-core run of this release (lint 1,070 s, elab 760 s, model 1,199 s under the same load) had not finished when this was written, and eight cores were not measured. This release added the queue proof (about 65 s) and early_stop_each_layer (about 30 s at 35% of its length) to CI. The reduced builds in make lint and make elab and the top-level mutant group build are the longest steps to grow with the top model.
+- CI time: .ci/run on two cores (`taskset -c 0,1`) took 3,019 s of its 6,000 s on commit 3fbd93d, with layouts and netlist builds on the other six cores, so memory and caches were shared. On eight cores it took 1,094 s of its 1,800 s on commit f9a4c8e, beside a reduced top-level run and a netlist build. The two-core run was made before the last commit, which named widths in four units and moved mutant rows and adds no test. Coverage is the longest phase on both, and the reduced builds in make lint and make elab and the top-level mutant group build are the steps that grow with the top model.
