@@ -418,7 +418,7 @@ bgn_cnu_lane (4)  a01fd65  CTS           27,600    35.7       +312.8      +61.8 
 bgn_cmd at 32     a01fd65  CTS           see text  32         -184.8      +40.3       +203.0      +19.7       not run    58 min          16.3 GB
 ================  =======  ============  ========  =========  ==========  ==========  ==========  ==========  =========  ==============  ======
 
-The slack is in ps, and (4) marks four message entries (BGN_REDUCED_NM). bgn_pwr ran on one core (NUM_CORES=1, PNR_ROUTE_THREADS=1). bgn_syn ran on commit 014083c with the 20 ps hold margin of the next commit in its configuration before its CTS stage, so its result is that of 45fd134. The port-to-port limits changed after that (a01fd65), and neither bgn_pwr, bgn_syn nor the v2c lane has such a path. The reference registers reach their clock after 111.4 ps (WC) and 54.8 ps (BC) in bgn_pwr, 183.1 and 96.5 ps in bgn_syn, 129.5 and 69.3 ps in the v2c lane, 139.8 and 74.3 ps in bgn_llr_sym, 280.8 and 159.4 ps in bgn_reg, 367.3 and 232.1 ps in the reduced bgn_hdd and 287.6 and 178.3 ps in the check-node lane at four message entries. The reduced bgn_hdd and the check-node lane were run through CTS only (``PNR_TARGET=cts``), because their detailed routing would not have fitted in memory beside the other runs of the session. bgn_sch_vnu_lane, the reduced bgn_enc, bgn_dma and bgn_sch were not run.
+The slack is in ps, and (4) marks four message entries (BGN_REDUCED_NM). bgn_pwr ran on one core (NUM_CORES=1, PNR_ROUTE_THREADS=1). bgn_syn ran on commit 014083c with the 20 ps hold margin of the next commit in its configuration before its CTS stage, so its result is that of 45fd134. The port-to-port limits changed after that (a01fd65), and neither bgn_pwr, bgn_syn nor the v2c lane has such a path. The reference registers reach their clock after 111.4 ps (WC) and 54.8 ps (BC) in bgn_pwr, 183.1 and 96.5 ps in bgn_syn, 129.5 and 69.3 ps in the v2c lane, 139.8 and 74.3 ps in bgn_llr_sym, 280.8 and 159.4 ps in bgn_reg, 367.3 and 232.1 ps in the reduced bgn_hdd and 287.6 and 178.3 ps in the check-node lane at four message entries. The reduced bgn_hdd and the check-node lane were run through CTS only (``PNR_TARGET=cts``), because their detailed routing would not have fitted in memory beside the other runs of this release. bgn_sch_vnu_lane, the reduced bgn_enc, bgn_dma and bgn_sch were not run.
 
 * bgn_llr_sym and bgn_reg are routed as before. The worst setup path of bgn_llr_sym at WC (+12.0 ps) is an output of the symbol sort against its 1,250 ps share. bgn_reg keeps the settings of its last routed run (20% layer adjustment, no repair after global routing), and its least hold margin is +4.3 ps at BC.
 
