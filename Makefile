@@ -25,8 +25,9 @@ export CCACHE_NOHASHDIR = 1
 # The code that runs every cycle is compiled at -O1 and the code that runs once at start
 # (the __Slow files, a third of the top model) at -O0, which compiles three times faster.
 # -Os, Verilator's default for the first, compiles slower than -O1 on these files.
+VERILATOR_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS_LIB := --cc --build -j $(JOBS) --assert --timing -Wall -Wno-fatal --output-groups 0 \
-              -Irtl/include -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+              -Irtl/include -CFLAGS -std=c++17 -MAKEFLAGS "$(VERILATOR_CXX_OPT)" \
               -O2 --x-assign unique --x-initial unique
 VFLAGS     := $(VFLAGS_LIB) --exe
 

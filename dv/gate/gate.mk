@@ -189,9 +189,8 @@ $(BUILD)/gate-flat/%.v: $(BUILD)/synth-%/netlist.v $(BUILD)/gate-cells/cells.v $
 
 # Verilated top-level model: directory, Verilog sources, library stubs, libraries, defines, C++ sources
 # Verilator stays resident at its peak (4.8 GB for the full-size bgn_sch) through a build that it
-# runs itself, so the C++ is compiled in a step of its own with the make flags of VFLAGS_LIB.
+# runs itself, so the C++ is compiled in a step of its own with the optimization of VFLAGS_LIB.
 GATE_TOP_VFLAGS = $(filter-out --build,$(VFLAGS))
-GATE_TOP_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 define gate_top_build
 	@mkdir -p $(1)
 	$(VERILATOR) $(GATE_TOP_VFLAGS) -Wno-lint -Wno-style -Wno-MULTIDRIVEN $(GATE_PARAMETER_CHECK) $(GATE_VERILATOR_FLAGS) --top-module bgn_top -Irtl/include $(5) \
@@ -200,7 +199,7 @@ define gate_top_build
 	  -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath dv/top)" -LDFLAGS "$(abspath $(MODEL_LIB))" \
 	  $(abspath $(6)) > $(1)/build.log 2>&1 \
 	  || { tail -n 40 $(1)/build.log; echo "$(1): build failed"; exit 1; }
-	$(MAKE) -C $(1)/obj -f Vbgn_top.mk -j $(JOBS) $(GATE_TOP_CXX_OPT) >> $(1)/build.log 2>&1 \
+	$(MAKE) -C $(1)/obj -f Vbgn_top.mk -j $(JOBS) $(VERILATOR_CXX_OPT) >> $(1)/build.log 2>&1 \
 	  || { tail -n 40 $(1)/build.log; echo "$(1): C++ build failed"; exit 1; }
 endef
 
