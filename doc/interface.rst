@@ -221,6 +221,7 @@ offset   name            access  reset        fields
 0x001C   STATUS          RO      -            [5:0] active tags, [11:8] free read pages, [16] stopped by the Q-channel
 0x0020   IRQ_STATUS      RW1C    0            [0] CPL (read only, completion queue not empty), [1] DUP, [2] ABORT, [3] LOAD
 0x0024   IRQ_ENABLE      RW      0x00000001   [3:0] enables of the IRQ_STATUS bits
+0x0028   VERSION         RO      0x00010000   [31:16] major, [15:0] minor release number (1.0)
 0x0100+  STAT[i]         RW      0            statistics counter i at 0x0100 + 4 i, see below
 =======  ==============  ======  ===========  ===================================================
 

@@ -12,6 +12,7 @@
 #define BGN_REG_STATUS             0x001Cu
 #define BGN_REG_IRQ_STATUS         0x0020u
 #define BGN_REG_IRQ_ENABLE         0x0024u
+#define BGN_REG_VERSION            0x0028u
 #define BGN_REG_STAT(i)            (0x0100u + 4u * (i))
 #define BGN_REG_CODE(c)            (0x1000u + 0x400u * (c))
 #define BGN_REG_CODE_CTRL(c)       (BGN_REG_CODE(c) + 0x000u)
@@ -21,6 +22,7 @@
 
 /* RESET VALUES */
 #define BGN_ID_VALUE               0x42474E31u
+#define BGN_VERSION_VALUE          0x00010000u /* release 1.0 */
 #define BGN_CTRL_RESET             0x00000002u
 #define BGN_HDD_ITER_RESET         16u
 #define BGN_EMS_ITER_RESET         8u
@@ -29,6 +31,12 @@
 #define BGN_IRQ_ENABLE_RESET       0x00000001u
 #define BGN_LLR_RESET_ZERO         12   /* entries 0 to 3 and 8 */
 #define BGN_LLR_RESET_ONE          (-12) /* entries 4 to 7 and 9 */
+
+/* VERSION */
+#define BGN_VERSION_MAJOR_SHIFT    16
+#define BGN_VERSION_MAJOR_MASK     (0xFFFFu << 16)
+#define BGN_VERSION_MINOR_SHIFT    0
+#define BGN_VERSION_MINOR_MASK     (0xFFFFu << 0)
 
 /* CTRL */
 #define BGN_CTRL_ESD               (1u << 0)

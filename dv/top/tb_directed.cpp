@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/bgn_regs.h"
 #include "gf64.h"
 #include "tb_tests.h"
 
@@ -87,9 +88,18 @@ static void expect_dropped(Env& env, int id) {
   if (env.sb.job(id).state != Job::kDuplicate) env.fail("duplicate header was not dropped");
 }
 
+// The software header gives the offsets and values of the interface specification
+static_assert(BGN_REG_ID == kRegId && BGN_ID_VALUE == kIdValue, "sw/bgn_regs.h: ID");
+static_assert(BGN_REG_VERSION == kRegVersion && BGN_VERSION_VALUE == kVersionValue, "sw/bgn_regs.h: VERSION");
+static_assert(((BGN_VERSION_VALUE & BGN_VERSION_MAJOR_MASK) >> BGN_VERSION_MAJOR_SHIFT) == 1 &&
+                  ((BGN_VERSION_VALUE & BGN_VERSION_MINOR_MASK) >> BGN_VERSION_MINOR_SHIFT) == 0,
+              "sw/bgn_regs.h: VERSION fields");
+static_assert(BGN_REG_IRQ_ENABLE == kRegIrqEnable && BGN_REG_STATUS == kRegStatus, "sw/bgn_regs.h: offsets");
+
 // REGISTERS
 static void test_registers(Env& env) {
   expect_reg(env, kRegId, kIdValue, "ID");
+  expect_reg(env, kRegVersion, kVersionValue, "VERSION");
   expect_reg(env, kRegCtrl, kCtrlReset, "CTRL");
   expect_reg(env, kRegHddIter, 16, "HDD_ITER");
   expect_reg(env, kRegEmsIter, 8, "EMS_ITER");
@@ -114,26 +124,29 @@ static void test_registers(Env& env) {
 
   // Refused accesses change nothing
   env.write_refused(kRegId, 0);
+  env.write_refused(kRegVersion, 0);
+  env.write_refused(kRegVersion, kVersionValue + 1);
   env.write_refused(kRegStatus, 0);
   env.write_refused(kRegCtrl, 3, 0x1);
   env.write_refused(kRegHddIter, 0);
   env.write_refused(kRegHddIter, 17);
   env.write_refused(kRegEmsIter, 0);
   env.write_refused(kRegEmsIter, 31);
-  env.write_refused(0x0028, 1);
+  env.write_refused(0x002C, 1);
   env.write_refused(0x0100 + 4 * 12, 1);
   env.write_refused(0x01FC, 1);
   env.write_refused(0x3FFC, 1);
   env.write_refused(kRegCtrl | 1, 1);
   env.write_refused(kRegHddIter | 2, 4);
   env.write_refused(code_reg(0, kRegCodeGeom) | 3, 0x0820);
-  for (uint16_t address : {0x0001, 0x0006, 0x0028, 0x0130, 0x01FC, 0x0800, 0x3000, 0x5000, 0xFFFC}) {
+  for (uint16_t address : {0x0001, 0x0006, 0x002A, 0x002C, 0x0130, 0x01FC, 0x0800, 0x3000, 0x5000, 0xFFFC}) {
     const auto read = env.apb(false, address);
     if (!read.error || read.data) env.fail("unmapped read not refused with zero data");
   }
   expect_reg(env, kRegHddIter, 16, "HDD_ITER");
   expect_reg(env, kRegEmsIter, 8, "EMS_ITER");
   expect_reg(env, kRegCtrl, kCtrlReset, "CTRL");
+  expect_reg(env, kRegVersion, kVersionValue, "VERSION");
 
   // Read back of writable fields, bits outside them ignored
   env.set_hdd_iter(1);

@@ -14,6 +14,7 @@ constexpr uint16_t kRegAbort = 0x0018;
 constexpr uint16_t kRegStatus = 0x001C;
 constexpr uint16_t kRegIrqStatus = 0x0020;
 constexpr uint16_t kRegIrqEnable = 0x0024;
+constexpr uint16_t kRegVersion = 0x0028;
 constexpr uint16_t kRegStatBase = 0x0100;
 constexpr uint16_t kRegCodeBase = 0x1000;
 constexpr uint16_t kRegCodeStride = 0x0400;
@@ -23,6 +24,7 @@ constexpr uint16_t kRegCodeEntry = 0x100;
 constexpr uint16_t kRegLlrBase = 0x4000;
 
 constexpr uint32_t kIdValue = 0x42474E31;
+constexpr uint32_t kVersionValue = 0x00010000;  // release 1.0, major in [31:16], minor in [15:0]
 constexpr uint32_t kCtrlEsd = 1u << 0;
 constexpr uint32_t kCtrlFallback = 1u << 1;
 constexpr uint32_t kCtrlReset = kCtrlFallback;

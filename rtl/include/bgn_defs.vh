@@ -186,10 +186,12 @@ localparam [15:0] BGN_REG_ABORT       = 16'h0018;
 localparam [15:0] BGN_REG_STATUS      = 16'h001C;
 localparam [15:0] BGN_REG_IRQ_STATUS  = 16'h0020;
 localparam [15:0] BGN_REG_IRQ_ENABLE  = 16'h0024;
+localparam [15:0] BGN_REG_VERSION     = 16'h0028;
 localparam [15:0] BGN_REG_STAT_BASE   = 16'h0100;  // statistics counters, 4 bytes each
 localparam [15:0] BGN_REG_CODE_BASE   = 16'h1000;  // code c at BASE + c * 0x400
 localparam [15:0] BGN_REG_LLR_BASE    = 16'h4000;  // die d entry k at BASE + d * 0x40 + k * 4
 localparam [31:0] BGN_ID_VALUE        = 32'h42474E31;  // "BGN1"
+localparam [31:0] BGN_VERSION_VALUE   = 32'h00010000;  // release 1.0: {major 16 bits, minor 16 bits}
 
 // CODE_GEOM FIELDS {layer 1 start, layer 0 start, reserved, Nb, Z}
 localparam integer BGN_GEOM_Z_LSB        = 0;

@@ -65,22 +65,24 @@ module bgn_reg (
   localparam integer IRQ_BITS = 4;
 
   // ADDRESS CLASSES
-  localparam [3:0] CLS_NONE = 4'd0;
-  localparam [3:0] CLS_ID = 4'd1;
-  localparam [3:0] CLS_CTRL = 4'd2;
-  localparam [3:0] CLS_HDD_ITER = 4'd3;
-  localparam [3:0] CLS_EMS_ITER = 4'd4;
-  localparam [3:0] CLS_CYCLE_LIMIT = 4'd5;
-  localparam [3:0] CLS_ERASED_THR = 4'd6;
-  localparam [3:0] CLS_ABORT = 4'd7;
-  localparam [3:0] CLS_STATUS = 4'd8;
-  localparam [3:0] CLS_IRQ_STATUS = 4'd9;
-  localparam [3:0] CLS_IRQ_ENABLE = 4'd10;
-  localparam [3:0] CLS_STAT = 4'd11;
-  localparam [3:0] CLS_CODE_CTRL = 4'd12;
-  localparam [3:0] CLS_CODE_GEOM = 4'd13;
-  localparam [3:0] CLS_CODE_ENTRY = 4'd14;
-  localparam [3:0] CLS_LLR = 4'd15;
+  localparam integer CLS_W = 5;
+  localparam [CLS_W-1:0] CLS_NONE = 5'd0;
+  localparam [CLS_W-1:0] CLS_ID = 5'd1;
+  localparam [CLS_W-1:0] CLS_CTRL = 5'd2;
+  localparam [CLS_W-1:0] CLS_HDD_ITER = 5'd3;
+  localparam [CLS_W-1:0] CLS_EMS_ITER = 5'd4;
+  localparam [CLS_W-1:0] CLS_CYCLE_LIMIT = 5'd5;
+  localparam [CLS_W-1:0] CLS_ERASED_THR = 5'd6;
+  localparam [CLS_W-1:0] CLS_ABORT = 5'd7;
+  localparam [CLS_W-1:0] CLS_STATUS = 5'd8;
+  localparam [CLS_W-1:0] CLS_IRQ_STATUS = 5'd9;
+  localparam [CLS_W-1:0] CLS_IRQ_ENABLE = 5'd10;
+  localparam [CLS_W-1:0] CLS_STAT = 5'd11;
+  localparam [CLS_W-1:0] CLS_CODE_CTRL = 5'd12;
+  localparam [CLS_W-1:0] CLS_CODE_GEOM = 5'd13;
+  localparam [CLS_W-1:0] CLS_CODE_ENTRY = 5'd14;
+  localparam [CLS_W-1:0] CLS_LLR = 5'd15;
+  localparam [CLS_W-1:0] CLS_VERSION = 5'd16;
 
   localparam [15:0] CODE_END = BGN_REG_CODE_BASE + 16'h2000;
   localparam [15:0] LLR_END = BGN_REG_LLR_BASE + 16'h0400;
@@ -100,7 +102,7 @@ module bgn_reg (
   localparam [1:0] ST_ENTRY = 2'd3;
 
   // ADDRESS DECODE
-  reg [3:0] dec_class;
+  reg [CLS_W-1:0] dec_class;
   reg [BGN_CODE_IDX_W-1:0] dec_code;
   reg dec_layer;
   reg [BGN_COL_W-1:0] dec_col;
@@ -130,6 +132,7 @@ module bgn_reg (
         BGN_REG_STATUS:      dec_class = CLS_STATUS;
         BGN_REG_IRQ_STATUS:  dec_class = CLS_IRQ_STATUS;
         BGN_REG_IRQ_ENABLE:  dec_class = CLS_IRQ_ENABLE;
+        BGN_REG_VERSION:     dec_class = CLS_VERSION;
         default: begin
           if (reg_paddr[15:8] == BGN_REG_STAT_BASE[15:8]) begin
             if ((dec_stat_idx < STATUSES) ||
@@ -185,7 +188,7 @@ module bgn_reg (
   reg rsp_ready_q;
   reg rsp_error_q;
   reg [DATA_W-1:0] rsp_rdata_q;
-  reg [3:0] acc_class_q;
+  reg [CLS_W-1:0] acc_class_q;
   reg [BGN_CODE_IDX_W-1:0] acc_code_q;
   reg acc_layer_q;
   reg [BGN_COL_W-1:0] acc_col_q;
@@ -215,7 +218,7 @@ module bgn_reg (
   reg dec_write_bad;
   always @(*) begin
     case (dec_class)
-      CLS_NONE, CLS_ID, CLS_STATUS: dec_write_bad = 1'b1;
+      CLS_NONE, CLS_ID, CLS_VERSION, CLS_STATUS: dec_write_bad = 1'b1;
       CLS_HDD_ITER, CLS_EMS_ITER: dec_write_bad = dec_iter_bad;
       CLS_CODE_GEOM, CLS_CODE_ENTRY: dec_write_bad = dec_code_valid;
       default: dec_write_bad = 1'b0;
@@ -271,6 +274,7 @@ module bgn_reg (
     rd_value = {DATA_W{1'b0}};
     case (dec_class)
       CLS_ID:          rd_value = BGN_ID_VALUE;
+      CLS_VERSION:     rd_value = BGN_VERSION_VALUE;
       CLS_CTRL:        rd_value[BGN_CTRL_FALLBACK_BIT:0] = {ctrl_fallback_q, ctrl_esd_q};
       CLS_HDD_ITER:    rd_value[BGN_ITER_W-1:0] = ctrl_hdd_iter_q;
       CLS_EMS_ITER:    rd_value[BGN_ITER_W-1:0] = ctrl_ems_iter_q;
