@@ -33,7 +33,7 @@ def metric(metrics, key, path):
 def read_corners(path, stage):
     if not path.is_file():
         raise ReportError(f"missing {path}")
-    slacks = {}
+    slacks, port_clock = {}, None
     for line in path.read_text().splitlines():
         words = line.split()
         if words[0] == "stage":
@@ -44,9 +44,9 @@ def read_corners(path, stage):
             continue
         if words[0] == "port_clock":
             if words[1:] == ["ideal"]:
-                slacks["port_clock"] = "ideal"
+                port_clock = "ideal"
             elif len(words) == 4:
-                slacks["port_clock"] = f"{float(words[2]):.1f} / {float(words[3]):.1f}"
+                port_clock = f"{float(words[2]):.1f} / {float(words[3]):.1f}"
             else:
                 raise ReportError(f"unparsed line in {path}: {line}")
             continue
@@ -60,7 +60,7 @@ def read_corners(path, stage):
         if abs(value) > 1e9:
             raise ReportError(f"no constrained path for {words[0]} {words[1]} in {path}")
         slacks[(words[0], words[1])] = value
-    return slacks
+    return slacks, port_clock
 
 
 def unit_figures(work, unit):
@@ -76,6 +76,7 @@ def unit_figures(work, unit):
     metrics_path = logs / metrics_name
     metrics = read_json(metrics_path)
     design = prefix + "__design__instance__"
+    slacks, port_clock = read_corners(reports / "bgn_corners.txt", odb[:-len(".odb")])
     figures = {
         "unit": unit,
         "stage": stage,
@@ -83,7 +84,8 @@ def unit_figures(work, unit):
         "macros": metric(metrics, design + "count__macros", metrics_path),
         "area": metric(metrics, design + "area", metrics_path),
         "utilization": metric(metrics, design + "utilization", metrics_path),
-        "slack": read_corners(reports / "bgn_corners.txt", odb[:-len(".odb")]),
+        "slack": slacks,
+        "port_clock": port_clock,
     }
     if stage == "routed":
         route_path = logs / "5_2_route.json"
@@ -138,9 +140,9 @@ def main():
                 raise ReportError(f"{unit}: no WC register to register slack")
             internal = figures["slack"][("WC", "internal")]
             row.append("no path" if internal is None else f"{internal:+.1f}")
-            if "port_clock" not in figures["slack"]:
+            if figures["port_clock"] is None:
                 raise ReportError(f"{unit}: no port clock line")
-            row.append(figures["slack"]["port_clock"])
+            row.append(figures["port_clock"])
             row.append(f"{figures['drc']:.0f}" if "drc" in figures else "not routed")
             print("| " + " | ".join(row) + " |")
         except ReportError as error:
