@@ -18,7 +18,7 @@ Plan review
    * - 1
      - One hard job followed by silence. Its decisions reached an output slot only during the next job's initialization pass, so it never completed, its page stayed held and the fast path never went idle. A 36-column job followed by an 8-column job could not carry its output either.
      - high
-     - The output pass starts as soon as a decode ends and merges with the next initialization pass only when a job is waiting. The fast path counts as idle only once its output is in a slot.
+     - The output pass has an engine of its own and starts as soon as a decode ends. The next job's initialization pass runs beside the output sweep only when that job is already waiting. The fast path counts as idle only once its decisions are in a slot and its result has been handed to the output path.
      - Top-level directed tests single_job_idle (one job then silence) and wide_then_narrow (36-column and 8-column codes back to back), make test-top.
    * - 2
      - First-touch flags kept per column. Group 0's read of column j set the flag, so groups 1 to 11 read posterior memory that the codeword never wrote.
@@ -68,7 +68,7 @@ Plan review
    * - 11
      - c2v messages were stored with all 16 entries per edge (2.74 Mbit), not in the required compressed form.
      - medium
-     - Per-check records of 16 symbols and 15 saturating cost increments of ``BGN_INC_W`` bits (4 bits, 156 bits a record). A repeated symbol (the compaction fill) gets a zero increment. The model uses the same format bit for bit.
+     - Per-check records whose messages are each stored as 16 symbols and 15 saturating cost increments of ``BGN_INC_W`` bits (4 bits, 156 bits a message). A repeated symbol (the compaction fill) gets a zero increment. The model uses the same format bit for bit.
      - Model test test_ems_check, compression round trips (make test-model). The variable-node unit test (make test-sch-vnu) checks the compressor against the model, and test-sch and test-top-soft compare every soft decode with the model. The width study (make widths) runs outside CI and make regress.
 
 Second review
@@ -91,7 +91,7 @@ Second review
    * - 13
      - An aborted or timed-out encode job leaves read data outstanding on the shared read ID. The next encode job takes it as its own sector, and the aborted frame has no TLAST.
      - high
-     - An aborted encode job accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job start.
+     - An aborted or timed-out encode job that has issued reads accepts all its outstanding read data, sends a full-length frame marked bad, and only then completes and lets the next encode job's frame start. A job stopped before its first read completes without a frame.
      - Rule in the interface specification (Encoder stream). Encoder unit test with aborts and timeouts before and after reads (make test-enc), encode jobs aborted at random in random_traffic (make test-top-random), and jobs stopped while their read address is held off in encode_stop_queued, encode_abort_taken_in and encode_timeout_taken_in (make test-top-encode).
    * - 14
      - The next layer's decision writes reach the output slot before the early-stop test of the previous layer returns, so a good codeword can fail its CRC, or a wrong one can pass with a nonzero syndrome.
@@ -120,7 +120,7 @@ Review of the register unit and the tag tracker
      - The layout of bgn_reg missed setup by 19.6 ps on a path from ``reg_psel``, behind about 260 ps of hold buffers, through the completion of a table write into the read enable of a client copy of the code table. The access completed on PSEL and PENABLE as well as on the response register, and the row of a table write took its code through a select on PSEL.
      - medium
      - An access completes on its response register alone, which an APB4 master raises only in an access phase, and a table write takes its code from the access register. The host copy no longer has a collision buffer, since the bus never reads and writes it in one cycle.
-     - Bound assertion a_response_in_access of bgn_reg and a_no_collision of the host copy in every top-level test. make synth-reg lists the input ports that reach a macro pin, and no APB input reaches a client copy or a write pin. The unit has not been laid out again.
+     - Bound assertion a_response_in_access of bgn_reg and a_no_collision of the host copy in every top-level test. make synth-reg lists the input ports that reach a macro pin, and no APB input reaches a client copy or a write pin. The unit was laid out again after the fix and routed with no DRC violation and positive setup and hold slack at both corners (unit synthesis note, Runs under the port clock). It has not been laid out since the VERSION register was added.
    * - 17
      - A counter holding 5 is cleared by a write (setup phase in cycle 0, access in cycle 1), and a read of the same counter with its setup phase in cycle 2 returned 5, because the clear reaches the counter one stage late.
      - medium

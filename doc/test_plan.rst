@@ -35,18 +35,18 @@ Expected results come from the reference model (``bgn::decode_job`` and ``bgn::e
 - So does an RLAST out of place for every encode job whose first read address has been offered and whose bursts have not all ended at that beat, which covers a burst outstanding or on AR and a request taken or in progress. In the resync that follows, every job with an address on AR fails as well. A job whose first read address is offered after the resync is read normally and must complete OK_ENCODE. Every frame that is not marked bad must equal the model's codeword for the job's own sector.
 - Completions on one path must leave in the order their headers were accepted. On the soft path this holds among soft jobs and among fallbacks separately, since a fallback joins the soft queue only when its fast decode has failed.
 - Statistics counters are read back at the end of every test and compared with the completions seen. ABORT_IGN must be at least the aborts that changed nothing by the completions (every abort of an idle tag, every abort of a job that did not complete ABORTED, and all but one of an ABORTED job's aborts) and at most that count plus the aborts and timeouts whose effect depends on their timing. The main program repeats the check after the test body unless the test ends in reset or with the Q-channel stopped, or sets ``final_statistics`` off because it loses counts on purpose.
-- SOFT_CYCLES is bounded by the token handshake. It must be at least the number of cycles in which ``tok_req`` and ``tok_gnt`` are both high, less two per grant, and at most the cycles in which either is high plus 64 per grant and per soft-path completion (the idle delay and the jobs that end without the token). A write to the counter restarts both bounds. Without the soft engine it must read zero.
+- SOFT_CYCLES is bounded by the token handshake. It must be at least the number of cycles in which ``tok_req`` or ``tok_gnt`` is high, less two per request and two more for the register stage at the start of a request. It must be at most the cycles in which either is high or a loaded job bound for the soft engine is active, plus 64 per grant, 64 per soft-path completion and 64 once (the idle delay and the jobs that end without the token). A write to the counter restarts both bounds. Without the soft engine it must read zero.
 - Every cycle after reset, QACTIVE must be high once a job has been active or a header offered for two cycles, and with only the CPL interrupt enabled ``irq`` must equal ``m_cpl_tvalid`` once that has held two cycles.
 - While reset is low and at E0 and E1 no port may accept or offer a transfer, and ``s_apb_pready`` must also be low at E2.
 
-Budgets and control bits are sampled at dispatch, which the ports do not show, so the testbench waits for the instance to drain before it writes one. Only the budget test writes during a decode, on purpose.
+Budgets and control bits are sampled at dispatch, which the ports do not show, so the testbench waits for the instance to drain before it writes one. Only budget_change, budget_live, ems_budget_live and table_rewrite write during a decode, on purpose.
 
-A watchdog fails a test when jobs are active and no completion has been accepted for 100,000 cycles (20,000 in the throughput test). The longest legal gap is a soft decode at 16 iterations behind a full queue, well below that. Each test also has a cap of 20 million cycles. A failed bound assertion, an unknown test name or a crash fails the make target.
+A watchdog fails a test when jobs are active and no completion has been accepted for 100,000 cycles (20,000 in the two throughput tests). The longest legal gap is a soft decode at 16 iterations behind a full queue, well below that. Each test also has a cap of 20 million cycles. A failed bound assertion, an unknown test name or a crash fails the make target.
 
 Tests
 -----
 
-The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one process per test and seed, and the make target fails when any of them fails. Logs go to ``build/<target>/``.
+The binary takes ``+test=<name>`` and ``+seed=<name>``, and ``+list=<group>`` prints the test and seed entries of a group. The testbench registers 81 tests with 87 entries: 31 directed, 2 random, 22 soft, 7 encode, 10 power and 7 stress tests, and one throughput test each in perf and perf_soft. Each group runs one process per test and seed, and the make target fails when any of them fails. Logs go to ``build/<target>/``.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +66,7 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - built
    * - ``make perf-fast``
      - perf
-     - default code, early stop disabled (16 iterations every codeword), command source never idle, DRAM at random latency. It prints cycles per codeword and GB/s of 4,096-byte sectors at 400 MHz and fails above 819 cycles per codeword.
+     - perf_fast (``seed_full_stream``): default code, early stop disabled (16 iterations every codeword), command source never idle, DRAM at random latency. It prints cycles per codeword and GB/s of 4,096-byte sectors at 400 MHz and fails above 819 cycles per codeword.
      - built
    * - ``make test-top-soft``
      - soft
@@ -74,11 +74,11 @@ The binary takes ``+test=<name>`` and ``+seed=<name>``. Each group runs one proc
      - built
    * - ``make perf-soft``
      - perf_soft
-     - soft jobs on the default code, early stop disabled (8 iterations every codeword), command source never idle, DRAM at random latency, token granted at once. It prints cycles per codeword and MB/s of 4,096-byte sectors at 400 MHz and fails above 6,553 cycles per codeword.
+     - perf_soft (``seed_soft_stream``): soft jobs on the default code, early stop disabled (8 iterations every codeword), command source never idle, DRAM at random latency, token granted at once. It prints cycles per codeword and MB/s of 4,096-byte sectors at 400 MHz and fails above 6,553 cycles per codeword.
      - built
    * - ``make test-top-encode``
      - encode
-     - encoder stream against the model, a read error marks the frame bad, loopback of encoded words through the fast path, encode jobs stopped before and after their first read
+     - the encode tests below: encoder stream against the model, a read error marks the frame bad, loopback of encoded words through the fast path, reset with reads outstanding, encode jobs stopped before and after their first read
      - built
    * - ``make perf-power``
      - power
@@ -101,14 +101,14 @@ Directed tests
 =====================  ============================  ===========================================================================================
 test                   seed                          checks
 =====================  ============================  ===========================================================================================
-registers              seed_register_walk            reset values, LLR and code table reset contents, refused accesses (read-only, unmapped, unaligned, partial strobe, illegal budgets) with zero read data, bits outside fields ignored, LLR write of -32
+registers              seed_register_walk            reset values, ID and the read-only VERSION register (0x0028, 0x00010000 for release 1.0), LLR and code table reset contents, refused accesses (writes to ID, VERSION and STATUS, unmapped addresses such as 0x002A and 0x002C, unaligned, partial strobe, illegal budgets) with zero read data, VERSION unchanged after its refused writes, bits outside fields ignored, LLR write of -32. Static assertions check at compile time that the software register header (``sw/bgn_regs.h``) gives the testbench's offsets of ID, VERSION, IRQ_ENABLE and STATUS, the ID and VERSION values and the VERSION major and minor fields
 code_loader            seed_loader_rules             every loader reason 1 to 9 against the model, IRQ LOAD and its W1C, entries past Nb ignored, legal codes decode
 clean_codeword         seed_quiet_channel            a codeword finishes OK_FAST in zero iterations, and in 16 with early stop disabled
-correctable            seed_light_errors             words with 1 to 120 symbol errors decode as the model says
+correctable            seed_light_errors             words at 1 to 16 bit errors on average decode as the model says, and at least three of them need iterations
 uncorrectable          seed_heavy_errors             no convergence gives REREAD with no data written, fallback off
 erased_page            seed_erased_page              all-ones page and a page at the threshold complete ERASED, a page above it does not
 crc_mismatch           seed_wrong_codeword           a codeword of a corrupted sector re-encoded with its old CRC converges and completes UNCORRECTABLE with the CRC flag
-malformed_headers      seed_bad_frames               bad opcodes with and without data, invalid code, encode with data, TLAST on the header, early and missing TLAST, each followed by a good job
+malformed_headers      seed_bad_frames               bad opcodes with and without data, an invalid code with and without data, a frame one beat too long, TLAST on the header, early and missing TLAST, then malformed frames each followed by a good job
 abort_stages           seed_abort_walk               abort while loading (APB), queued, in the fast decoder, in the output pass with AW held off, after the first write, with the completion already queued (ignored), and of idle tags, each followed by a job on the same tag
 duplicate_tag          seed_duplicate                a header for an active tag is dropped with its data, IRQ DUP and its W1C, the tag works after its completion, and a header offered from the cycle after a completion is accepted as a new job
 timeout                seed_cycle_limit              TIMEOUT while loading and in the decoder, within the sweep bound plus 200 cycles, and no timeout below the limit
@@ -125,7 +125,25 @@ statistics             seed_counters                 every counter after a mix o
 clear_then_read        seed_no_idle_cycle            each counter above zero (CPL OK_FAST, FAST_ITER, FLIP01, FLIP10, DUP_TAG and ABORT_IGN at 5) reads zero in a read whose setup phase follows its clearing write with no idle cycle, and the next counter read the same way right after a clear of the one before keeps its count
 dma_error              seed_bad_responses            SLVERR and DECERR each give DMA_ERROR, the next job is unaffected
 timeout_stages         seed_limit_walk               TIMEOUT in the fast path's output pass (a clean word timed to its first write burst, sent again with the limit two edges later, WREADY 3%), an encode job timed out while it waits behind a slow one and one while reading (read data 10%, latency up to 300)
+qchannel_races         seed_qreq_offsets             QREQn falling 3, 2 and 1 cycles before the cycle a header is first offered, in that cycle (twice), and 1, 2, 3, 8 and 300 cycles after it. Every answer is judged against the ports: an accept needs no header taken in the closing cycle or offered while waiting, no active tag, no open AXI transfer, no queued completion and no token, a deny needs a header taken in the closing cycle or TVALID high while it waits, and no header is taken after the closing cycle. The request in the cycle of the offer must be denied and the one 300 cycles after it accepted, and a header offered after an accept waits for the return to run. Then a request with a completion stalled at the port is answered only once it leaves, and one with only write responses outstanding is accepted after they return
+reset_ports            seed_reset_first_access       resets while a frame loads, while the fast path decodes, with write bursts open and their responses held back, with a completion waiting at the port, while stopped by the Q-channel and while a deny is held. After each, an APB access with its setup phase at E1 ends at E3, either a header offered through the reset is accepted at E2 and completes CODE_ERROR or a Q-channel request held from E0 is accepted, and the registers, codes, statistics and STATUS read their reset values. ``tok_req`` stays low in reset, and clean traffic follows
+statistics_clear       seed_clear_on_count           a completion held at the port is released for one edge, from two edges before to two after the edge at which an APB clear of CPL[OK_FAST], FAST_ITER, FLIP01 or FLIP10 completes. The counter must hold the job's count only when it lands after the clear's edge, and every other counter keeps its count
+budget_live            seed_budget_in_traffic        with early stop disabled, HDD_ITER written to 5, 12, 1 and 16 while the first of three hard jobs decodes and the second loads, after refused writes of 0 and 17. The running job keeps the old budget and the two dispatched after the write run the new one
 =====================  ============================  ===========================================================================================
+
+The other three tests of the directed group (completion_races, stop_at_last_beat and abort_twice) are described with the cover closure tests.
+
+Encode tests
+~~~~~~~~~~~~
+
+=====================  ============================  ===========================================================================================
+test                   seed                          checks
+=====================  ============================  ===========================================================================================
+encode                 seed_encode_stream            three encode jobs on the default code and two on a seven-column code at Z = 37 with full parity, one more on the default code with a read error, an encode header with data and one on an invalid code, with the encoder stream ready half the time, ARREADY at 50% and R latency up to 150. Every good frame must equal the model's codeword bit for bit, the read error must end DMA_ERROR and the two bad headers LENGTH_ERROR and CODE_ERROR, and every encoded word is then sent back as a hard job and checked against the model
+reset_encode           seed_reset_reads              a reset with read bursts outstanding and a frame on the encoder stream (R latency up to 200, encoder stream ready 30%), then one with read bursts outstanding, each with the first-access checks of reset_ports, then encode jobs and a hard job against the model
+=====================  ============================  ===========================================================================================
+
+The other five tests of the encode group (encode_stop_queued, encode_stop_late, encode_abort_taken_in, encode_timeout_taken_in and encode_abort_twice) are described with the cover closure tests.
 
 Soft tests
 ~~~~~~~~~~
@@ -135,22 +153,24 @@ Every soft test checks each completion against the model field by field, like th
 =====================  ==============================  ===========================================================================================
 test                   seed                            checks
 =====================  ==============================  ===========================================================================================
-soft_decode            seed_soft_reads                 soft jobs on the default code with every outcome: OK_SOFT in zero and in several iterations, no convergence, convergence to a wrong codeword (UNCORRECTABLE with the CRC flag), a wrong codeword read clean (zero iterations), erased, plus words at random error rates, all back to back; a soft header on an invalid code and a soft frame of one plane
+soft_decode            seed_soft_reads                 soft jobs on the default code with every outcome: OK_SOFT in zero and in several iterations, no convergence, convergence to a wrong codeword (UNCORRECTABLE with the CRC flag), a wrong codeword read clean (zero iterations), erased, plus words at random error rates, all back to back; a soft header on an invalid code and a soft frame of one plane. Jobs that end without decoding (clean, erased, and a wrong codeword read clean as a soft job and as a hard job) must never raise ``tok_req``
 fallback               seed_fast_fails                 hard jobs with every fallback outcome (OK_FAST, OK_SOFT after the fast path fails, REREAD on the soft path, a wrong codeword ending at once on the soft path, erased), fallback disabled, and both budgets run out with early stop disabled
 soft_odd_codes         seed_odd_soft                   soft and fallback outcomes on Z = 100 with 4 and 36 columns and Z = 37 with 5 and 36 columns
 first_touch            seed_first_touch                a soft job as the first job after reset, five soft codewords back to back on one code, a reset in the middle of a soft decode followed by a soft job first on a Z = 100 code, and codes alternating
 soft_abort             seed_abort_mid_layer            six aborts (header and APB) at random points of a 16-iteration decode, each followed by a soft job on Z = 40 or Z = 100 and one on the default code
-abort_overlap          seed_abort_overlap              at two iterations a codeword, the next aborted 300 to 0 cycles before the previous one's token request falls, and a third; then the previous aborted 0 to 60 cycles after its token request falls with AW held off, while the next decodes
+abort_overlap          seed_abort_overlap              at two iterations a codeword, the next aborted 300 to 0 cycles before the previous one's token request falls, and a third; then the previous aborted 0 to 60 cycles after its token request falls with AWREADY at 10%, while the next decodes
 soft_timeout           seed_soft_limit                 TIMEOUT at a quarter, half and three quarters of a 16-iteration decode, then clean jobs on the default code and Z = 100; TIMEOUT while the token request waits for a withheld grant, then a soft job
-token_withheld         seed_no_budget                  a fallback and a soft job wait 60,000 cycles for a withheld grant while hard jobs complete; neither completes early and the request stays high, then both complete
+token_withheld         seed_no_budget                  a fallback and a soft job wait 60,000 cycles for a withheld grant while at least 40 hard jobs complete; neither completes early and the request stays high, then both complete
 early_stop_layer0      seed_layer_boundary             the stored case (``dv/tests/cases/early_stop_layer0.txt``) where layer 0 of iteration 3 ends on the codeword and layer 1 would change a decision, alone, behind another soft job and as a hard job
 early_stop_each_layer  seed_stop_walk, seed_stop_mix   soft jobs and fallbacks at EMS_ITER 16 whose decodes stop at many layer boundaries (layer n ends in iteration n / 2 + 1), layers 1 to 11 on the default code and 1 to 31 on an eight-column code at Z = 100, in batches of two or three back to back. Each word is drawn until the model stops it at a layer that has at most one word more than the fewest. Each batch has one of: an APB abort, an abort header or a cycle limit aimed at one of the last three layer boundaries of its first word, a Q-channel request once every frame is in (answered after the decodes) or while the next frame is offered, or nothing. A kill that acts while its word holds the token must end the word ABORTED or TIMEOUT on the soft path, and a request made once every frame is in must be accepted, because neither cause of a deny can occur. The spread of stop layers and the kills that land are cover points (``layer_stop``)
 demap_ties             seed_tied_levels                a table of two magnitudes (12 and 6) that ties at least half of the demapped vectors at the 16th and 17th entries, so the lower symbol value decides; soft jobs with it, and fallbacks on the default table, where every vector ties
 table_rewrite          seed_table_after_dispatch       a soft job that the graded table decodes waits for its grant while the die table is rewritten with every sign inverted; it must still decode with the table of its dispatch, and the next job takes the new table
-small_codes            seed_small_soft                 soft, fast and encode jobs on three-column codes at Z = 32 and Z = 48 (full parity); on the default code a fallback and a soft job stopped two edges after their first write burst (WREADY 3%), a failing fallback stopped 300 edges after its grant, and one stopped while its grant is withheld, each by TIMEOUT and by an APB abort except the fallback in its output pass. Each stopped word is first sent alone to time its stage, then again to be stopped
+small_codes            seed_small_soft                 soft, fast and encode jobs on three-column codes at Z = 32 and Z = 48 (the second with full parity); on the default code a fallback and a soft job stopped two edges after their first write burst (WREADY 3%), a failing fallback stopped 300 edges after its grant, and one stopped while its grant is withheld, each by TIMEOUT and by an APB abort except the fallback in its output pass. Each stopped word is first sent alone to time its stage, then again to be stopped
 random_soft            seed_soft_mix, seed_soft_churn  the random traffic below with soft jobs (30% of decodes, random graded table, 4% erased, DMA errors on 10% of OK jobs), EMS_ITER changes while drained, 120 frames
-random_soft_reset      seed_soft_reset_rain            the same with a reset every 15 frames, 90 frames
+random_soft_reset      seed_soft_reset_rain            the same with a reset every 15 frames, 90 frames, in ``make regress`` only
 =====================  ==============================  ===========================================================================================
+
+The other seven tests of the soft group (soft_table_floor, full_parity_loop_zero, soft_stop_loading, soft_short_outcomes, soft_cut_in_plane_a, soft_kill_slot_wait and write_queue_full) are described with the cover closure tests.
 
 The stop layer of each word of early_stop_each_layer comes from a run of the model's layer steps one layer at a time, which also counts the decisions that the layer after the stop would change. The test fails when that run and the model's decode disagree on the decisions or the iteration count. The kills are aimed from the token hold times of the first words of each code, sent alone, and ``+length`` scales the number of batches (18 at full length, at least 6). When kills leave a code short of its distinct stop layers, up to six more pairs of words are sent back to back.
 
@@ -180,16 +200,10 @@ Stress tests
 
 These tests load one resource past what the other tests reach and check the exact outcome. They are in ``dv/top/tb_stress.cpp`` and run in the stress group (``make test-top-stress``).
 
-test                  seed                checks
-====================  ==================  ===========================================================================================
-abort_storm           seed_abort_storm    abort headers for idle tags on every cycle the command port takes one, and APB aborts of idle tags one after another (one idle cycle or more between transfers, 30% with random bits above the tag field), in runs of 900, 300 and 100 headers. Between the runs, four three-column Z = 32 jobs each followed at once by an abort header, two default-code jobs aborted over APB while they load, and two decodable jobs that no abort targets. Every aborted job must complete ABORTED and the others OK_FAST. The test fails unless the testbench's own backlog of ignored aborts beyond one a cycle passes 200, and then requires ABORT_IGN to equal exactly the number of aborts that reached an idle tag, and IRQ_STATUS.ABORT to be set
-stray_axi_responses   seed_stray_beats    40 jobs on the default code and a six-column Z = 64 code (hard jobs with light errors, hard jobs that fall back, soft jobs on a graded table, encode jobs), every port with random backpressure and latency, and an idle stretch of 200 to 600 cycles after every eighth job. The DRAM model sends stray B and R beats at 20 per mille (``+axi_stray`` sets another rate). Every completion is checked against the model like in every other test, and at the end IRQ_STATUS must read zero, STATUS must show no active tag and 8 free pages, and the statistics must match. The test fails unless at least 20 stray B beats and 20 stray R beats were taken, 10 of them while a job was active
-====================  ==================  ===========================================================================================
-=======
 ======================  ============================  ===========================================================================================
 test                    seed                          checks
 ======================  ============================  ===========================================================================================
-abort_storm             seed_abort_storm              abort headers for idle tags on every cycle the command port takes one, and APB aborts of idle tags one after another (one idle cycle or more between transfers, 30% with random bits above the tag field), in runs of 900, 300 and 100 headers. Between the runs, four three-column Z = 32 jobs each followed at once by an abort header, two default-code jobs aborted over APB while they load, and two decodable jobs that no abort targets. Every aborted job must complete ABORTED and the others OK_FAST. The test fails unless the testbench's own backlog of ignored aborts beyond one a cycle passes 200, and then requires ABORT_IGN to equal exactly the number of aborts that reached an idle tag, and IRQ_STATUS.ABORT to be set
+abort_storm             seed_abort_storm              abort headers for idle tags on every cycle the command port takes one, and APB aborts of idle tags one after another (one idle cycle or more between transfers, 30% with random bits above the tag field), in runs of 40, 900, three of 300 and 100 headers. Between the runs, four three-column Z = 32 jobs each followed at once by an abort header, two default-code jobs aborted over APB while they load, and two decodable jobs that no abort targets. Every aborted job must complete ABORTED and the others OK_FAST. The test fails unless the testbench's own backlog of ignored aborts beyond one a cycle passes 200, and then requires ABORT_IGN to equal exactly the number of aborts that reached an idle tag, and IRQ_STATUS.ABORT to be set
 stray_axi_responses     seed_stray_beats              40 jobs on the default code and a six-column Z = 64 code (hard jobs with light errors, hard jobs that fall back, soft jobs on a graded table, encode jobs), every port with random backpressure and latency, and an idle stretch of 200 to 600 cycles after every eighth job. The DRAM model sends stray B and R beats at 20 per mille (``+axi_stray`` sets another rate). Every completion is checked against the model like in every other test, and at the end IRQ_STATUS must read zero, STATUS must show no active tag and 8 free pages, and the statistics must match. The test fails unless at least 20 stray B beats and 20 stray R beats were taken, 10 of them while a job was active
 rlast_early             seed_short_burst              an encode job on the default code whose burst at sector beat 0, 40, 70 or the last but one comes one beat short with RLAST on its last beat sent, with ARREADY at 80%, R latency up to 40 cycles, R gaps and backpressure on the encoder and completion streams. The job must complete DMA_ERROR with a full frame marked bad, and two encode jobs started after its completion OK_ENCODE with the model's codewords. One resync must be enough, and no read address may be first offered in it
 rlast_missing           seed_open_burst               the same fault points with RLAST low on every beat of the burst, which leaves one RLAST owed for good. The faulted job must complete DMA_ERROR. Two encode jobs queued behind it with a cycle limit of 3,000 must complete TIMEOUT without offering a read address or sending a frame, the resync must stay open, QACTIVE must stay high for 300 cycles with no tag active, and a Q-channel request must be neither accepted nor denied in the next 300. After a reset two encode jobs must complete OK_ENCODE
@@ -278,11 +292,14 @@ The syndrome and fast-path testbenches build their unit with its bound checker u
 target                     checks
 =========================  ==================================================================================================
 ``make test-syn``          Syndrome unit on 400 pages of eight codes (Z from 32 to 192, Nb from 3 to 36): codewords, single symbol errors, random words and erased pages with up to 139 zero bits. Each answer (page index, syndrome zero, erased against a random threshold sampled at the first column) is compared with the model, and so is the CRC verdict of 200 byte streams. Seventeen resets hit the traffic: one in mid-page, four more in mid-page and twelve at 0, 1 or 2 cycles after the last column of a page. The next page starts 0 to 3 cycles after release. During every reset, the first one included, the payloads are random with the valids low, and the last flag is held high except in mid-page. An answer with no page owed fails, so does any page or stream left unanswered except those lost to a reset.
-``make test-hdd``          Besides the random jobs, one case takes the two-step reliability drop. A three-column code at Z = 32 with four symbol errors makes an error-free symbol see both checks vote for one other value while its reliability is 3 and then 2. The model converges after 15 iterations only with a drop of two, and the case checks that the row is reached before comparing the RTL result.
+``make test-hdd``          Besides the random jobs, one case takes the two-step reliability drop, the row a = 0, v_0 = v_1, r_n >= 2 of the update table in the algorithm specification (Hard-decision decoder). A three-column code at Z = 32 with three symbol errors reaches that row at least twice, and the model reaches the sent word after 9 iterations only with a drop of two (with a drop of one the job would end REREAD after 16). The case checks both before it compares the RTL result.
 ``make test-galois-enc``   Runs ``test-enc`` and checks H c = 0 on every good frame of the encoder unit testbench with the ``galois`` package, an implementation independent of the reference model. It fails when a word file is missing or the number of words differs from the count the testbench wrote.
+``make test-galois``       Runs ``test-model`` and checks with the ``galois`` package the model's GF(64) tables, the default code (64 circulants, a parity block of full rank, no 4- or 6-cycles) and H c = 0 on every word that the model's encoder test wrote.
 =========================  ==================================================================================================
 
 ``make test-syn`` passes with 388 pages answered, 12 lost to the 17 resets and 200 CRC streams answered. The same stimulus also passed with random initial state seeds 1 to 5, 8 and 9. The answers are checked for value, count and order, not for latency, which the unit contract does not fix.
+
+The other unit targets of ``make test`` are described with their units: ``test-cnu`` in the check-node unit note (section Verification status), ``test-llr`` in the demapper note (section Verification), ``test-common``, ``test-ramtile`` and ``test-ramtile-strict`` in the shared primitives note (sections Verification and Macro tiling test), ``test-enc`` in the encoder note (section Verification), ``test-sch`` in the soft engine note (section Verification), and ``test-sch-v2c``, ``test-sch-vnu`` and ``test-sch-syn`` in the scheduler datapath note (section Verification). ``test-model`` builds and runs every test of the reference model, and fails when any of them reports a failed check.
 
 Reduced configuration
 ~~~~~~~~~~~~~~~~~~~~~
@@ -299,7 +316,7 @@ target                         runs                                             
                                iterations, layer_stop and random on its three seeds
 ``make test-cnu-reduced``      the model test test_ems_cnu at message length 4, then the check-node            merge length 5, 0 outputs differ, 36 s with
                                testbench on the reduced lane                                                   its build
-``make test-top-reduced``      the top-level testbench on bgn_top from ``rtl/bgn_top_reduced.f``, 49 test and  49 of 49 pass, 2,123 completions, 1 min 58 s
+``make test-top-reduced``      the top-level testbench on bgn_top from ``rtl/bgn_top_reduced.f``, 50 test and  49 of 49 pass, 2,123 completions, 1 min 58 s
                                seed entries of ``dv/tests/cases/reduced_top_tests.txt``                        with a warm compiler cache
 =============================  ==============================================================================  ===========================================
 
@@ -307,7 +324,7 @@ The times were measured on two cores of a loaded eight-core machine. ``make test
 
 test_ems_cnu is also part of ``make test-model`` at the full length. It compares the model's check node with a reference written out again from the algorithm specification, 79,802 checks at any message length. Its first seed (0xC4EC) draws distinct input symbols, as the variable node sends them, and the second (0xC4ED) repeats them, which leaves few symbols for compaction and reaches its fill.
 
-``make test-top-reduced`` builds the top-level testbench in the same folder with ``TOP_REDUCED=1``, which takes the reduced list in place of ``rtl/bgn_top.f``, and runs each entry with ``+code_table=`` and the reduced code as code 0. Its expected values come from the model, as at full size. The testbench expects the loader to refuse every circulant other than 32 with reason 1, and the random tests draw codes 1 to 3 at Z = 32. The test list names every test of the top-level groups, either with the seeds it runs on or with the reason it is skipped, and the target fails on a test that the list leaves out. It runs 48 tests on 50 entries: the directed tests of the fast path, the encoder and the soft path that need no full-size sizes, the enable-drop and Q-channel tests, early_stop_each_layer, abort_storm and stray_axi_responses, and random_traffic, random_reset, random_soft and random_soft_reset on a seed of ``make test`` each, with seed_reduced_traffic and seed_reduced_soft_mix added for the reduced build. The figures in the table above are of the 49 entries before early_stop_each_layer joined. early_stop_each_layer gives its small code 24 columns at the reduced size, because eight columns at Z = 32 (256 symbols) seldom stop past layer 10. Its spread of stop layers is a cover point and not part of its pass rule (see its entry above). The 33 skipped tests fall into four kinds:
+``make test-top-reduced`` builds the top-level testbench in the same folder with ``TOP_REDUCED=1``, which takes the reduced list in place of ``rtl/bgn_top.f``, and runs each entry with ``+code_table=`` and the reduced code as code 0. Its expected values come from the model, as at full size. The testbench expects the loader to refuse every circulant other than 32 with reason 1, and the random tests draw codes 1 to 3 at Z = 32. The test list names every test of the top-level groups, either with the seeds it runs on or with the reason it is skipped, and the target fails on a test that the list leaves out. It runs 48 tests on 50 entries: the directed tests of the fast path, the encoder and the soft path that need no full-size sizes, the enable-drop tests, the Q-channel tests other than qchannel_header, early_stop_each_layer, abort_storm and stray_axi_responses, and random_traffic, random_reset and random_soft on a seed of ``make test`` each and random_soft_reset on its one seed, with seed_reduced_traffic and seed_reduced_soft_mix added for the reduced build. The result in the table above is that of the 49 entries before early_stop_each_layer joined. early_stop_each_layer gives its small code 24 columns at the reduced size, because eight columns at Z = 32 (256 symbols) seldom stop past layer 10. Its spread of stop layers is a cover point and not part of its pass rule (see its entry above). The 33 skipped tests fall into four kinds:
 
 - tests that wait for a beat, a burst count or a byte offset of a full-size frame or sector (a reduced hard frame has 48 beats and a sector 720 bytes),
 - tests that load circulants other than 32 or the word of ``early_stop_layer0.txt``,
@@ -328,9 +345,9 @@ Not exercised at the reduced size:
 Formal
 ------
 
-The tag tracker (``bgn_cmd_tracker``) and the power unit (``bgn_pwr``) are proved with SymbiYosys by ``make prove``. Each sits in a wrapper in ``dv/formal`` that drives its inputs freely, apart from the assumptions below, and keeps its own shadow of the state under proof. The tracker is proved at its full size of 32 tags, and the power unit has no size parameter.
+The tag tracker (``bgn_cmd_tracker``), the power unit (``bgn_pwr``) and the scheduler's decision queue (``bgn_sch_queue_ram``) are proved with SymbiYosys by ``make prove``, in a proof run and a cover run each. Each sits in a wrapper in ``dv/formal`` that drives its inputs freely, apart from the assumptions below, and keeps its own shadow of the state under proof. The tracker is proved at its full size of 32 tags, the power unit has no size parameter, and the queue is proved at a reduced size (see below).
 
-Every assumption stands for a rule of a real neighbour, and the same rule is a concurrent assertion in the bound checker of ``bgn_cmd`` or ``bgn_pwr``, so the top-level tests check it on the real units. Every property is written twice under one name: as an immediate assertion in the wrapper, because the Yosys front end takes no temporal SVA, and as a concurrent assertion in the bound checker. Each wrapper also has cover statements, and the cover task fails unless every one is reached, so we know the assumptions leave the proved cases reachable.
+Every assumption of the tracker and power unit wrappers stands for a rule of a real neighbour, and the same rule is a concurrent assertion in the bound checker of ``bgn_cmd`` or ``bgn_pwr``, so the top-level tests check it on the real units. Every property is written twice under one name: as an immediate assertion in the wrapper, because the Yosys front end takes no temporal SVA, and as a concurrent assertion in the bound checker. Each wrapper also has cover statements, and the cover task fails unless every one is reached, so we know the assumptions leave the proved cases reachable.
 
 =============  ===========================  ======================  ================================  ========
 run            wrapper                      engine                  depth                             result
@@ -500,6 +517,8 @@ bins                                            counted when
 ``layer_stop.<point>``                          early_stop_each_layer only: spread_default_code and spread_small_code once per run whose words completed on the soft path at 6 or more distinct stop layers of the default code and 12 or more of the small code at full length (3 and 6 at 35%), kill_in_decode for each aimed kill that acts while its word holds the token, and next_layer_change for each word completed on the soft path whose next layer would have changed a decision
 ==============================================  ==========================================================================================
 
+The testbench declares 136 bins: 37 outcome cells, 5 zero-iteration cells, 18 stop cells, 6 abort bins, 18 code bins, 3 token bins, 6 Q-channel states, 4 DRAM error bins, 9 backpressure ports, 26 single events and 4 layer_stop points.
+
 The stages of the stop cross are seen at the ports:
 
 - parser.loading: the frame's last beat was not yet accepted. parser.queued: it was, and the parser still reported the stop.
@@ -566,7 +585,7 @@ sch      732 of 747   98.0    15           100.0        258 of 262   98.5       
 syn      90 of 90     100.0   0            100.0        28 of 28     100.0      0            100.0
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 
-Every unit meets 90% of its reachable lines and branch points. Common and llr are low before the exclusions because Verilator gives line and branch points to constant functions, which run only at elaboration. ``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 132 testbench bins 130 were hit, and the two left cannot be reached (see Cover holes). All five cover properties of the check-node lane checker were hit (c_held_back 35,248 times, c_seed_from_store 2,144 times).
+Every unit meets 90% of its reachable lines and branch points. Common and llr are low before the exclusions because Verilator gives line and branch points to constant functions, which run only at elaboration. ``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 132 testbench bins 130 were hit, and the two left cannot be reached (see Cover holes). This run came before early_stop_each_layer and its four layer_stop bins joined the tests, so a coverage run now owes 101 data files and counts four bins more. The runs of early_stop_each_layer listed under Soft tests hit all four. All five cover properties of the check-node lane checker were hit (c_held_back 35,248 times, c_seed_from_store 2,144 times).
 
 Unreachable lines
 ~~~~~~~~~~~~~~~~~
@@ -678,7 +697,7 @@ Each run simulates the netlist with the platform's own cell models (the ASAP7 Ve
 
 * every flop and RAM word starts at X, and so do all inputs and ``rst_n`` for three cycles,
 * ``rst_n`` is then low for five cycles with the inputs at zero, and rises just after a clock edge, as the synchronized reset of bgn_top does,
-* 400 cycles of random inputs follow (200 for bgn_cnu_lane, 100 for bgn_sch), each input drawn again with a probability of one in four per cycle, then a second reset in mid-traffic and half as many cycles again.
+* 400 cycles of random inputs follow (200 for bgn_cnu_lane, bgn_hdd and bgn_dma, 100 for bgn_sch), each input drawn again with a probability of one in four per cycle, then a second reset in mid-traffic and half as many cycles again.
 
 From the last cycle of the first reset to the end, every output listed for the unit in ``dv/gate/control_ports.txt`` is sampled at every falling clock edge, and one unknown bit fails the run. The list holds the valid, ready, enable, interrupt, Q-channel and token outputs of the interface specification's port table and the unit port tables, and the per-tag and per-page flags that other units take as control. It was written from those tables and the unit port lists, not from the netlists, and a listed port that the netlist lacks fails the run. Payload that a valid qualifies is not listed. The v2c and variable-node lanes have no reset and no control output, so their whole output must be known three cycles (SCH_V2C_LATENCY, SCH_VNU_LATENCY) after the inputs become known, and not a cycle later. bgn_sch holds its 32 lanes as black boxes and takes them as RTL in its run, because each lane is checked on its own netlist. The run prints, for each checked port, the number of cycles in which it was high, to show what the random traffic reached.
 
@@ -856,11 +875,11 @@ Before these runs bgn_pwr and bgn_reg had last run as netlists on commit 48df58b
 CI and regression
 -----------------
 
-CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses and builds the top model first, with ``make lint``, ``make elab`` and ``make prove`` beside it. Once the top model is built, ``make test``, ``make mutants`` and ``make coverage`` run side by side, because every phase is bound by processor time and the mutant copies take the lane and reference model libraries from the main build. Coverage builds its own models under ``build/cov``. The run ends with a line ``N passed, N failed`` over the seven phases (the top model counts as one), and a phase that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test and coverage use half the cores each and the mutant copies three quarters, but never fewer than two make jobs each, and every model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
+CI runs ``.ci/run`` on a clean clone. It installs the apt and pip packages it uses and builds the top model first, with ``make lint``, ``make elab`` and ``make prove`` beside it. Once the top model is built, ``make test``, ``make mutants`` and ``make coverage`` run side by side, because every phase is bound by processor time and the mutant copies take the lane and reference model libraries from the main build. Coverage builds its own models under ``build/cov``. The run ends with a line ``N passed, N failed`` over the seven phases (the top model counts as one), and a phase that did not run counts as failed. The job counts come from ``nproc``, which follows the affinity mask, so a run under ``taskset`` sizes itself to its cores. Test and coverage use half the cores each and the mutant copies three quarters, but never fewer than two make jobs each. The top model is built first with a compile job per core, and every later model compiles with two jobs. The wall and processor time of each phase is printed at the end and kept in ``build/ci``.
 
 The run must finish in under 100 minutes on two cores and under 30 minutes on eight.
 
-Long random runs are in ``make regress`` instead, which is not part of CI. Every random test keeps its first seed in ``make test``, and the seeds differ only in their random stream, so every feature of the random traffic stays in CI. In ``make test`` the kept seeds of random_traffic, random_reset and random_soft send 35% of their frames (``TOP_LENGTH``, the plusarg ``+length``), at least 10, early_stop_each_layer runs 35% of its batches, at least 6, and ``make regress`` runs them again at full length:
+Long random runs are in ``make regress`` instead, which is not part of CI. Every random test but random_soft_reset keeps its first seed in ``make test``, and the seeds differ only in their random stream, so every feature of the random traffic stays in CI. In ``make test`` the kept seeds of random_traffic, random_reset and random_soft send 35% of their frames (``TOP_LENGTH``, the plusarg ``+length``), at least 10, and ``make regress`` runs those three seeds again at full length. early_stop_each_layer runs 35% of its batches in ``make test``, at least 6, and ``make regress`` runs its other seed at full length:
 
 =====================  ==================================================  ==============================================
 test                   seeds in ``make regress``                           kept in ``make test``
@@ -875,7 +894,7 @@ scheduler random       every seed of ``make test-sch-long``                the d
 
 ``make regress`` fails on a seed that no group lists.
 
-At full size, lint and elab each check a module once at the parameters it has in bgn_top. Every unit and lane sits in bgn_top at its default parameters, so ``make lint`` has one build of the top, which reads each of them with its own sources, and a build of each shared primitive at its defaults. The units have no full-size lint build of their own. The units that bgn_top holds without parameter overrides (bgn_reg, bgn_dma, bgn_enc, bgn_hdd and bgn_syn) have no full-size elab run of their own either, because the top's elab flattens them with the same checks. The lanes are black boxes in the top's elab and are elaborated alone.
+At full size, lint and elab each check a module once at the parameters it has in bgn_top. Every unit and lane sits in bgn_top at its default parameters, so ``make lint`` has one build of the top, which reads each of them with its own sources, and a build of each shared primitive at its defaults. The units have no full-size lint build of their own, and no full-size elab run of their own either, because the top's elab flattens them with the same checks. The lanes are black boxes in the top's elab and are elaborated alone.
 
 Both targets also check the reduced configuration. bgn_top, bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch are each linted and elaborated from ``rtl/bgn_top_reduced.f`` (BGN_REDUCED), with the lanes as black boxes as in the full-size top. bgn_cnu_lane and bgn_cnu are linted from ``rtl/cnu/cnu_reduced.f`` (BGN_REDUCED_NM), and the lane is elaborated from it.
 
@@ -902,12 +921,12 @@ not run                the group's copy failed one of its tests with no fault se
 
 A line moved by later edits is followed when its old text occurs exactly once in the file. The run fails on any survivor that is not waived in ``dv/mutants/waivers.tsv``, on more than two waivers, and on any row that did not run.
 
-The edits that gave the units named widths for the reduced configuration moved the lines of M02, M11, M12, M21 and M32, and those rows now carry the new line numbers. M02's old and new text also changed, because the step compare on its line now takes its width from BGN_NM_W. Each of the five keeps the same fault on the same line.
+Later edits moved the lines of most rows. The named widths of the reduced configuration and of the size header moved rows in most units, and the VERSION register moved M17, M18, M51, M52 and M59 in bgn_reg. The rows now carry the new line numbers, and each keeps the same fault on the same line. M02's old and new text also changed, because the step compare on its line now takes its width from BGN_NM_W.
 
 Rows by feature
 ~~~~~~~~~~~~~~~
 
-Rows M35 to M58 were placed by feature rather than drawn. ``dv/mutants/draw.sh --at UNIT FILE LINE TEST`` appends a row for a chosen line and takes its fault from the same operator list as the draw, the first operator that applies. A chosen line may be a net declaration with an assignment, which the draw leaves out. ``dv/mutants/run.sh`` takes row ids as well as unit names (``dv/mutants/run.sh M41 M42``). A line that later edits only indent anew, for example by moving it into a generate block, is followed by its text without the leading blanks.
+The table holds 58 rows. M01 to M34 were drawn (M19 has left the table, see below), and M35 to M59 were placed by feature. ``dv/mutants/draw.sh --at UNIT FILE LINE TEST`` appends a row for a chosen line and takes its fault from the same operator list as the draw, the first operator that applies. A chosen line may be a net declaration with an assignment, which the draw leaves out. ``dv/mutants/run.sh`` takes row ids as well as unit names (``dv/mutants/run.sh M41 M42``). A line that later edits only indent anew, for example by moving it into a generate block, is followed by its text without the leading blanks.
 
 Each row runs against the cheapest test that should catch it. A scheduler row names one test of the scheduler testbench through ``SCH_TB_TESTS`` (``test-sch SCH_TB_TESTS=back_to_back``), and the datapath rows run the unit tests of the v2c former, the variable-node update and the syndrome tracker.
 
@@ -945,7 +964,7 @@ M19 left the table when its line was removed: the register unit now tests a code
 
 M31 moved with its line when the die table port of bgn_reg became a register: the scheduler now copies the table one cycle after dispatch, and the row sits on the register that delays that copy, with the same fault and test.
 
-M35, M36 and M45 survived their first tests (layer_stop, back_to_back and abort). The first two are killed by the scoreboard assertion a_no_read_past_write in back_to_back and abort, and M45 by kill_sweep, a scheduler test that kills a Z = 40 job every 6 cycles from cycle 30 to 324 after its first page read, so that some kills land while the next layer's decisions wait in the slot queue for the syndrome test. Note that kill_sweep is not yet in the default test list of test-sch.
+M35, M36 and M45 survived their first tests (layer_stop, back_to_back and abort). The first two are killed by the scoreboard assertion a_no_read_past_write in back_to_back and abort, and M45 by kill_sweep, a scheduler test that kills a Z = 40 job every 6 cycles from cycle 30 to 324 after its first page read, so that some kills land while the next layer's decisions wait in the slot queue for the syndrome test. Note that kill_sweep is not in the default test list of test-sch, so it runs only for M45 and in test-sch-reduced.
 
 In the two-core CI run of this release (``taskset -c 6,7``, beside ``make test`` and ``make coverage``) the top-level group copy was built in 1,360 s and the scheduler group copy in 427 s (800 s and 257 s before coverage joined CI). The tests of their rows then took 0 s to 120 s each (the whole scheduler testbench for M32). The 27 rows with a copy of their own took 20 s to 286 s each, build and test. In the eight-core run without coverage the two group copies were built in 426 s and 182 s.
 
@@ -959,7 +978,7 @@ With the fault, odd_codes still passes although some reads return random data. T
 Waived survivors
 ~~~~~~~~~~~~~~~~
 
-M01 and M32 survive their tests and are waived with their reasons in ``dv/mutants/waivers.tsv``, which is within the two waivers that the sign-off rules allow. Each reason was traced by reading the RTL. No equivalence proof is run for either row, so both waivers rest on the trace alone. ``make mutants`` still applies both rows and runs their tests, and it fails if a third row survives.
+M01 and M32 survive their tests and are waived with their reasons in ``dv/mutants/waivers.tsv``, which is within the two waivers that the sign-off rules allow. The other 56 rows are killed. Each reason was traced by reading the RTL. No equivalence proof is run for either row, so both waivers rest on the trace alone. ``make mutants`` still applies both rows and runs their tests, and it fails if a third row survives.
 
 M32 sets the reset value of the sequencer's stage-D valid flag. The flag reaches only the sequencer's busy output, which the controller reads only in its flush state, and stage E, which takes it only while the sequencer is enabled. The enable is low at the first clock edge after reset, because the controller is idle, and the clear branch then zeroes the flag. The difference is therefore visible at the ports of bgn_sch_seq during reset, but not at the ports of bgn_sch.
 
