@@ -41,6 +41,7 @@ module bgn_cmd_pool (
   localparam integer RECORD_W = BGN_JOB_PAGE_LSB;  // descriptor without its page
   localparam integer QUEUE_W = BGN_JOB_W + 2;  // {erased, zero, descriptor}
   localparam integer LOAD_DELAY = 3;  // beat to page write, through the gearbox
+  localparam [BGN_PAGES-1:0] PAGE_ONE = {{(BGN_PAGES - 1) {1'b0}}, 1'b1};
 
   // PAGE STATE
   reg [BGN_PAGES-1:0] pool_free_q;
@@ -53,6 +54,7 @@ module bgn_cmd_pool (
   reg [BGN_PAGES-1:0] pool_loaded_q;  // soft job's three planes written
   reg [BGN_PAGES-1:0] pool_held_q;  // fast path done with it, outcome not yet known
   reg [BGN_PAGES-1:0] pool_ready_q;  // waiting for the soft queue
+  reg [BGN_PAGES-1:0] pool_older_q[0:BGN_PAGES-1];  // pages that turned ready before this one
   reg [BGN_PAGE_W-1:0] pool_page_a_q[0:BGN_PAGES-1];
   reg [BGN_PAGE_W-1:0] pool_page_b_q[0:BGN_PAGES-1];
   reg [BGN_TAGS-1:0] pool_fallback_q;
@@ -127,7 +129,19 @@ module bgn_cmd_pool (
       | (ev_loaded & (pool_syn_seen_q | ev_syn)) | ev_handover;
 
   // ALLOCATION AND SOFT PICK
+  // A soft job and a hand-over can turn ready in the same cycle, and only one page enters the
+  // soft queue per cycle. The oldest waiting page goes first, so that a fallback that waited
+  // behind a soft job is not passed by the next hand-over.
   integer pick_index;
+  integer oldest_index;
+  reg [BGN_PAGES-1:0] pick_oldest;
+
+  always @(*) begin
+    for (oldest_index = 0; oldest_index < BGN_PAGES; oldest_index = oldest_index + 1) begin
+      pick_oldest[oldest_index] = pool_ready_q[oldest_index]
+          && ((pool_older_q[oldest_index] & pool_ready_q) == {BGN_PAGES{1'b0}});
+    end
+  end
 
   always @(*) begin
     pool_first_free  = {BGN_PAGE_W{1'b0}};
@@ -137,10 +151,32 @@ module bgn_cmd_pool (
       if (pool_free_q[pick_index]) begin
         pool_first_free = pick_index[BGN_PAGE_W-1:0];
       end
-      if (pool_ready_q[pick_index]) begin
+      if (pick_oldest[pick_index]) begin
         pool_first_ready = pick_index[BGN_PAGE_W-1:0];
       end
       pool_count = pool_count + {3'd0, pool_free_q[pick_index]};
+    end
+  end
+
+  // READY ORDER
+  // Pages that turn ready in one cycle are ordered by page number. A page that turns ready
+  // again is taken out of every other page's older set.
+  integer age_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (age_index = 0; age_index < BGN_PAGES; age_index = age_index + 1) begin
+        pool_older_q[age_index] <= {BGN_PAGES{1'b0}};
+      end
+    end else begin
+      for (age_index = 0; age_index < BGN_PAGES; age_index = age_index + 1) begin
+        if (ev_ready[age_index]) begin
+          pool_older_q[age_index] <= ((pool_ready_q & ~ev_push)
+              | (ev_ready & ~({BGN_PAGES{1'b1}} << age_index))) & ~(PAGE_ONE << age_index);
+        end else begin
+          pool_older_q[age_index] <= pool_older_q[age_index] & ~ev_ready;
+        end
+      end
     end
   end
 
