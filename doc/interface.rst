@@ -166,7 +166,7 @@ beat                                                                   outcome
 B with BID 1 while a burst has sent WLAST and has no response          response of the oldest such burst
 B with any other BID, or while no burst waits for a response           accepted and dropped, no job state changes
 R with RID 0 while a read burst is outstanding                         next beat of the oldest read burst
-R with any other RID, or while no read burst is outstanding            accepted and dropped, also with the read data buffer full
+R with any other RID, or while no read burst is outstanding            accepted and dropped once RREADY is high, which with no read burst outstanding is also with the read data buffer full
 R with RLAST on a beat before beat ARLEN + 1 (early)                   marked as a read error, the rest of the burst is filled with error beats while RREADY is low, resync starts
 R without RLAST on beat ARLEN + 1 of the burst                         marked as a read error, the burst ends, resync starts
 R that the slave sends past beat ARLEN + 1 of a burst                  taken as the next burst's beat if one is outstanding, else dropped
@@ -227,7 +227,7 @@ offset   name            access  reset        fields
 
 ``irq`` is high while any IRQ_STATUS bit is set together with its enable. Writing 1 to IRQ_STATUS bits 1 to 3 clears them. An event in the same cycle as the clear leaves its bit set. Illegal values are 0 and 17 to 31 in HDD_ITER and EMS_ITER.
 
-Budgets, control bits, the erased threshold and the LLR tables are sampled when a job is dispatched to its decoder, and the cycle limit when its header is accepted. CTRL.fallback is sampled when a hard job is dispatched to the fast path, and EMS_ITER, CTRL.early-stop-disable and the die table when a job is dispatched to the soft engine. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts as an abort header accepted one cycle after the APB write completes.
+Budgets, control bits and the LLR tables are sampled when a job is dispatched to its decoder, the erased threshold when the first column of the job's hard plane arrives, and the cycle limit when its header is accepted. CTRL.fallback is sampled when a hard job is dispatched to the fast path, and EMS_ITER, CTRL.early-stop-disable and the die table when a job is dispatched to the soft engine. A write therefore takes effect at the next job. For a job dispatched in the same cycle as the write, the order is free. An APB abort acts as an abort header accepted one cycle after the APB write completes.
 
 Statistics counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by a write of any value. A read whose setup phase follows the clearing write with no idle cycle returns zero, as the register rules above give. A count in the same cycle as the clear is lost. ABORT_IGN counts every ignored abort, also when an abort header, an APB abort and an encode completion that did not honour its mark meet in one cycle. Soft-path completions count in CPL, SOFT_ITER, FLIP01 and FLIP10 when they are accepted on the completion port, as fast-path ones do. SOFT_CYCLES counts every cycle in which the soft engine's clock enable is on, including its idle delay, and stays at zero while no soft or fallback job runs.
 
