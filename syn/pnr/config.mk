@@ -139,6 +139,18 @@ PNR_UTIL_bgn_cnu_lane = 35
 PNR_UTIL_bgn_sch_vnu_lane = 30
 export CORE_UTILIZATION  = $(or $(PNR_UTIL_$(UNIT)),50)
 
+# PIN PLACEMENT
+# The pin placer spread the ports of bgn_cmd's budgeted port-to-port paths around the die, and
+# about 300 ps of the worst such path (684.7 ps against its 500 ps share) was wire between them.
+# A unit with an edge here gets the ports of those paths as one pin group on that edge.
+PNR_PATH_PIN_EDGE_bgn_cmd = bottom
+ifneq ($(PNR_PATH_PIN_EDGE_$(UNIT)),)
+  export BGN_PATH_PIN_EDGE = $(PNR_PATH_PIN_EDGE_$(UNIT))
+  export BGN_PIN_LAYER_H   = $(IO_PLACER_H)
+  export BGN_PIN_LAYER_V   = $(IO_PLACER_V)
+  export IO_CONSTRAINTS    = $(BGN_ROOT)/syn/pnr/path_pins.tcl
+endif
+
 # MACRO HALO
 # RAM macros get 2 um on every side. A unit of blocks gets 5 um, so that two neighbouring blocks
 # leave a channel of 10 um for the nets to their pins and the parent's own cells stay out of it.
@@ -156,6 +168,15 @@ export DETAIL_PLACEMENT_ARGS = $(PNR_DPL_ARGS_$(UNIT))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
+
+# CELL PADDING
+# The variable-node lane's violations are M2 end-of-line and shorts between the pins of
+# neighbouring cells, which a larger die did not spread apart, so its cells are padded by sites.
+# The padded cells need its 30% floorplan to stay under the placement density.
+PNR_GPL_PAD_bgn_sch_vnu_lane = 2
+PNR_DPL_PAD_bgn_sch_vnu_lane = 1
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(or $(PNR_GPL_PAD_$(UNIT)),0)
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(or $(PNR_DPL_PAD_$(UNIT)),0)
 
 export NUM_CORES ?= $(shell nproc)
 
