@@ -161,12 +161,12 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The fast path does not correct two symbol errors of one check whose contributions cancel in that check (about one value pair in 63), because every symbol of the two unsatisfied checks then sees identical votes. From a raw bit error rate of 3e-4 on, it converges to a wrong codeword in a few frames per 10,000 (47 at 1e-3, make model-hdd-rates), which the CRC catches.
 - The default code's minimum distance is at most 6 symbols, a property of column-weight-2 codes. Weight-6 codewords were not minimized.
 - The soft engine's posterior and c2v memories use the two-port RAM wrapper (register-file macros in synthesis, with the collision buffer) instead of one-port macros split by column parity, so the macro count is high. Windows that wrap at Z use one slot for the posterior (row 0 of every bank is kept apart) and two cycles for the soft-slot write.
-- The scheduler copies the job's 36 column descriptors at dispatch and does not prefetch the next job's code, which is part of its 136 cycles of overhead per codeword (make test-sch).
+- The scheduler copies the job's Nb column descriptors (32 on the default code) one a cycle after dispatch and does not prefetch the next job's code, which is part of its 136 cycles of overhead per codeword (make test-sch).
 - A job killed while it waits for the token returns at once, but its token request stays high until the grant arrives and then drops unused, as the four-phase rule requires.
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
-- Every record, packed table, address and bus width at a unit port takes its name from the size header, and elaboration stops when a record's field list in the definitions and its width in the size header disagree (a generate branch with $fatal, which Verilator's test builds report only as a warning, because they run with -Wno-fatal; make lint and make elab stop on it). Single fields keep numbered widths in a few places: the symbol, Z and iteration ports of the scheduler's slot and sequencer blocks, the result bits of the fast-path checker and two ports of the scheduler checker. The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
+- Every record, packed table, address and bus width at a unit port takes its name from the size header, and elaboration stops when a record's field list in the definitions and its width in the size header disagree (a generate branch with $fatal, which Verilator's test builds report only as a warning, because they run with -Wno-fatal; make lint and make elab stop on it). Single fields keep numbered widths at the ports of the scheduler's blocks (symbol, Z, iteration, window base, live count, layer and degree), at the beat address of bgn_dma's gearbox and at several checker ports (eleven of the scheduler checker, and some of the command and read-engine checkers). The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) takes 194.6 ps of its 500 ps share in make synth-top on commit 0a2aab4. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
 - The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 33 of the 81 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
@@ -178,11 +178,11 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive bursts one beat short, without RLAST and one beat long (with pauses of up to 200 cycles after the extra beat), and a stray R beat on a full read buffer, and all five pass.
 - A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. The top-level test rlast_missing shows this for a burst without RLAST, and a reset then lets the next jobs read. This is the price of never reading while the slave may still send beats of an earlier burst.
 - A stray R beat with RID 0 and RLAST that arrives while a read burst is outstanding cannot be told from a burst cut short. That burst is filled with error beats and the resync ends with no RLAST owed. If the slave then pauses until the next read burst has been accepted before it sends the cut burst's own beats, those beats are taken as the next burst's data with RLAST in place, so an encode job can complete OK_ENCODE with another job's sector. A compliant slave never sends such a beat, and no test drives one (the stray beats of stray_axi_responses come only while the slave holds no read burst).
-- Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for the completion counters, FAST_ITER and the flip totals only.
+- Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for CPL[OK_FAST], FAST_ITER, FLIP01 and FLIP10 only (statistics_clear).
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
 - Of the 58 rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 56 are killed. M01 (check-node unit) and M32 (scheduler) survive and are waived with their traced reasons in `dv/mutants/waivers.tsv`. No equivalence proof is run for either row, so both waivers rest on the trace of the RTL alone.
-- The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) and kill_sweep (a scheduler test that kills a job every few cycles) run only for their mutant rows, not in CI.
+- The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) is run by no mutant row and not in CI, and kill_sweep (a scheduler test that kills a job every few cycles) runs only for M45 and in make test-sch-reduced, outside CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - The soft slot's decision queue keeps its words in a two-port RAM behind a three-word head buffer (see the soft engine note). Its RAM form is proved equal to a plain queue at 8 words of 2 bits only, and the queue RAM is not in the scheduler checker's token rule, although it is accessed only while the queue holds words. With the queue empty, its head keeps the last word, so the soft slot's write address and data can differ from the flop queue's while their write enable is low. The scheduler and top-level tests pass on it, but how often they take the queue past its three buffered words was not counted.
 - early_stop_each_layer stops soft decodes at layers 1 to 10 of the default code (never 11) and up to layer 23 of its small code, and 1 to 3 words per run have a next layer that would change a decision. The spread of stop layers, the aimed kills that land while their word holds the token, and those words are counted in the `layer_stop` cover bins and do not fail the test, because they depend on the shared random stream and on RTL timing. A run that misses one still passes, and make coverage prints it as a hole without failing. The fit of hold times that aims the kills still fails the test if four words in a row stop at the same layer, which the draw's balancing of layers makes unlikely but not impossible. At 35% of its length it runs 13 to 17 s alone.
