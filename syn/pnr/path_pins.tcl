@@ -2,8 +2,11 @@
 uplevel #0 [list source $::env(BGN_PORT_BUDGETS)]
 
 # Bit names of a port, a bus taken whole
+# OpenSTA stops with an error on a bit pattern of a scalar port, so that case is caught.
 proc bgn_port_bits {name} {
-  set ports [get_ports -quiet "$name\[*\]"]
+  if {[catch {get_ports -quiet "$name\[*\]"} ports]} {
+    set ports {}
+  }
   if {[llength $ports] == 0} {
     set ports [get_ports -quiet $name]
   }
