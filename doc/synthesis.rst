@@ -244,6 +244,31 @@ bgn_llr    209,313      0       +708.2
 
 The whole run took 1 h 34 min and 13.7 GB at its peak (/usr/bin/time -v around the make target). The rest run took 94 minutes, about 74 of them in Yosys and the rest in OpenSTA, which set the peak. Its port-to-port report lists the one path of bgn_top, from ``s_cmd_tdata`` to ``s_cmd_tready`` through bgn_cmd, at 194.6 ps against its 500 ps share (+305.4 ps), and no unbudgeted path.
 
+A sixth run was made on commit 09f0217, which holds the decision queue's RAM, the named widths and the VERSION register of bgn_reg, with make -j4 synth-top, alone on the eight-core machine: no layout, synthesis, simulation or build ran beside it. It meets 400 MHz at the slow corner on every timed path. It took 42 min 15 s and 13.5 GB at its peak (/usr/bin/time -v around the make target), of which the rest run took 2,535 s. The lane runs repeat the figures above (+500.7, +29.0 and +199.9 ps).
+
+=========  ===========  ======  ================  =================  =========================  ===========
+run        cells        macros  cell area (um2)   macro area (um2)   worst setup slack (ps)     TNS (ps)
+=========  ===========  ======  ================  =================  =========================  ===========
+sixth      6,063,976    1,078   800,781.6         268,116.4          +29.0 (v2c lane)           0
+=========  ===========  ======  ================  =================  =========================  ===========
+
+=========  ===========  ======  ======================
+unit       cells        macros  worst setup slack (ps)
+=========  ===========  ======  ======================
+bgn_reg    21,863       15      +141.3
+bgn_cmd    124,769      144     +906.0
+bgn_pwr    135          0       +1,278.5
+bgn_syn    129,825      0       +1,290.5
+bgn_hdd    329,035      42      +1,093.7
+bgn_dma    518,808      84      +988.2
+bgn_enc    262,221      4       +970.0
+bgn_sch    1,016,357    661     +29.0 (v2c lane), +162.7 outside the lanes
+bgn_cnu    3,451,679    128     +500.7 (lane)
+bgn_llr    209,278      0       +692.1
+=========  ===========  ======  ======================
+
+The scheduler holds 34,230 cells fewer than in the fifth run, because its decision queue moved into a RAM with two macros. The least slack outside the lanes is now in bgn_reg (+141.3 ps, +169.7 ps before the VERSION register). The port-to-port report again lists only the bgn_top path from ``s_cmd_tdata`` to ``s_cmd_tready``, at 194.6 ps of its 500 ps share. One later commit changes the RTL: the soft-queue pick of bgn_cmd_pool now takes the oldest waiting page (64 flip-flops and an 8-way pick). That change has its unit run (make synth-cmd) and not a whole-instance run.
+
 Layout
 ======
 

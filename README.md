@@ -102,10 +102,10 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | hard-input EMS across die-table magnitudes, BSC at 0.14% and 0.11% | no worse than float within the 95% band from 8 to 24 | met from 6 to 24; 31 loses (FER 4.9e-1 against 1.1e-1 for float at 0.14%, 50 frame errors or 5,000 frames per point) | widths (hard) |
 | soft NAND decode with the die table scaled by 0.75 and 1.5 | within 0.1 dB of the unscaled table | -0.028 dB and +0.045 dB (50 frame errors or 5,000 frames per point) | widths (nand) |
 | bgn_sch with its lanes as black boxes | 400 MHz, slow corner | 362,117 cells, 661 macros, slack +892.2 ps, no port-to-port path (commit 1f57b1c) | synth-sch |
-| bgn_cmd | 400 MHz, slow corner | 124,856 cells, slack +109.8 ps on a budgeted port-to-port path, +970.9 ps from registers | synth-cmd |
+| bgn_cmd | 400 MHz, slow corner | 125,169 cells, slack +23.5 ps on a budgeted port-to-port path (`pwr_cmd_close` to `cmd_code_busy`, 476.5 ps of its 500 ps share), 16 budgeted paths and no other (commit c33337c) | synth-cmd |
 | bgn_reg | 400 MHz, slow corner | 21,945 cells, slack +1,158.2 ps | synth-reg |
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +500.7 ps (registered outputs against their 600 ps share) | synth-cnu |
-| whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,098,012 cells, 1,076 macros, slack +29.0 ps (v2c lane), no failing path; every unit positive, least outside the lanes +162.7 ps (bgn_sch) and +169.7 ps (bgn_reg), on commit 0a2aab4 | synth-top |
+| whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,063,976 cells, 1,078 macros, slack +29.0 ps (v2c lane), no failing path; every unit positive, least outside the lanes +141.3 ps (bgn_reg); one port-to-port path (command data to TREADY, 194.6 ps of 500 ps); 42 min 15 s and 13.5 GB alone on the machine, on commit 09f0217 | synth-top |
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | top-level tests on each unit's netlist, the rest of bgn_top as RTL | the synthesized netlist passes one top-level test | full size on commit 014083c: bgn_enc (`correctable`, `encode`, `soft_short_outcomes`, 853 s, 3.4 GB), bgn_hdd (1,535 s), bgn_cmd (492 s), bgn_syn (452 s), bgn_reg with bgn_pwr (261 s), each with `correctable` and `soft_short_outcomes`; bgn_sch with both scheduler lanes as netlists (1,286 s, 5.8 GB) and bgn_cnu_lane with bgn_llr (1,728 s, 3.2 GB), each also with `soft_table_floor` and `random_soft`; bgn_dma (`correctable` and `soft_short_outcomes`, 2,132 s without its synthesis, 5.5 GB, and at the reduced size); all pass. Times include synthesis; two cores each, beside layouts | gate-top-mixed with the units of the test plan's table (Gate-level checks) |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
@@ -168,12 +168,12 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
 - Every record, packed table, address and bus width at a unit port takes its name from the size header, and elaboration stops when a record's field list in the definitions and its width in the size header disagree (a generate branch with $fatal, which Verilator's test builds report only as a warning, because they run with -Wno-fatal; make lint and make elab stop on it). Single fields keep numbered widths at the ports of the scheduler's blocks (symbol, Z, iteration, window base, live count, layer and degree), at the beat address of bgn_dma's gearbox and at several checker ports (eleven of the scheduler checker, and some of the command and read-engine checkers). The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
-- Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) takes 194.6 ps of its 500 ps share in make synth-top on commit 0a2aab4. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
+- Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) takes 194.6 ps of its 500 ps share in make synth-top on commit 09f0217. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
 - The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 33 of the 81 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
 - Layout: make pnr runs every unit and lane from one config and SDC, both corners. From CTS on, the ports are timed from the clock at one of the unit's registers (the port clock of the synthesis note), because a unit's neighbours share the instance's balanced tree. Before that change every port was timed from the ideal edge, which made input hold and output setup pessimistic by the unit's insertion delay, and the hold repair of the reduced bgn_cmd failed on it. Routed, DRC clean and without negative setup or hold slack at WC and BC under the port clock: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, and bgn_syn at the reduced size. The reduced bgn_hdd and the reduced check-node lane were taken through CTS under the port clock, with positive setup and hold at both corners, and not routed again, because their detailed routing did not fit in memory beside the netlist runs and the CI measurement. bgn_hdd's routed row under the ideal-edge constraints (commit 0a2aab4) is in the synthesis note. bgn_sch_vnu_lane has not run under the port clock, and its two attempts under the ideal-edge constraints missed (best one router violation at 40%).
 - The reduced bgn_cmd misses setup at WC on budgeted port-to-port paths into `cmd_hdr_fire` (header acceptance), -184.8 ps after CTS and -106.6 ps after global routing and its repair, in its first attempt under the port clock (commit a01fd65, make pnr UNIT=bgn_cmd). The worst path runs from `s_cmd_tdata` through the header decode in 684.7 ps against its 500 ps share, of which make synth-cmd gives +109.8 ps before placement, so the flow's placement of the pins around the die adds about 300 ps. Its hold repair now closes (+40.3 ps at WC and +19.7 ps at BC after CTS, where the ideal-edge constraints left -136.4 ps). Detailed routing was stopped by plan in its first pass at 16.3 GB on two threads. A second attempt with the pins of that path placed together has not been run.
 - Detailed routing memory is set by the design, not by the router's threads: on the reduced bgn_syn the first pass took 6.3, 6.5 and 6.9 GB on one, two and four threads, and a die 43% larger added about 0.8 GB (see the synthesis note, Detailed routing memory). The reduced bgn_enc (71,247 cells) and bgn_dma (122,204 cells) are therefore past this machine's 23 GB, and the RTL has no size below the largest circulant of 32, so they are not laid out. bgn_llr, bgn_cnu and bgn_sch are not assembled from their blocks, and no lane has been routed under the block limit of M5.
-- make synth-top on commit 0a2aab4 meets 400 MHz (+29.0 ps, v2c lane) in 1 h 34 min at 13.7 GB, not alone on the machine (two layouts before detailed routing and unit builds beside it, at most about 8 GB in all). It has not been run on the RTL since. The decision queue's RAM came after it and has its unit synthesis (make synth-sch, +892.2 ps), and the renaming of widths elaborates to the same logic in every unit (RTLIL compared without source attributes).
+- make synth-top on commit 09f0217 meets 400 MHz (+29.0 ps, v2c lane; +141.3 ps in bgn_reg, the least outside the lanes) in 42 min 15 s at 13.5 GB, alone on the machine. One later commit changes the RTL, the soft-queue pick of bgn_cmd_pool (64 flip-flops and an 8-way pick by age), and it has its unit run (make synth-cmd, +23.5 ps on a budgeted port-to-port path) but no whole-instance run.
 - Netlists in a top-level test (make gate-top-mixed): the whole netlist does not fit in Verilator or Icarus here, so each unit's netlist stands in a run with the rest of bgn_top as RTL (see the test plan, Gate-level checks). On commit 014083c every unit and lane passed at full size except bgn_dma: bgn_enc with `correctable`, `encode` and `soft_short_outcomes` (so its netlist has encoded in a top-level test), bgn_hdd, bgn_cmd, bgn_syn, bgn_reg and bgn_pwr with `correctable` and `soft_short_outcomes`, and bgn_sch with its v2c and variable-node lanes as netlists, and bgn_cnu_lane in all sixteen instances with bgn_llr (no waiver of `USER_W`), with those two and `soft_table_floor` and `random_soft` (seed_soft_mix, 20 frames). bgn_dma passed at the reduced size on 014083c and then at full size, with the lighter flattening and the separate C++ build of the mixed build, on the RTL of 014083c (35 min 32 s with its flattening and library build on one compile job, 5.5 GB, its netlist from make synth-dma on that commit). The RTL changed after 014083c only by the renaming of widths, which elaborates to the same logic in every unit (RTLIL of both commits compared without source attributes), so these runs were not repeated. Each unit's netlist also leaves reset from X in Icarus with every listed control output known (make gate-<unit>, 12 of 12 on the RTL before the named widths).
 - bgn_dma accepts and drops a B or R beat that no burst waits for (a foreign ID, nothing outstanding even with the read data buffer full, or a B beat before its burst's WLAST), and reports nothing, because no register holds bus protocol errors. A stray beat that arrives while a burst of its direction is outstanding cannot be told from a real one and is taken as that burst's data or response. The top-level test stray_axi_responses (make test-top-stress) sends such beats in mixed traffic, 1,063 B and 2,770 R in 56,479 cycles, and every completion matches the model. After an RLAST out of place the read engine flags every beat as an error and takes no read request until every accepted burst has sent its RLAST, its bursts have ended and RVALID is low (see the interface specification, AXI4 responses). make test-enc drives bursts one beat long with a pause of 20 to 200 cycles after the extra beat, bursts one beat short and a burst without RLAST. The top-level tests rlast_early, rlast_missing, rlast_overrun, rlast_overrun_pause and stray_r_while_stalled (make test-top-stress) drive bursts one beat short, without RLAST and one beat long (with pauses of up to 200 cycles after the extra beat), and a stray R beat on a full read buffer, and all five pass.
 - A slave that never sends an owed RLAST holds read requests off until reset. The encode jobs behind it then end only by their cycle limit (TIMEOUT) or an abort, and with the cycle limit at 0 they wait for an abort or a reset. bgn_dma stays busy meanwhile, so a Q-channel request is not accepted. The top-level test rlast_missing shows this for a burst without RLAST, and a reset then lets the next jobs read. This is the price of never reading while the slave may still send beats of an earlier burst.
