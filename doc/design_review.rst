@@ -156,3 +156,23 @@ A later review of the read engine of bgn_dma under a faulty AXI4 slave found two
      - medium
      - RREADY is high whenever no read burst is outstanding, whatever the buffer holds, and such a beat is never written into it. This holds too while a resync fills a skipped burst, which is never outstanding, and the RLAST of such a beat still counts against the RLASTs owed.
      - Rule in the interface specification (AXI4 responses). Bound checker bgn_dma_rd_chk (a_stray_taken, a_r_taken, a_owed_count). The extra beats of long bursts in make test-enc are dropped when no burst is outstanding, but the testbench does not record whether the buffer was full then. Top-level test stray_r_while_stalled (make test-top-stress), which offers the beat behind a full buffer with the encoder stream held.
+
+Release review
+--------------
+
+A reading of the command unit's soft-queue pick against the ordering rules, before the release, found one more fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 21
+     - Fallback F1 is handed to the soft queue in the cycle in which soft word S on a lower page turns ready, and fallback F2, on a page below F1's, is handed over in the next cycle. One page enters the queue per cycle and the pick took the lowest page number, so the queue took S, F2 and F1, and F2 completed before F1 against the fallback order of the interface specification (Completion stream).
+     - medium
+     - The waiting pages keep their age order (each page holds the set of pages that turned ready before it, and pages that turn ready in one cycle are ordered by page number), and the oldest waiting page enters the queue first.
+     - Top-level soft test fallback_order (make test-top-soft), which sweeps the soft word's last beat around the first hand-over with two and three fallbacks on pages out of header order and in order, and fails on the tree before the fix with the scoreboard's order check. Mutant M60, which drops the waiting pages from a new page's older set, is killed by it.

@@ -46,7 +46,7 @@ A watchdog fails a test when jobs are active and no completion has been accepted
 Tests
 -----
 
-The binary takes ``+test=<name>`` and ``+seed=<name>``, and ``+list=<group>`` prints the test and seed entries of a group. The testbench registers 81 tests with 87 entries: 31 directed, 2 random, 22 soft, 7 encode, 10 power and 7 stress tests, and one throughput test each in perf and perf_soft. Each group runs one process per test and seed, and the make target fails when any of them fails. Logs go to ``build/<target>/``.
+The binary takes ``+test=<name>`` and ``+seed=<name>``, and ``+list=<group>`` prints the test and seed entries of a group. The testbench registers 82 tests with 88 entries: 31 directed, 2 random, 23 soft, 7 encode, 10 power and 7 stress tests, and one throughput test each in perf and perf_soft. Each group runs one process per test and seed, and the make target fails when any of them fails. Logs go to ``build/<target>/``.
 
 .. list-table::
    :header-rows: 1
@@ -166,6 +166,7 @@ early_stop_each_layer  seed_stop_walk, seed_stop_mix   soft jobs and fallbacks a
 demap_ties             seed_tied_levels                a table of two magnitudes (12 and 6) that ties at least half of the demapped vectors at the 16th and 17th entries, so the lower symbol value decides; soft jobs with it, and fallbacks on the default table, where every vector ties
 table_rewrite          seed_table_after_dispatch       a soft job that the graded table decodes waits for its grant while the die table is rewritten with every sign inverted; it must still decode with the table of its dispatch, and the next job takes the new table
 small_codes            seed_small_soft                 soft, fast and encode jobs on three-column codes at Z = 32 and Z = 48 (the second with full parity); on the default code a fallback and a soft job stopped two edges after their first write burst (WREADY 3%), a failing fallback stopped 300 edges after its grant, and one stopped while its grant is withheld, each by TIMEOUT and by an APB abort except the fallback in its output pass. Each stopped word is first sent alone to time its stage, then again to be stopped
+fallback_order         seed_fallback_behind_soft       at HDD_ITER 1 and EMS_ITER 1, a default-code word that decodes on the fast path, then two or three hard words that the fast path fails and that end REREAD on the soft path, and a soft word left UNCORRECTABLE, the last three on an eight-column code at Z = 32. The fallbacks wait behind the CRC pass of the first word. The soft word's last beat is held back and let go from 10 edges before to 10 edges after the edge at which its entry into the soft queue meets the first fallback's hand-over, found from a fallback and a soft word sent alone, and on until the soft word completes behind every fallback. The sweep runs with two and three fallbacks after a blocker soft word that holds three pages for a withheld grant is aborted, so that the fallbacks' pages are out of header order, and with three fallbacks from an idle pool (63 offsets at full size). The scoreboard checks that the fallbacks complete in header order, every fallback must complete on the soft path, and in each sweep the soft word must complete ahead of every fallback at one offset and behind them all at another. The test prints the number of offsets run
 random_soft            seed_soft_mix, seed_soft_churn  the random traffic below with soft jobs (30% of decodes, random graded table, 4% erased, DMA errors on 10% of OK jobs), EMS_ITER changes while drained, 120 frames
 random_soft_reset      seed_soft_reset_rain            the same with a reset every 15 frames, 90 frames, in ``make regress`` only
 =====================  ==============================  ===========================================================================================
@@ -926,7 +927,7 @@ Later edits moved the lines of most rows. The named widths of the reduced config
 Rows by feature
 ~~~~~~~~~~~~~~~
 
-The table holds 58 rows. M01 to M34 were drawn (M19 has left the table, see below), and M35 to M59 were placed by feature. ``dv/mutants/draw.sh --at UNIT FILE LINE TEST`` appends a row for a chosen line and takes its fault from the same operator list as the draw, the first operator that applies. A chosen line may be a net declaration with an assignment, which the draw leaves out. ``dv/mutants/run.sh`` takes row ids as well as unit names (``dv/mutants/run.sh M41 M42``). A line that later edits only indent anew, for example by moving it into a generate block, is followed by its text without the leading blanks.
+The table holds 59 rows. M01 to M34 were drawn (M19 has left the table, see below), and M35 to M60 were placed by feature. ``dv/mutants/draw.sh --at UNIT FILE LINE TEST`` appends a row for a chosen line and takes its fault from the same operator list as the draw, the first operator that applies. A chosen line may be a net declaration with an assignment, which the draw leaves out. ``dv/mutants/run.sh`` takes row ids as well as unit names (``dv/mutants/run.sh M41 M42``). A line that later edits only indent anew, for example by moving it into a generate block, is followed by its text without the leading blanks.
 
 Each row runs against the cheapest test that should catch it. A scheduler row names one test of the scheduler testbench through ``SCH_TB_TESTS`` (``test-sch SCH_TB_TESTS=back_to_back``), and the datapath rows run the unit tests of the v2c former, the variable-node update and the syndrome tracker.
 
@@ -958,6 +959,7 @@ M54, M55    v2c normalization and sort                              test-sch-v2c
 M56, M57    variable-node merge and floor                           test-sch-vnu
 M58         c2v increment clamp                                     test-sch-vnu
 M59         VALID clear refused for a code in use                   test-top-named clear_race
+M60         age order of pages waiting for the soft queue           test-top-named fallback_order
 ==========  ======================================================  ========================================
 
 M19 left the table when its line was removed: the register unit now tests a code's busy state only in the wait state of a VALID clear, so the write check that M19 changed is gone. M59 was placed on the VALID clear in its place, and clear_race kills it.

@@ -41,7 +41,8 @@ mutate() {
   return 1
 }
 
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+# A row that left the table keeps its number, so the next one follows the highest
+next_id=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -n 1) + 1 ))
 
 # CHOSEN LINE
 # A line chosen for its feature may also be a net declaration with an assignment, which

@@ -1208,6 +1208,192 @@ static void test_write_queue_full(Env& env) {
   env.check_statistics();
 }
 
+// FALLBACKS BEHIND A SOFT WORD TURNING READY
+// The fast results of the fallbacks wait behind the CRC pass of a default-code word, and the
+// output path then hands them to the soft queue one after the other. The soft word's last beat is
+// held and let go at an edge swept around the first hand-over, so that the soft word turns ready
+// in the cycle of one hand-over with the next one a cycle later. The fallbacks and the soft word
+// use a small code, so that their frames and decodes are short.
+struct HeldBeat {
+  int job = -1;        // soft word whose last beat is held
+  bool held = false;
+  uint64_t taken = 0;  // edge at which the last beat was taken
+};
+
+static void hold_last_beat(Env& env, const std::shared_ptr<HeldBeat>& beat) {
+  env.monitors.push_back([&env, beat] {
+    if (beat->job < 0) return;
+    const Job& job = env.sb.job(beat->job);
+    if (!beat->held && job.state == Job::kActive && !job.loaded &&
+        env.cmd.beat_in_frame() == static_cast<size_t>(job.data_beats)) {
+      env.cmd.hold = true;
+      beat->held = true;
+    }
+    if (beat->held && job.loaded && !beat->taken) beat->taken = env.cycle();
+  });
+}
+
+// The soft engine's enable rises in the cycle the soft queue first offers a job to the idle engine
+static void watch_soft_enable(Env& env, const std::shared_ptr<uint64_t>& rise) {
+  auto last = std::make_shared<bool>(false);
+  env.monitors.push_back([&env, rise, last] {
+    const bool on = clock_enable(*env.top, kEngineSoft);
+    if (on && !*last) *rise = env.cycle();
+    *last = on;
+  });
+}
+
+struct OrderWords {
+  Kept fast_word;  // default code, decodes on the fast path and writes its data
+  std::vector<Kept> fallbacks;
+  Kept soft;
+};
+
+static uint64_t last_beat_edge(Env& env, int id) {
+  env.run_until([&] { return env.sb.job(id).loaded; }, 20000, "the last beat of a frame");
+  return env.cycle() - 1;
+}
+
+// Lets the held last beat go, so that it is taken at the given edge
+static void release_at(Env& env, const HeldBeat& beat, uint64_t last_beat) {
+  env.run_until([&] { return beat.held; }, 20000, "the soft word's last beat");
+  if (env.cycle() >= last_beat) env.fail("the soft word reached its last beat after the planned edge");
+  while (env.cycle() < last_beat) {
+    if (env.cycle() + 1 == last_beat) env.cmd.hold = false;
+    env.tick();
+  }
+}
+
+// Edges from the fast word's last beat to the soft engine's enable, with one fallback behind it
+static int handover_delay(Env& env, const OrderWords& words, const uint64_t& enable_rise) {
+  const int fast_word = send_kept(env, words.fast_word);
+  send_kept(env, words.fallbacks[0]);
+  const uint64_t loaded = last_beat_edge(env, fast_word);
+  env.run_until([&] { return enable_rise > loaded; }, 20000, "the fallback's hand-over");
+  env.finish();
+  return static_cast<int>(enable_rise - loaded);
+}
+
+// Edges from the last beat of the soft word, sent alone, to the soft engine's enable
+static int ready_delay(Env& env, const OrderWords& words, const uint64_t& enable_rise, HeldBeat& beat) {
+  beat = HeldBeat();
+  beat.job = send_kept(env, words.soft);
+  env.run_until([&] { return beat.held; }, 20000, "the soft word's last beat");
+  const uint64_t last_beat = env.cycle() + 60;
+  release_at(env, beat, last_beat);
+  env.run_until([&] { return enable_rise >= last_beat; }, 20000, "the soft word's entry into the soft queue");
+  env.finish();
+  if (beat.taken != last_beat) env.fail("the soft word's last beat was not taken at the planned edge");
+  beat.job = -1;
+  return static_cast<int>(enable_rise - last_beat);
+}
+
+// One round: the fast word, the fallbacks and the soft word, whose last beat is taken at the given
+// edge after the fast word's last beat. Returns the fallbacks that completed ahead of the soft word.
+//
+// With permuted pages a blocker soft word holds three pages, waiting for a withheld grant, while
+// the fast word and the first fallback take theirs. It is then aborted, and the later fallbacks and
+// the soft word take the pages it freed, so that the pages of the fallbacks are not in the order
+// of their headers when two of them wait for the soft queue in one cycle.
+static int order_round(Env& env, const OrderWords& words, int fallbacks, bool permuted, int edge, HeldBeat& beat,
+                       int& on_soft_path) {
+  beat = HeldBeat();
+  int blocker = -1;
+  if (permuted) {
+    env.token.withhold = true;
+    blocker = send_kept(env, words.soft);
+    env.run_until([&] { return env.top->tok_req != 0; }, 20000, "the blocker's token request");
+  }
+  const int fast_word = send_kept(env, words.fast_word);
+  std::vector<int> ids = {send_kept(env, words.fallbacks[0])};
+  const uint64_t loaded = last_beat_edge(env, fast_word);
+  if (permuted) {
+    env.run_until([&] { return env.sb.job(ids[0]).state == Job::kActive; }, 20000, "the first fallback's header");
+    env.sb.job(blocker).must_abort = true;
+    env.sb.job(blocker).abort_path = bgn::kPathSoft;
+    env.apb_abort(env.sb.job(blocker).tag);
+    env.wait_job(blocker);
+    env.token.withhold = false;
+  }
+  for (int f = 1; f < fallbacks; ++f) ids.push_back(send_kept(env, words.fallbacks[f]));
+  beat.job = send_kept(env, words.soft);
+
+  const uint64_t last_beat = loaded + edge;
+  release_at(env, beat, last_beat);
+  env.finish();
+  if (beat.taken != last_beat) env.fail("the soft word's last beat was not taken at the planned edge");
+
+  const Job& soft = env.sb.job(beat.job);
+  int ahead = 0;
+  for (int id : ids) {
+    const Job& job = env.sb.job(id);
+    on_soft_path += job.path_seen == bgn::kPathSoft;
+    ahead += job.done_cycle < soft.done_cycle;
+  }
+  beat.job = -1;
+  return ahead;
+}
+
+static void test_fallback_order(Env& env) {
+  soft_setup(env);
+  env.load_code(1, random_code(env, 8, 32, false));
+  env.set_hdd_iter(1);
+  env.set_ems_iter(1);
+  auto beat = std::make_shared<HeldBeat>();
+  hold_last_beat(env, beat);
+  auto enable_rise = std::make_shared<uint64_t>(0);
+  watch_soft_enable(env, enable_rise);
+
+  // The fallbacks and the soft word write nothing, so the soft path returns them in decode order
+  OrderWords words{keep_word(env, 0, kGradedDie, kFastOk), {}, keep_word(env, 1, kGradedDie, kSoftFail)};
+  for (int f = 0; f < 3; ++f) words.fallbacks.push_back(keep_word(env, 1, kGradedDie, kFallbackFail));
+
+  // The first hand-over and the soft word's entry meet where either would start the soft engine
+  const int to_handover = handover_delay(env, words, *enable_rise);
+  const int to_entry = ready_delay(env, words, *enable_rise, *beat);
+  const int center = to_handover - to_entry;
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "a fallback starts the soft engine %d edges after the fast word's last beat and the soft word %d "
+                "after its own, so the sweep centres on the soft word's last beat %d edges after the fast word's",
+                to_handover, to_entry, center);
+  env.note(text);
+
+  // The sweep runs on past its window until the soft word falls behind every fallback
+  const int window = 10;
+  const int reach = 64;
+  const struct {
+    bool permuted;
+    int fallbacks;
+  } passes[] = {{true, 2}, {true, 3}, {false, 3}};
+  int offsets = 0;
+  int sent = 0;
+  int on_soft_path = 0;
+  for (const auto& pass : passes) {
+    const char all = static_cast<char>('0' + pass.fallbacks);
+    std::string order;
+    int offset = -window;
+    for (; offset <= window || (offset <= reach && order.back() != all); ++offset) {
+      order += static_cast<char>(
+          '0' + order_round(env, words, pass.fallbacks, pass.permuted, center + offset, *beat, on_soft_path));
+      sent += pass.fallbacks;
+      ++offsets;
+    }
+    std::snprintf(text, sizeof text, "%s pages, %d fallbacks, those ahead of the soft word at offsets %+d to %+d: %s",
+                  pass.permuted ? "permuted" : "ordered", pass.fallbacks, -window, offset - 1, order.c_str());
+    env.note(text);
+    if (order.find('0') == std::string::npos) env.fail("the soft word never completed ahead of every fallback");
+    if (order.back() != all) env.fail("the soft word never completed behind every fallback");
+  }
+  env.monitors.clear();
+
+  std::snprintf(text, sizeof text, "%d offsets run, %d of %d fallbacks completed on the soft path", offsets,
+                on_soft_path, sent);
+  env.note(text);
+  if (on_soft_path != sent) env.fail("a fallback did not complete on the soft path");
+  env.check_statistics();
+}
+
 void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"power_share", "power", {"seed_rated_stream"}, test_power_share});
   tests.push_back({"encode", "encode", {"seed_encode_stream"}, test_encode});
@@ -1225,6 +1411,7 @@ void register_soft(std::vector<TestInfo>& tests) {
   tests.push_back({"table_rewrite", "soft", {"seed_table_after_dispatch"}, test_table_rewrite});
   tests.push_back({"small_codes", "soft", {"seed_small_soft"}, test_small_codes});
   tests.push_back({"write_queue_full", "soft", {"seed_held_write_address"}, test_write_queue_full});
+  tests.push_back({"fallback_order", "soft", {"seed_fallback_behind_soft"}, test_fallback_order});
   tests.push_back({"perf_soft", "perf_soft", {"seed_soft_stream"}, perf_soft});
 }
 

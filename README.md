@@ -74,7 +74,7 @@ Outside CI:
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl`. A unit run fails on a path from an input to an output with no register on it unless that path has a budget of its own there (sta_port_paths.txt). `make synth-cnu_reduced` synthesizes the reduced check-node lane |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners. bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch are laid out at the reduced size (BGN_REDUCED, largest circulant 32) and bgn_cnu_lane at four message entries (BGN_REDUCED_NM), because they do not route on this machine at full size. bgn_llr_sym is the demapper's symbol block, sixteen of which make bgn_llr |
 | `make test-reduced`, `make test-cnu-reduced` | the testbenches of bgn_hdd, bgn_syn and bgn_sch (test-hdd-reduced, test-syn-reduced, test-sch-reduced) built with BGN_REDUCED on Z = 32 codes, and the check-node testbench built with BGN_REDUCED_NM against the model at four entries; on two cores of a loaded machine they took 23 s, 14 s, 191 s and 36 s with their builds |
-| `make test-top-reduced` | the top-level testbench on bgn_top built from `rtl/bgn_top_reduced.f` (BGN_REDUCED), with code 0 from the reduced code and codes 1 to 3 of the random tests drawn at Z = 32. It runs the 50 test and seed entries of `dv/tests/cases/reduced_top_tests.txt` (48 tests), which gives each of the other 33 top-level tests the reason it is skipped, and fails on a test that the list leaves out. On commit f9a4c8e all 50 entries pass (803,496 cycles, 2,169 completions checked against the model) in 7 min 9 s with a cold build of the reduced model on two jobs, beside a CI run and a netlist build. The cold build of the reduced model, lane libraries and top took 5 min 30 s and 0.64 GB |
+| `make test-top-reduced` | the top-level testbench on bgn_top built from `rtl/bgn_top_reduced.f` (BGN_REDUCED), with code 0 from the reduced code and codes 1 to 3 of the random tests drawn at Z = 32. It runs the 51 test and seed entries of `dv/tests/cases/reduced_top_tests.txt` (49 tests), which gives each of the other 33 top-level tests the reason it is skipped, and fails on a test that the list leaves out. On commit f9a4c8e all 50 entries pass (803,496 cycles, 2,169 completions checked against the model) in 7 min 9 s with a cold build of the reduced model on two jobs, beside a CI run and a netlist build. The cold build of the reduced model, lane libraries and top took 5 min 30 s and 0.64 GB |
 | `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 45 minutes of Icarus time together in their last runs, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
 | `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS and the lanes of GATE_MIXED_LANES as their own netlists, and GATE_REDUCED=1 for the reduced configuration with a Z = 32 code (see the test plan, Gate-level checks). `make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"` passes in 6 min 41 s on two cores with 4.0 GB. GATE_TOP_TEST takes a list of test:seed pairs, and `make gate-top-mixed GATE_REDUCED=1 GATE_MIXED_UNITS=sch GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane" GATE_TOP_TEST="correctable:seed_light_errors soft_short_outcomes:seed_one_iteration"` passes in 826 s with 7.0 GB. gate-top has not run, because the whole netlist does not fit in Verilator or Icarus here (see Known issues) |
 
@@ -169,7 +169,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Every record, packed table, address and bus width at a unit port takes its name from the size header, and elaboration stops when a record's field list in the definitions and its width in the size header disagree (a generate branch with $fatal, which Verilator's test builds report only as a warning, because they run with -Wno-fatal; make lint and make elab stop on it). Single fields keep numbered widths at the ports of the scheduler's blocks (symbol, Z, iteration, window base, live count, layer and degree), at the beat address of bgn_dma's gearbox and at several checker ports (eleven of the scheduler checker, and some of the command and read-engine checkers). The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) takes 194.6 ps of its 500 ps share in make synth-top on commit 09f0217. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
-- The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 33 of the 81 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
+- The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 33 of the 82 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
 - Layout: make pnr runs every unit and lane from one config and SDC, both corners. From CTS on, the ports are timed from the clock at one of the unit's registers (the port clock of the synthesis note), because a unit's neighbours share the instance's balanced tree. Before that change every port was timed from the ideal edge, which made input hold and output setup pessimistic by the unit's insertion delay, and the hold repair of the reduced bgn_cmd failed on it. Routed, DRC clean and without negative setup or hold slack at WC and BC under the port clock: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, and bgn_syn at the reduced size. The reduced bgn_hdd and the reduced check-node lane were taken through CTS under the port clock, with positive setup and hold at both corners, and not routed again, because their detailed routing did not fit in memory beside the netlist runs and the CI measurement. bgn_hdd's routed row under the ideal-edge constraints (commit 0a2aab4) is in the synthesis note. bgn_sch_vnu_lane has not run under the port clock, and its two attempts under the ideal-edge constraints missed (best one router violation at 40%).
 - The reduced bgn_cmd misses setup at WC on budgeted port-to-port paths into `cmd_hdr_fire` (header acceptance), -184.8 ps after CTS and -106.6 ps after global routing and its repair, in its first attempt under the port clock (commit a01fd65, make pnr UNIT=bgn_cmd). The worst path runs from `s_cmd_tdata` through the header decode in 684.7 ps against its 500 ps share, of which make synth-cmd gives +109.8 ps before placement, so the flow's placement of the pins around the die adds about 300 ps. Its hold repair now closes (+40.3 ps at WC and +19.7 ps at BC after CTS, where the ideal-edge constraints left -136.4 ps). Detailed routing was stopped by plan in its first pass at 16.3 GB on two threads. A second attempt with the pins of that path placed together has not been run.
 - Detailed routing memory is set by the design, not by the router's threads: on the reduced bgn_syn the first pass took 6.3, 6.5 and 6.9 GB on one, two and four threads, and a die 43% larger added about 0.8 GB (see the synthesis note, Detailed routing memory). The reduced bgn_enc (71,247 cells) and bgn_dma (122,204 cells) are therefore past this machine's 23 GB, and the RTL has no size below the largest circulant of 32, so they are not laid out. bgn_llr, bgn_cnu and bgn_sch are not assembled from their blocks, and no lane has been routed under the block limit of M5.
