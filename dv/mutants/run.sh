@@ -26,6 +26,7 @@ copy_tree() {
   rm -rf "$dir"; mkdir -p "$dir"
   cp -a Makefile rtl dv "$dir"/
   [ -d syn ] && cp -a syn "$dir"/
+  [ -d sw ] && cp -a sw "$dir"/
   if [ -f "$model/libbgnmodel.a" ]; then
     mkdir -p "$dir/build" && cp -a "$model" "$dir/build/"
   fi
