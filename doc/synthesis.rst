@@ -439,8 +439,9 @@ bgn_sch_v2c_lane  45fd134  routed        14,905    52.5       +56.4       +64.6 
 bgn_llr_sym       a01fd65  routed        18,220    53.8       +12.0       +73.2       +681.2      +16.9       0          39 min 27 s     5.3 GB
 bgn_reg           a01fd65  routed        31,713    37.2       +105.3      +77.0       +685.5      +4.3        0          1 h 3 min 52 s  11.2 GB
 bgn_hdd at 32     a01fd65  CTS           47,807    40.7       +503.9      +64.2       +888.7      +19.1       not run    10 min 6 s      1.1 GB
-bgn_cnu_lane (4)  a01fd65  CTS           27,600    35.7       +312.8      +61.8       +457.7      +19.5       not run    7 min 9 s       0.8 GB
+bgn_cnu_lane (4)  7180795  routed        28,242    36.1       +312.7      +59.8       +463.3      +12.8       0          40 min 45 s     9.5 GB
 bgn_cmd at 32     a01fd65  CTS           see text  32         -184.8      +40.3       +203.0      +19.7       not run    58 min          16.3 GB
+bgn_cmd at 32     c33337c  CTS           65,268    31.3       -33.4       +60.4       +259.8      +11.8       not run    20 min 39 s     1.4 GB
 ================  =======  ============  ========  =========  ==========  ==========  ==========  ==========  =========  ==============  ======
 
 The slack is in ps, and (4) marks four message entries (BGN_REDUCED_NM). bgn_pwr ran on one core (NUM_CORES=1, PNR_ROUTE_THREADS=1). bgn_syn ran on commit 014083c with the 20 ps hold margin of the next commit in its configuration before its CTS stage, so its result is that of 45fd134. The port-to-port limits changed after that (a01fd65), and neither bgn_pwr, bgn_syn nor the v2c lane has such a path. The reference registers reach their clock after 111.4 ps (WC) and 54.8 ps (BC) in bgn_pwr, 183.1 and 96.5 ps in bgn_syn, 129.5 and 69.3 ps in the v2c lane, 139.8 and 74.3 ps in bgn_llr_sym, 280.8 and 159.4 ps in bgn_reg, 367.3 and 232.1 ps in the reduced bgn_hdd and 287.6 and 178.3 ps in the check-node lane at four message entries. The reduced bgn_hdd and the check-node lane were run through CTS only (``PNR_TARGET=cts``), because their detailed routing would not have fitted in memory beside the other runs of this release. bgn_sch_vnu_lane, the reduced bgn_enc, bgn_dma and bgn_sch were not run.
@@ -449,6 +450,14 @@ The slack is in ps, and (4) marks four message entries (BGN_REDUCED_NM). bgn_pwr
 
 * The v2c lane's worst setup path at WC (+56.4 ps) is a registered output against its lane share. Under the ideal-edge constraints the lane had +29.2 ps, so the port clock costs the lane nothing on the output side.
 * The reduced bgn_cmd is the unit whose hold repair failed under the ideal-edge constraints (-136.4 ps at WC after CTS). With the port clock its hold repair closes at both corners (1,919 buffers on 569 endpoints, +40.3 ps at WC and +19.7 ps at BC after CTS). Its reference register sees 517.7 ps at WC and 332.4 ps at BC. Setup still misses at WC on budgeted port-to-port paths into ``cmd_hdr_fire`` (10 endpoints after the CTS repair). The worst runs from ``s_cmd_tdata`` through the header decode, 684.7 ps of logic and wire against its 500 ps share. make synth-cmd gives that path +109.8 ps before placement, so about 300 ps come from the wires between the pins, which the flow places around the die without regard to the path. After the global route and its repair the flow's metrics give -106.6 ps of setup and +8.0 ps of hold at WC. Detailed routing was stopped by plan in its first pass, at 16.3 GB on two threads and 40% of the pass, because it would have taken the memory of the netlist runs and the CI measurement. This is the first of its two attempts. Its synthesis, floorplan and placement ran before the port-to-port change, on 45fd134, and are the same for both commits. The run that found the port-to-port limit short of the reference latency (-702.3 ps on the same paths) was stopped after CTS and is not counted.
+
+Runs of this release
+~~~~~~~~~~~~~~~~~~~~
+
+These runs came after the whole-instance synthesis, which had the machine to itself, and ran beside each other, the error-rate curves (make fer) and top-level test builds, with no two detailed routings at once.
+
+* The check-node lane at four message entries (commit 7180795, whose lane RTL is that of the release) is routed, DRC clean, with no negative slack at either corner. CTS took 7 min 52 s on three cores at 0.8 GB, with the figures of the earlier CTS row. From there, with NUM_CORES=4 and PNR_ROUTE_THREADS=4, global and detailed routing and the last stages took 32 min 53 s at 9.5 GB, the router's own peak 9.2 GB. Detailed routing went from 8,736 violations after its first pass to 1,243, 975, 19 and none. The lane's port clock reaches its reference register after 227.2 ps (WC) and 124.6 ps (BC) with routed wires, and its worst WC setup path (+312.7 ps) is a registered output against its lane share. This replaces the run killed for memory and the run stopped at the end of an earlier release, so the lane has no listed miss.
+* The reduced bgn_cmd, second attempt (commit c33337c), places the ports of its budgeted port-to-port paths as one pin group in the middle of the bottom edge (syn/pnr/path_pins.tcl, 147 pins of 13 ports in 28.2 um on M5). Through CTS it took 20 min 39 s at 1.4 GB, with 65,268 cells at 31.3%. The pin group cut the WC setup miss from -184.8 to -33.4 ps after CTS. The worst path now runs from ``s_cmd_tdata[8]`` through the header decode to ``cmd_code_busy[2]`` in 733.4 ps against its 700 ps share, almost all of it logic (make synth-cmd gives that pair 625.6 ps before placement). Hold is met at both corners after CTS (+60.4 ps WC, +11.8 ps BC). Global routing and its repair (20 min 50 s, 2.1 GB) end at +3.9 ps of WC setup and -37.8 ps of WC hold (TNS -293.9 ps, flow metrics of the global route), after the repair found 361 endpoints with hold violations, inserted 13 hold buffers and reported that it could not repair the rest within its margin. The worst is the write enable of a page RAM. Detailed routing was not run, because its first pass had taken 16.3 GB at 40% in the first attempt, beyond what fitted beside the other runs. These are its two attempts under the port clock, and the unit is listed as a miss with this best figure.
 
 Detailed routing memory
 ~~~~~~~~~~~~~~~~~~~~~~~
