@@ -438,7 +438,7 @@ bgn_syn at 32     014083c  routed        25,232    51.0       +742.3      +59.8 
 bgn_sch_v2c_lane  45fd134  routed        14,905    52.5       +56.4       +64.6       +443.6      +16.6       0          51 min 53 s     4.9 GB
 bgn_llr_sym       a01fd65  routed        18,220    53.8       +12.0       +73.2       +681.2      +16.9       0          39 min 27 s     5.3 GB
 bgn_reg           a01fd65  routed        31,713    37.2       +105.3      +77.0       +685.5      +4.3        0          1 h 3 min 52 s  11.2 GB
-bgn_hdd at 32     a01fd65  CTS           47,807    40.7       +503.9      +64.2       +888.7      +19.1       not run    10 min 6 s      1.1 GB
+bgn_hdd at 32     7180795  routed        49,863    41.5       +545.5      +65.5       +923.6      +11.9       0          56 min 59 s     16.0 GB
 bgn_cnu_lane (4)  7180795  routed        28,242    36.1       +312.7      +59.8       +463.3      +12.8       0          40 min 45 s     9.5 GB
 bgn_cmd at 32     a01fd65  CTS           see text  32         -184.8      +40.3       +203.0      +19.7       not run    58 min          16.3 GB
 bgn_cmd at 32     c33337c  CTS           65,268    31.3       -33.4       +60.4       +259.8      +11.8       not run    20 min 39 s     1.4 GB
@@ -457,6 +457,7 @@ Runs of this release
 These runs came after the whole-instance synthesis, which had the machine to itself, and ran beside each other, the error-rate curves (make fer) and top-level test builds, with no two detailed routings at once.
 
 * The check-node lane at four message entries (commit 7180795, whose lane RTL is that of the release) is routed, DRC clean, with no negative slack at either corner. CTS took 7 min 52 s on three cores at 0.8 GB, with the figures of the earlier CTS row. From there, with NUM_CORES=4 and PNR_ROUTE_THREADS=4, global and detailed routing and the last stages took 32 min 53 s at 9.5 GB, the router's own peak 9.2 GB. Detailed routing went from 8,736 violations after its first pass to 1,243, 975, 19 and none. The lane's port clock reaches its reference register after 227.2 ps (WC) and 124.6 ps (BC) with routed wires, and its worst WC setup path (+312.7 ps) is a registered output against its lane share. This replaces the run killed for memory and the run stopped at the end of an earlier release, so the lane has no listed miss.
+* The reduced bgn_hdd (commit 7180795, whose RTL is that of the release) is routed, DRC clean, with no negative slack at either corner. CTS took 11 min 21 s on three cores at 1.1 GB, with the figures of the earlier CTS row. From there, with NUM_CORES=4 and PNR_ROUTE_THREADS=4, routing and the last stages took 45 min 38 s at 16.0 GB, the router's own peak 15.7 GB, beside the CI run on two cores. Detailed routing went from 12,690 violations after its first pass to 1,961, 1,326, 59, 2, 1, 1 and none. Its port clock reaches the reference register after 279.8 ps (WC) and 157.3 ps (BC), and register to register it keeps +1,109.5 ps at WC.
 * The reduced bgn_cmd, second attempt (commit c33337c), places the ports of its budgeted port-to-port paths as one pin group in the middle of the bottom edge (syn/pnr/path_pins.tcl, 147 pins of 13 ports in 28.2 um on M5). Through CTS it took 20 min 39 s at 1.4 GB, with 65,268 cells at 31.3%. The pin group cut the WC setup miss from -184.8 to -33.4 ps after CTS. The worst path now runs from ``s_cmd_tdata[8]`` through the header decode to ``cmd_code_busy[2]`` in 733.4 ps against its 700 ps share, almost all of it logic (make synth-cmd gives that pair 625.6 ps before placement). Hold is met at both corners after CTS (+60.4 ps WC, +11.8 ps BC). Global routing and its repair (20 min 50 s, 2.1 GB) end at +3.9 ps of WC setup and -37.8 ps of WC hold (TNS -293.9 ps, flow metrics of the global route), after the repair found 361 endpoints with hold violations, inserted 13 hold buffers and reported that it could not repair the rest within its margin. The worst is the write enable of a page RAM. Detailed routing was not run, because its first pass had taken 16.3 GB at 40% in the first attempt, beyond what fitted beside the other runs. These are its two attempts under the port clock, and the unit is listed as a miss with this best figure.
 
 Detailed routing memory

@@ -131,7 +131,7 @@ Layout with make pnr (OpenROAD flow on ASAP7, slow corner WC and fast corner BC,
 | bgn_reg | full | 21,945 | a01fd65 | routed | 31,713 | 37.2% | +105.3 / +77.0 | +685.5 / +4.3 | 280.8 / 159.4 | 0 | pnr UNIT=bgn_reg |
 | bgn_syn | largest circulant 32 (BGN_REDUCED) | 129,905 | 014083c | routed | 25,232 | 51.0% | +742.3 / +59.8 | +990.8 / +20.3 | 183.1 / 96.5 | 0 | pnr UNIT=bgn_syn |
 | bgn_cnu_lane | four message entries (BGN_REDUCED_NM) | 215,729 | 7180795 | routed | 28,242 | 36.1% | +312.7 / +59.8 | +463.3 / +12.8 | 227.2 / 124.6 | 0 | pnr UNIT=bgn_cnu_lane |
-| bgn_hdd | largest circulant 32 | 329,434 | a01fd65 | CTS, detailed routing not run (memory); routed clean under the ideal-edge constraints on 0a2aab4 | 47,807 | 40.7% | +503.9 / +64.2 | +888.7 / +19.1 | 367.3 / 232.1 | | pnr UNIT=bgn_hdd PNR_TARGET=cts |
+| bgn_hdd | largest circulant 32 | 329,434 | 7180795 | routed | 49,863 | 41.5% | +545.5 / +65.5 | +923.6 / +11.9 | 279.8 / 157.3 | 0 | pnr UNIT=bgn_hdd |
 | bgn_cmd | largest circulant 32 | 125,169 | c33337c | miss after two attempts; attempt 2 with the port-to-port pins grouped: global routing, detailed routing not run (memory, 16.3 GB at 40% of its first pass in attempt 1) | 65,268 after CTS | 31.3% | -33.4 / +60.4 at CTS, +3.9 / -37.8 after global routing | +259.8 / +11.8 at CTS | 495.5 / 307.8 | | pnr UNIT=bgn_cmd |
 | bgn_sch_vnu_lane | full | 28,613 | 9d41cba | not run under the port clock; missed after two attempts under the ideal-edge constraints, best 1 violation (40%), 131 violations at 30% | | 30% | | | | 131 | pnr UNIT=bgn_sch_vnu_lane |
 | bgn_enc | largest circulant 32 | 262,912 | | not laid out: 71,247 cells after the flow's synthesis, beyond this machine's memory for detailed routing | 71,247 in synthesis | | | | | | pnr UNIT=bgn_enc PNR_TARGET=netlist |
@@ -170,7 +170,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) takes 194.6 ps of its 500 ps share in make synth-top on commit 09f0217. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
 - The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 33 of the 82 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
-- Layout: make pnr runs every unit and lane from one config and SDC, both corners. From CTS on, the ports are timed from the clock at one of the unit's registers (the port clock of the synthesis note), because a unit's neighbours share the instance's balanced tree. Before that change every port was timed from the ideal edge, which made input hold and output setup pessimistic by the unit's insertion delay, and the hold repair of the reduced bgn_cmd failed on it. Routed, DRC clean and without negative setup or hold slack at WC and BC under the port clock: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, and bgn_syn at the reduced size. The reduced bgn_hdd and the reduced check-node lane were taken through CTS under the port clock, with positive setup and hold at both corners, and not routed again, because their detailed routing did not fit in memory beside the netlist runs and the CI measurement. bgn_hdd's routed row under the ideal-edge constraints (commit 0a2aab4) is in the synthesis note. bgn_sch_vnu_lane has not run under the port clock, and its two attempts under the ideal-edge constraints missed (best one router violation at 40%).
+- Layout: make pnr runs every unit and lane from one config and SDC, both corners. From CTS on, the ports are timed from the clock at one of the unit's registers (the port clock of the synthesis note), because a unit's neighbours share the instance's balanced tree. Routed, DRC clean and without negative setup or hold slack at WC and BC under the port clock: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, bgn_syn and bgn_hdd at the reduced size, and bgn_cnu_lane at four message entries. bgn_reg was routed on commit a01fd65, before the VERSION register, and has not been laid out since. Not signed off, each with its best stage in the layout table: the reduced bgn_cmd (a miss after two attempts, below), bgn_sch_vnu_lane (below), the reduced bgn_enc, bgn_dma and bgn_sch, which were not laid out (below), and bgn_llr, bgn_cnu and bgn_sch, which stand as their routed blocks and are not assembled from them. So make pnr does not pass for every unit, as the requirements ask of a release.
 - The reduced bgn_cmd is a layout miss after two attempts under the port clock (make pnr UNIT=bgn_cmd). The first (commit a01fd65) missed WC setup by 184.8 ps after CTS on budgeted port-to-port paths into `cmd_hdr_fire`, about 300 ps of it wire between pins that the flow had spread around the die. The second (commit c33337c) places the ports of every budgeted port-to-port path as one pin group on one edge (`syn/pnr/path_pins.tcl`). After CTS it misses WC setup by 33.4 ps, from `s_cmd_tdata` through the header decode to `cmd_code_busy` (733.4 ps against its 700 ps share, almost all logic), and after global routing and its repair it has +3.9 ps of WC setup and -37.8 ps of WC hold (361 hold endpoints left by the repair, the worst at the write enable of a page RAM). Detailed routing was not run in either attempt, because its first pass took 16.3 GB at 40% in the first one. Registering `cmd_code_busy` and `cmd_hdr_fire` would remove both groups of paths, but would move the busy test of a VALID clear and the power unit's view of a header taken in the closing cycle by one cycle, which the interface specification and the Q-channel proof would have to follow. That change was not made.
 - Detailed routing memory is set by the design, not by the router's threads: on the reduced bgn_syn the first pass took 6.3, 6.5 and 6.9 GB on one, two and four threads, and a die 43% larger added about 0.8 GB (see the synthesis note, Detailed routing memory). The reduced bgn_enc (71,247 cells) and bgn_dma (122,204 cells) are therefore past this machine's 23 GB, and the RTL has no size below the largest circulant of 32, so they are not laid out. bgn_llr, bgn_cnu and bgn_sch are not assembled from their blocks, and no lane has been routed under the block limit of M5.
 - make synth-top on commit 09f0217 meets 400 MHz (+29.0 ps, v2c lane; +141.3 ps in bgn_reg, the least outside the lanes) in 42 min 15 s at 13.5 GB, alone on the machine. One later commit changes the RTL, the soft-queue pick of bgn_cmd_pool (64 flip-flops and an 8-way pick by age), and it has its unit run (make synth-cmd, +23.5 ps on a budgeted port-to-port path) but no whole-instance run.
