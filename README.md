@@ -46,7 +46,9 @@ Bongor-NBLDPC is a non-binary LDPC codec instance for an enterprise SSD controll
 
 ## Status
 
-Every unit of the architecture is in bgn_top and runs at the top level: bgn_reg, bgn_cmd, bgn_hdd, bgn_syn, bgn_dma, bgn_enc, bgn_pwr, and the soft engine (bgn_sch with bgn_llr and sixteen bgn_cnu lanes). bgn_sch, bgn_cnu, bgn_llr, bgn_hdd and bgn_syn also have testbenches of their own. The tag tracker, the Q-channel and the RAM form of the soft slot's decision queue (at 8 words of 2 bits) are proved with SymbiYosys. See Known issues for what is not built or not measured.
+This is release 1.0. Software reads it from the read-only VERSION register at 0x0028, which holds 0x00010000 (major 1 in bits 31:16, minor 0 in bits 15:0), as `sw/bgn_regs.h` and the interface specification give. The release notes (`doc/release_notes.rst`) list the features of the requirements with the RTL and tests of each, the figures of this release and what it leaves unmet.
+
+Every unit of the architecture is in bgn_top and runs at the top level: bgn_reg, bgn_cmd, bgn_hdd, bgn_syn, bgn_dma, bgn_enc, bgn_pwr, and the soft engine (bgn_sch with bgn_llr and sixteen bgn_cnu lanes). bgn_sch, bgn_cnu, bgn_llr, bgn_hdd and bgn_syn also have testbenches of their own. The tag tracker, the Q-channel and the RAM form of the soft slot's decision queue (at 8 words of 2 bits) are proved with SymbiYosys. Every feature of the requirements is built. The sign-off items that are not met (layouts of some units, the whole netlist in one top-level test) are in Known issues with their best figures.
 
 ## Build and test
 
@@ -146,6 +148,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 
 ## Documents
 
+- Release notes (`doc/release_notes.rst`): release 1.0, its features, figures and unmet sign-off items.
 - Interface specification (`doc/interface.rst`): ports, formats, registers and ordering rules.
 - Algorithm specification (`doc/algorithm.rst`): the bit-exact algorithm shared by the RTL and the model.
 - Design review (`doc/design_review.rst`): faults found in the plan and their fixes.
