@@ -568,25 +568,25 @@ The report fails when a test or seed of ``make test`` has no data file, when a l
 Results
 ~~~~~~~
 
-``make coverage JOBS=2 -j2`` was run on two cores (``taskset -c 2,3``) while a placement and a CI run used the other cores. Its folder ``build/cov`` was empty, so the lane libraries and every model were built in the run, while the compiler cache already held the objects of the plain models. All 100 data files were written and every run passed, the three random seeds of ``make test`` at 35% of their frames as in CI. The top and scheduler models took 364 s to build, with the lane libraries, and the test targets 716 s, so the whole target took 18 min 2 s. Its largest process took 1.1 GB. Since this run, coverage is a phase of CI (see CI and regression).
+The figures below are those of the coverage phase of the CI run on two cores (``taskset -c 0,1``) on commit 0625ebe, whose RTL and tests are those of the release. All 102 data files were written and every run passed, the three random seeds of ``make test`` at 35% of their frames as in CI. The phase took 2,540 s beside the test and mutant phases of the same run.
 
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 unit     lines hit    line %  unreachable  reachable %  branches     branch %   unreachable  reachable %
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
-cmd      335 of 335   100.0   0            100.0        110 of 110   100.0      0            100.0
+cmd      350 of 350   100.0   0            100.0        114 of 114   100.0      0            100.0
 cnu      210 of 210   100.0   0            100.0        84 of 84     100.0      0            100.0
 common   89 of 128    69.5    39           100.0        48 of 56     85.7       8            100.0
 dma      350 of 350   100.0   0            100.0        162 of 162   100.0      0            100.0
-enc      486 of 488   99.6    2            100.0        223 of 224   99.6       1            100.0
+enc      488 of 490   99.6    2            100.0        223 of 224   99.6       1            100.0
 hdd      347 of 349   99.4    2            100.0        128 of 128   100.0      0            100.0
 llr      91 of 139    65.5    48           100.0        14 of 24     58.3       10           100.0
 pwr      48 of 48     100.0   0            100.0        18 of 18     100.0      0            100.0
-reg      389 of 389   100.0   0            100.0        119 of 120   99.2       1            100.0
-sch      732 of 747   98.0    15           100.0        258 of 262   98.5       4            100.0
+reg      393 of 393   100.0   0            100.0        119 of 120   99.2       1            100.0
+sch      762 of 777   98.1    15           100.0        266 of 270   98.5       4            100.0
 syn      90 of 90     100.0   0            100.0        28 of 28     100.0      0            100.0
 =======  ===========  ======  ===========  ===========  ===========  =========  ===========  ===========
 
-Every unit meets 90% of its reachable lines and branch points. Common and llr are low before the exclusions because Verilator gives line and branch points to constant functions, which run only at elaboration. ``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 132 testbench bins 130 were hit, and the two left cannot be reached (see Cover holes). This run came before early_stop_each_layer and its four layer_stop bins joined the tests, so a coverage run now owes 101 data files and counts four bins more. The runs of early_stop_each_layer listed under Soft tests hit all four. All five cover properties of the check-node lane checker were hit (c_held_back 35,248 times, c_seed_from_store 2,144 times).
+Every unit meets 90% of its reachable lines and branch points. Common and llr are low before the exclusions because Verilator gives line and branch points to constant functions, which run only at elaboration. ``rtl/top/bgn_top.v`` holds only instances and continuous assignments, which carry no line points, so it has no row. Of the 136 testbench bins 134 were hit, among them the four layer_stop bins, and the two left (backpressure.b and event.write_data_before_address) cannot be reached (see Cover holes). All five cover properties of the check-node lane checker were hit (c_held_back 35,248 times, c_seed_from_store 2,144 times).
 
 Unreachable lines
 ~~~~~~~~~~~~~~~~~
