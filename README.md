@@ -69,14 +69,14 @@ Outside CI:
 
 | target | what it runs |
 |---|---|
-| `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk), the three random seeds that CI runs at 35% of their frames again at full length, and the scheduler's random traffic (test-sch-long); passes in 6 min 34 s on four cores (`taskset -c 2-5`, `-j4 JOBS=2`), its models built in the run from a warm compiler cache |
+| `make regress` | the long random seeds that CI leaves out (TOP_REGRESS in dv/top/top.mk), the three random seeds that CI runs at 35% of their frames again at full length, and the scheduler's random traffic (test-sch-long); on commit bf0cc0b (RTL and tests of the release) it passed, 13 top-level entries and test-sch-long, in 7 min 35 s on six cores (`taskset -c 2-7`, `-j4 JOBS=2`) with its models built in the run, beside a layout and a CI run |
 | `make widths` | width study: c2v increment curves, sum-product and EMS width tables, hard-input magnitudes, NAND table scale (every core by default, variables in the width study note). Each finished point is stored in `build/ems/widths_points.tsv` with a fingerprint of the tool's sources, so a stopped run continues where it stopped when it is given again, and a changed model starts afresh. With `WIDTH_THREADS=2` on two cores the increment curves took 76 minutes, the EMS widths 22, the hard-input magnitudes 29 and the NAND scale 59, and the log-domain rows at 4.6 dB took 52 minutes with `WIDTH_THREADS=4` on four cores |
 | `make fer` | error-rate curves of the bit-exact and float EMS on AWGN and the NAND read model (every core by default) |
 | `make model-hdd-rates` | fast-path frame error rates |
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl`. A unit run fails on a path from an input to an output with no register on it unless that path has a budget of its own there (sta_port_paths.txt). `make synth-cnu_reduced` synthesizes the reduced check-node lane |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners. bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch are laid out at the reduced size (BGN_REDUCED, largest circulant 32) and bgn_cnu_lane at four message entries (BGN_REDUCED_NM), because they do not route on this machine at full size. bgn_llr_sym is the demapper's symbol block, sixteen of which make bgn_llr |
-| `make test-reduced`, `make test-cnu-reduced` | the testbenches of bgn_hdd, bgn_syn and bgn_sch (test-hdd-reduced, test-syn-reduced, test-sch-reduced) built with BGN_REDUCED on Z = 32 codes, and the check-node testbench built with BGN_REDUCED_NM against the model at four entries; on two cores of a loaded machine they took 23 s, 14 s, 191 s and 36 s with their builds |
-| `make test-top-reduced` | the top-level testbench on bgn_top built from `rtl/bgn_top_reduced.f` (BGN_REDUCED), with code 0 from the reduced code and codes 1 to 3 of the random tests drawn at Z = 32. It runs the 51 test and seed entries of `dv/tests/cases/reduced_top_tests.txt` (49 tests), which gives each of the other 33 top-level tests the reason it is skipped, and fails on a test that the list leaves out. On commit f9a4c8e all 50 entries pass (803,496 cycles, 2,169 completions checked against the model) in 7 min 9 s with a cold build of the reduced model on two jobs, beside a CI run and a netlist build. The cold build of the reduced model, lane libraries and top took 5 min 30 s and 0.64 GB |
+| `make test-reduced`, `make test-cnu-reduced` | the testbenches of bgn_hdd, bgn_syn and bgn_sch (test-hdd-reduced, test-syn-reduced, test-sch-reduced) built with BGN_REDUCED on Z = 32 codes, and the check-node testbench built with BGN_REDUCED_NM against the model at four entries; on commit bf0cc0b both pass, in 3 min 10 s and 11 s with their builds on six cores (`taskset -c 2-7`) beside a layout and a CI run |
+| `make test-top-reduced` | the top-level testbench on bgn_top built from `rtl/bgn_top_reduced.f` (BGN_REDUCED), with code 0 from the reduced code and codes 1 to 3 of the random tests drawn at Z = 32. It runs the 51 test and seed entries of `dv/tests/cases/reduced_top_tests.txt` (49 tests), which gives each of the other 33 top-level tests the reason it is skipped, and fails on a test that the list leaves out. On commit bf0cc0b all 51 entries pass (860,318 cycles, 2,508 completions checked against the model) in 4 min 31 s with a cold build of the reduced model on two jobs (`taskset -c 2-7`), beside a layout and a CI run, at 0.65 GB |
 | `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 45 minutes of Icarus time together in their last runs, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
 | `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS and the lanes of GATE_MIXED_LANES as their own netlists, and GATE_REDUCED=1 for the reduced configuration with a Z = 32 code (see the test plan, Gate-level checks). `make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"` passes in 6 min 41 s on two cores with 4.0 GB. GATE_TOP_TEST takes a list of test:seed pairs, and `make gate-top-mixed GATE_REDUCED=1 GATE_MIXED_UNITS=sch GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane" GATE_TOP_TEST="correctable:seed_light_errors soft_short_outcomes:seed_one_iteration"` passes in 826 s with 7.0 GB. gate-top has not run, because the whole netlist does not fit in Verilator or Icarus here (see Known issues) |
 
@@ -111,9 +111,9 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, every cover reached, about 40 s | prove |
 | top-level tests on each unit's netlist, the rest of bgn_top as RTL | the synthesized netlist passes one top-level test | full size on commit 014083c: bgn_enc (`correctable`, `encode`, `soft_short_outcomes`, 853 s, 3.4 GB), bgn_hdd (1,535 s), bgn_cmd (492 s), bgn_syn (452 s), bgn_reg with bgn_pwr (261 s), each with `correctable` and `soft_short_outcomes`; bgn_sch with both scheduler lanes as netlists (1,286 s, 5.8 GB) and bgn_cnu_lane with bgn_llr (1,728 s, 3.2 GB), each also with `soft_table_floor` and `random_soft`; bgn_dma (`correctable` and `soft_short_outcomes`, 2,132 s without its synthesis, 5.5 GB, and at the reduced size); all pass. Times include synthesis; two cores each, beside layouts | gate-top-mixed with the units of the test plan's table (Gate-level checks) |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass on the current RTL (bgn_pwr, bgn_reg, bgn_cmd, bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch, the three lanes), bgn_dma with random B and R beats but no write burst in its traffic | gate-<unit> |
-| CI, `.ci/run` on a clean clone, empty HOME, CI=true | under 100 minutes on two cores, under 30 on eight | 3,019 s (50 minutes) on two cores (`taskset -c 0,1`, commit 3fbd93d, with layouts and netlist builds on the other cores): lint 556 s, elab 321 s, prove 68 s, top model 490 s, then make test 1,918 s, make mutants 2,122 s and make coverage 2,527 s side by side, `7 passed, 0 failed`; 1,094 s (18 minutes) on eight cores (commit f9a4c8e, beside a reduced top-level run and a netlist build of bgn_dma on one core each): lint 198 s, elab 96 s, prove 28 s, top model 205 s, test 541 s, mutants 712 s, coverage 887 s, `7 passed, 0 failed` | .ci/run |
-| mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 56 of 58 killed, M01 and M32 waived without an equivalence proof | mutants |
-| line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines and reachable branch points 100% per unit; all lines 98.0% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
+| CI, `.ci/run` on a clean clone, empty HOME, CI=true | aims at half an hour (requirements) | 3,020 s (50 minutes) on two cores (`taskset -c 0,1`, commit 0625ebe, with two layouts, the release runs and unit builds on the other six cores): lint 385 s, elab 302 s, prove 72 s, top model 468 s, then make test 1,939 s, make mutants 2,154 s and make coverage 2,540 s side by side, `7 passed, 0 failed`; the eight-core run was not measured on this release (last figure 1,094 s on commit f9a4c8e, before the fallback_order test and mutant M60) | .ci/run |
+| mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 57 of 59 killed, M01 and M32 waived without an equivalence proof (CI run on commit 0625ebe) | mutants |
+| line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines and reachable branch points 100% per unit; all lines 98.1% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration | coverage |
 | cover bins of the test plan, CI tests | every cover point hit | 134 of 136 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit | coverage |
 
 Fast-path frame error rate on the default code with the model, 10,000 frames per point, 16 iterations (make model-hdd-rates):
@@ -135,8 +135,8 @@ Layout with make pnr (OpenROAD flow on ASAP7, slow corner WC and fast corner BC,
 | bgn_cnu_lane | four message entries (BGN_REDUCED_NM) | 215,729 | 7180795 | routed | 28,242 | 36.1% | +312.7 / +59.8 | +463.3 / +12.8 | 227.2 / 124.6 | 0 | pnr UNIT=bgn_cnu_lane |
 | bgn_hdd | largest circulant 32 | 329,434 | 7180795 | routed | 49,863 | 41.5% | +545.5 / +65.5 | +923.6 / +11.9 | 279.8 / 157.3 | 0 | pnr UNIT=bgn_hdd |
 | bgn_cmd | largest circulant 32 | 125,169 | c33337c | miss after two attempts; attempt 2 with the port-to-port pins grouped: global routing, detailed routing not run (memory, 16.3 GB at 40% of its first pass in attempt 1) | 65,268 after CTS | 31.3% | -33.4 / +60.4 at CTS, +3.9 / -37.8 after global routing | +259.8 / +11.8 at CTS | 495.5 / 307.8 | | pnr UNIT=bgn_cmd |
-| bgn_sch_vnu_lane | full | 28,613 | 9d41cba | not run under the port clock; missed after two attempts under the ideal-edge constraints, best 1 violation (40%), 131 violations at 30% | | 30% | | | | 131 | pnr UNIT=bgn_sch_vnu_lane |
-| bgn_enc | largest circulant 32 | 262,912 | | not laid out: 71,247 cells after the flow's synthesis, beyond this machine's memory for detailed routing | 71,247 in synthesis | | | | | | pnr UNIT=bgn_enc PNR_TARGET=netlist |
+| bgn_sch_vnu_lane | full | 28,613 | c33337c | routed (cells padded by 2 sites in global and 1 in detailed placement) | 33,571 | 31.7% | +123.7 / +60.3 | +433.3 / +14.0 | 203.6 / 116.4 | 0 | pnr UNIT=bgn_sch_vnu_lane |
+| bgn_enc | largest circulant 32 | 262,912 | 0625ebe | CTS; global routing and detailed routing not completed (time and memory) | 70,782 | 50.4% | +0.2 / +64.3 | +643.5 / +20.2 | 390.0 / 251.9 | | pnr UNIT=bgn_enc PNR_TARGET=cts |
 | bgn_dma | largest circulant 32 | 519,985 | | not laid out: 122,204 cells after the flow's synthesis, beyond this machine's memory for detailed routing | 122,204 in synthesis | | | | | | pnr UNIT=bgn_dma PNR_TARGET=netlist |
 | bgn_sch (lanes as blocks) | largest circulant 32 | 362,117 without its lanes | 1f57b1c | not laid out: 322,984 cells and 229 macros besides its 32 lane blocks after the flow's synthesis | 322,984 in synthesis | | | | | | pnr UNIT=bgn_sch PNR_TARGET=netlist |
 | bgn_cnu (sixteen lanes) | | 3,451,679 | | stands as bgn_cnu_lane; 15 cells of its own around the sixteen lane blocks | | | | | | | pnr UNIT=bgn_cnu PNR_TARGET=netlist |
@@ -173,7 +173,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_syn's column lookup and bgn_sch's die table no longer pass through those units. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen) and bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`, and the driving and receiving units keep the rest of the cycle. They were budgeted rather than registered, because registering them would move a completion or a header by one cycle. make synth-syn and make synth-sch on commit ad0f1e2 find no such path. The bgn_top entry (command data to TREADY) takes 194.6 ps of its 500 ps share in make synth-top on commit 09f0217. The path is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
 - The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 33 of the 82 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
-- Layout: make pnr runs every unit and lane from one config and SDC, both corners. From CTS on, the ports are timed from the clock at one of the unit's registers (the port clock of the synthesis note), because a unit's neighbours share the instance's balanced tree. Routed, DRC clean and without negative setup or hold slack at WC and BC under the port clock: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, bgn_syn and bgn_hdd at the reduced size, and bgn_cnu_lane at four message entries. bgn_reg was routed on commit a01fd65, before the VERSION register, and has not been laid out since. Not signed off, each with its best stage in the layout table: the reduced bgn_cmd (a miss after two attempts, below), bgn_sch_vnu_lane (below), the reduced bgn_enc, bgn_dma and bgn_sch, which were not laid out (below), and bgn_llr, bgn_cnu and bgn_sch, which stand as their routed blocks and are not assembled from them. So make pnr does not pass for every unit, as the requirements ask of a release.
+- Layout: make pnr runs every unit and lane from one config and SDC, both corners. From CTS on, the ports are timed from the clock at one of the unit's registers (the port clock of the synthesis note), because a unit's neighbours share the instance's balanced tree. Routed, DRC clean and without negative setup or hold slack at WC and BC under the port clock: bgn_pwr, bgn_sch_v2c_lane, bgn_llr_sym (the demapper's symbol block, sixteen of which make bgn_llr) and bgn_reg at full size, bgn_syn and bgn_hdd at the reduced size, bgn_cnu_lane at four message entries, and bgn_sch_vnu_lane at full size with padded cells. bgn_reg was routed on commit a01fd65, before the VERSION register, and has not been laid out since. Not signed off, each with its best stage in the layout table: the reduced bgn_cmd (a miss after two attempts, below), the reduced bgn_enc (through CTS only, positive at both corners), the reduced bgn_dma and bgn_sch, which were not laid out (below), and bgn_llr, bgn_cnu and bgn_sch, which stand as their routed blocks and are not assembled from them. So make pnr does not pass for every unit, as the requirements ask of a release.
 - The reduced bgn_cmd is a layout miss after two attempts under the port clock (make pnr UNIT=bgn_cmd). The first (commit a01fd65) missed WC setup by 184.8 ps after CTS on budgeted port-to-port paths into `cmd_hdr_fire`, about 300 ps of it wire between pins that the flow had spread around the die. The second (commit c33337c) places the ports of every budgeted port-to-port path as one pin group on one edge (`syn/pnr/path_pins.tcl`). After CTS it misses WC setup by 33.4 ps, from `s_cmd_tdata` through the header decode to `cmd_code_busy` (733.4 ps against its 700 ps share, almost all logic), and after global routing and its repair it has +3.9 ps of WC setup and -37.8 ps of WC hold (361 hold endpoints left by the repair, the worst at the write enable of a page RAM). Detailed routing was not run in either attempt, because its first pass took 16.3 GB at 40% in the first one. Registering `cmd_code_busy` and `cmd_hdr_fire` would remove both groups of paths, but would move the busy test of a VALID clear and the power unit's view of a header taken in the closing cycle by one cycle, which the interface specification and the Q-channel proof would have to follow. That change was not made.
 - Detailed routing memory is set by the design, not by the router's threads: on the reduced bgn_syn the first pass took 6.3, 6.5 and 6.9 GB on one, two and four threads, and a die 43% larger added about 0.8 GB (see the synthesis note, Detailed routing memory). The reduced bgn_enc (71,247 cells) and bgn_dma (122,204 cells) are therefore past this machine's 23 GB, and the RTL has no size below the largest circulant of 32, so they are not laid out. bgn_llr, bgn_cnu and bgn_sch are not assembled from their blocks, and no lane has been routed under the block limit of M5.
 - make synth-top on commit 09f0217 meets 400 MHz (+29.0 ps, v2c lane; +141.3 ps in bgn_reg, the least outside the lanes) in 42 min 15 s at 13.5 GB, alone on the machine. One later commit changes the RTL, the soft-queue pick of bgn_cmd_pool (64 flip-flops and an 8-way pick by age), and it has its unit run (make synth-cmd, +23.5 ps on a budgeted port-to-port path) but no whole-instance run.
@@ -184,11 +184,11 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Statistics saturation at 2^32 cannot be reached in simulation. A clear in the same cycle as a count is tested for CPL[OK_FAST], FAST_ITER, FLIP01 and FLIP10 only (statistics_clear).
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
-- Of the 58 rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 56 are killed. M01 (check-node unit) and M32 (scheduler) survive and are waived with their traced reasons in `dv/mutants/waivers.tsv`. No equivalence proof is run for either row, so both waivers rest on the trace of the RTL alone.
+- Of the 59 rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 57 are killed. M01 (check-node unit) and M32 (scheduler) survive and are waived with their traced reasons in `dv/mutants/waivers.tsv`. No equivalence proof is run for either row, so both waivers rest on the trace of the RTL alone.
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) is run by no mutant row and not in CI, and kill_sweep (a scheduler test that kills a job every few cycles) runs only for M45 and in make test-sch-reduced, outside CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - The soft slot's decision queue keeps its words in a two-port RAM behind a three-word head buffer (see the soft engine note). Its RAM form is proved equal to a plain queue at 8 words of 2 bits only, and the queue RAM is not in the scheduler checker's token rule, although it is accessed only while the queue holds words. With the queue empty, its head keeps the last word, so the soft slot's write address and data can differ from the flop queue's while their write enable is low. The scheduler and top-level tests pass on it, but how often they take the queue past its three buffered words was not counted.
 - early_stop_each_layer stops soft decodes at layers 1 to 10 of the default code (never 11) and up to layer 23 of its small code, and 1 to 3 words per run have a next layer that would change a decision. The spread of stop layers, the aimed kills that land while their word holds the token, and those words are counted in the `layer_stop` cover bins and do not fail the test, because they depend on the shared random stream and on RTL timing. A run that misses one still passes, and make coverage prints it as a hole without failing. The fit of hold times that aims the kills still fails the test if four words in a row stop at the same layer, which the draw's balancing of layers makes unlikely but not impossible. At 35% of its length it runs 13 to 17 s alone.
 - The code coverage tables of the test plan name unreachable lines by number, so an edit that moves lines in a listed file fails the coverage report until its row is moved. The report names such a row. Testbench cover bins and RTL cover properties that were never hit are printed as holes but do not fail the report.
 - The flows no longer set their own temporary folder. An older note said that ABC stalls in a long temporary path, which could not be reproduced with a path of 206 characters on small runs, and a long path was not tried on a large one.
-- CI time: .ci/run on two cores (`taskset -c 0,1`) took 3,019 s of its 6,000 s on commit 3fbd93d, with layouts and netlist builds on the other six cores, so memory and caches were shared. On eight cores it took 1,094 s of its 1,800 s on commit f9a4c8e, beside a reduced top-level run and a netlist build. The two-core run was made before the last commit, which named widths in four units and moved mutant rows and adds no test. Coverage is the longest phase on both, and the reduced builds in make lint and make elab and the top-level mutant group build are the steps that grow with the top model.
+- CI time: the requirements aim CI at half an hour. On two cores (`taskset -c 0,1`) .ci/run took 3,020 s on commit 0625ebe, with layouts and the release runs on the other six cores, so it misses that aim by about 20 minutes there; the eight-core time was not measured on this release, and the last one, 1,094 s on commit f9a4c8e, predates the new test and mutant row. Coverage is the longest phase, and the reduced builds in make lint and make elab and the top-level mutant group build are the steps that grow with the top model. The new soft test fallback_order adds about 25 s alone (90 s in the loaded two-core run).
