@@ -458,6 +458,8 @@ These runs came after the whole-instance synthesis, which had the machine to its
 
 * The check-node lane at four message entries (commit 7180795, whose lane RTL is that of the release) is routed, DRC clean, with no negative slack at either corner. CTS took 7 min 52 s on three cores at 0.8 GB, with the figures of the earlier CTS row. From there, with NUM_CORES=4 and PNR_ROUTE_THREADS=4, global and detailed routing and the last stages took 32 min 53 s at 9.5 GB, the router's own peak 9.2 GB. Detailed routing went from 8,736 violations after its first pass to 1,243, 975, 19 and none. The lane's port clock reaches its reference register after 227.2 ps (WC) and 124.6 ps (BC) with routed wires, and its worst WC setup path (+312.7 ps) is a registered output against its lane share. This replaces the run killed for memory and the run stopped at the end of an earlier release, so the lane has no listed miss.
 * The reduced bgn_hdd (commit 7180795, whose RTL is that of the release) is routed, DRC clean, with no negative slack at either corner. CTS took 11 min 21 s on three cores at 1.1 GB, with the figures of the earlier CTS row. From there, with NUM_CORES=4 and PNR_ROUTE_THREADS=4, routing and the last stages took 45 min 38 s at 16.0 GB, the router's own peak 15.7 GB, beside the CI run on two cores. Detailed routing went from 12,690 violations after its first pass to 1,961, 1,326, 59, 2, 1, 1 and none. Its port clock reaches the reference register after 279.8 ps (WC) and 157.3 ps (BC), and register to register it keeps +1,109.5 ps at WC.
+* bgn_sch_vnu_lane (commit c33337c) is routed, DRC clean, with no negative slack at either corner. Its cells are padded by two sites in global placement and one in detailed placement (syn/pnr/config.mk), because its earlier violations were M2 end-of-line errors and shorts between the pins of neighbouring cells, which a larger die had not spread apart. CTS took 8 min 50 s at 0.9 GB and global routing 2 min 27 s at 1.3 GB (flow metrics +51.6 ps setup and +19.6 ps hold at WC). Detailed routing and the last stages took 44 min 22 s at 12.9 GB with NUM_CORES=4 and PNR_ROUTE_THREADS=4, the router's own peak 12.6 GB, going from 15,279 violations after its first pass to 5,511, 5,152, 180, 23, 3, 3 and none. The routed lane has 33,571 cells at 31.7%, +123.7 / +60.3 ps at WC and +433.3 / +14.0 ps at BC, with its port clock at 203.6 ps (WC) and 116.4 ps (BC).
+* The reduced bgn_enc (commit 0625ebe) went through CTS in 26 min 6 s at 1.3 GB: 70,782 cells at 50.4%, +0.2 / +64.3 ps at WC and +643.5 / +20.2 ps at BC, port clock 390.0 / 251.9 ps. Its global routing and the reduced bgn_dma's run to CTS were stopped at the end of this release's layout time, so neither has further figures.
 * The reduced bgn_cmd, second attempt (commit c33337c), places the ports of its budgeted port-to-port paths as one pin group in the middle of the bottom edge (syn/pnr/path_pins.tcl, 147 pins of 13 ports in 28.2 um on M5). Through CTS it took 20 min 39 s at 1.4 GB, with 65,268 cells at 31.3%. The pin group cut the WC setup miss from -184.8 to -33.4 ps after CTS. The worst path now runs from ``s_cmd_tdata[8]`` through the header decode to ``cmd_code_busy[2]`` in 733.4 ps against its 700 ps share, almost all of it logic (make synth-cmd gives that pair 625.6 ps before placement). Hold is met at both corners after CTS (+60.4 ps WC, +11.8 ps BC). Global routing and its repair (20 min 50 s, 2.1 GB) end at +3.9 ps of WC setup and -37.8 ps of WC hold (TNS -293.9 ps, flow metrics of the global route), after the repair found 361 endpoints with hold violations, inserted 13 hold buffers and reported that it could not repair the rest within its margin. The worst is the write enable of a page RAM. Detailed routing was not run, because its first pass had taken 16.3 GB at 40% in the first attempt, beyond what fitted beside the other runs. These are its two attempts under the port clock, and the unit is listed as a miss with this best figure.
 
 Detailed routing memory
