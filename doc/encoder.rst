@@ -124,7 +124,7 @@ Throughput
 
 The encoder sends one beat a cycle in steady state. The front end needs 135 cycles for a default codeword and the port 144, and the data buffer absorbs the solve between frames. The read engine runs up to three jobs ahead of the front end, limited by its 16 bursts in flight.
 
-We count DRAM latency from the AR handshake of a burst to the handshake of its first R beat. A default codeword is read in 9 bursts with 135 beats. A burst holds one of the 16 slots from its AR handshake to its last R beat, and the read engine leaves the slot idle for two more cycles before the next AR handshake on it. At 144 cycles per codeword the slots are therefore just enough for a latency of 239 cycles (9 x (239 + 2) + 135 = 2,304 = 16 x 144 slot cycles), and a longer latency costs throughput.
+A default codeword is read in 9 bursts with 135 beats. A burst holds one of the 16 slots from its AR handshake to its last R beat, and the read engine leaves the slot idle for two more cycles before the next AR handshake on it. We call the DRAM latency of a burst the cycles from its AR handshake to the first R beat that the DRAM would send if the R channel were free. At 144 cycles per codeword the slots are just enough for a fixed latency of 239 cycles (9 x (239 + 2) + 135 = 2,304 = 16 x 144 slot cycles), and a longer fixed latency costs throughput. A latency that varies from burst to burst can cost throughput even when no burst exceeds 239 cycles, because with one read ID the slave answers in order and a burst may wait behind a slower one, holding its slot longer: with each burst drawn from 230 to 239, 11 of 200 stimulus draws gave 144.07 or 144.13 cycles per codeword and the others 144.00 (the testbench below with that range, 20 jobs and the stimulus seed changed; no make target runs it).
 
 The unit testbench (make test-enc) measures the time between the first beats of successive frames over 20 default codewords, with the port always ready and buffers aligned to 512 bytes. It draws the latency of each burst at random from three ranges, with a stimulus seed that is fixed in the testbench (ENC_TB_SEED sets only Verilator's initial values). It fails above 144.05 cycles per codeword for the first two ranges and only reports the third.
 
@@ -136,7 +136,7 @@ DRAM latency (cycles)  cycles per codeword, default code
 150 to 250, random     144.00 (reported only)
 =====================  ===================================
 
-The second and third ranges reach past 239 cycles. The second passes on the testbench's own draw, and the third is reported and not checked (see the README, Known issues). Buffers that do not start on a 512-byte boundary take one more burst per job and may lose a little.
+These figures hold for the testbench's own draw only. The second and third ranges reach past 239 cycles, every range varies from burst to burst, and the third is reported and not checked (see the README, Known issues). Buffers that do not start on a 512-byte boundary take one more burst per job and may lose a little.
 
 Verification
 ------------

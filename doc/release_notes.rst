@@ -179,7 +179,7 @@ Figures are taken on the default code at 400 MHz from runs of the release commit
      - perf-power
    * - encoder output rate
      - 32 bytes a cycle
-     - 144.00 cycles per codeword, 32 bytes a cycle (CI run on commit 0625ebe)
+     - 144.00 cycles per codeword, 32 bytes a cycle, on the testbench's draw of DRAM latencies (CI run on commit 0625ebe; the latency condition is in the encoder note, Throughput)
      - test-enc
    * - bit-exact EMS against floating-point EMS of the same message length and iteration cap, BPSK over AWGN
      - within 0.1 dB at FER 1e-2, 5,000 frames per point

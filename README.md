@@ -96,7 +96,7 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | output-path clock enable, 99% fast success, one codeword per 819 cycles | (reported only) | 50.85% | perf-power |
 | output-path clock enable, 99% fast success, full command rate | (reported only) | 97.47% | perf-power |
 | clock-enable drop after the last port event of an engine's work | at most 16 cycles | encoder 15, fast path 9, soft engine 12, output path 14 | perf-power |
-| encoder output, DRAM latency drawn from 100 to 200 and from 230 to 240 cycles (see the encoder note, Throughput) | 32 bytes a cycle (144 cycles per codeword) | 144.00 cycles per codeword in both ranges | test-enc |
+| encoder output, DRAM latency of each burst drawn from 100 to 200 and from 230 to 240 cycles on the testbench's fixed draw (144 cycles per codeword is kept for a fixed latency of up to 239 cycles, not for every draw; see the encoder note, Throughput) | 32 bytes a cycle (144 cycles per codeword) | 144.00 cycles per codeword in both ranges | test-enc |
 | bit-exact EMS versus float EMS at FER 1e-2, AWGN | within 0.1 dB, 5,000 frames per point | bit-exact 4.621 dB, float 4.643 dB, gap -0.022 dB (5,000 frames at 4.60 and 4.65 dB) | fer |
 | bit-exact EMS versus float EMS at FER 1e-2, NAND read model | within 0.1 dB, 5,000 frames per point | bit-exact sigma 0.0755, float 0.0751, gap -0.044 dB (5,000 frames at 0.0760, 0.0750 and 0.0740) | fer |
 | sum-product input and message widths on the default code, AWGN 4.4 and 4.6 dB | (reported only) | log domain: ten signed bits or six cost bits (half-nat steps) at the input and the messages decode like float (5 or 6 frames lost in 5,000 at 4.6 dB, float 5); probability domain: 16-bit messages lose 50 frames in 588 at 4.6 dB (50 frame errors or 5,000 frames per point) | widths (spa) |
@@ -170,7 +170,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The soft output pass holds the output path for the whole job, so fast-path output waits behind it.
 - The soft engine claims its output slot before it requests the token, so the output path stays clocked through every soft decode. At one fallback in 100 this is small.
 - An aborted encode job that has issued reads still reads its whole buffer, because reads are not cancelled.
-- bgn_enc keeps 32 bytes a cycle for a DRAM latency of up to 239 cycles, where the 16 bursts were planned to cover 256 cycles (see the encoder note, Throughput). make test-enc draws its second range from 230 to 240 and passes on the testbench's fixed draw, so it does not catch a latency past the limit.
+- bgn_enc keeps 32 bytes a cycle for a fixed DRAM latency of up to 239 cycles, where the 16 bursts were planned to cover 256 cycles. A latency that varies from burst to burst can cost throughput even below 239 cycles, because the in-order R channel makes a burst wait behind a slower one (up to 144.13 cycles per codeword on 200 draws of 230 to 239 cycles a burst; see the encoder note, Throughput). make test-enc draws its second range from 230 to 240 and passes on the testbench's fixed draw, so it does not catch a latency past the limit.
 - Every record, packed table, address and bus width at a unit port takes its name from the size header, and elaboration stops when a record's field list in the definitions and its width in the size header disagree (a generate branch with $fatal, which Verilator's test builds report only as a warning, because they run with -Wno-fatal; make lint and make elab stop on it). Single fields keep numbered widths at the ports of the scheduler's blocks (symbol, Z, iteration, window base, live count, layer and degree), at the beat address of bgn_dma's gearbox and at several checker ports (eleven of the scheduler checker, and some of the command and read-engine checkers). The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen), bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted) and bgn_pwr 2 (`s_cmd_tvalid` and `s_apb_psel` to `qactive`, so that a request offered while clk is stopped reaches the clock controller), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`. They were budgeted rather than registered, because registering them would move a completion, a header or a wake-up by one cycle. Every net at either end of such a path has its own time in the cycle, which grows along every path by at least the path's share, so the layout constraints leave a path from register to register through budgeted units one cycle (see the synthesis note, Port-to-port paths). Only the layouts apply the times, which also set what they assume of the chip at the instance ports. The times change the layout constraints of bgn_cmd, bgn_dma, bgn_enc, bgn_reg and bgn_pwr. The three bgn_top entries take 254.7 ps of 500 ps (command data to TREADY) and 36.5 and 35.8 ps of 200 ps (into `qactive`) in make synth-top on commit 86ccf47. The path from the command data is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
