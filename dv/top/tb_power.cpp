@@ -25,6 +25,12 @@ static void need_soft_engine(Env& env) {
   if (!env.soft_engine) env.fail("the soft engine is not in this build");
 }
 
+// No engine may be clocked; the message reads "<engine> enable on <when>".
+static void expect_enables_off(Env& env, const std::string& when) {
+  for (int engine = 0; engine < kEngines; ++engine)
+    if (clock_enable(*env.top, engine)) env.fail(std::string(engine_name(engine)) + " enable on " + when);
+}
+
 // Q-CHANNEL RULES
 // Follows every request from the edge at which QREQn is first sampled low to its answer, and
 // checks the answer against what the command port did in between.
@@ -51,10 +57,7 @@ class QRules {
       ++requests;
     }
     // A release into Q_STOPPED still clocks the engines at E2, so the enables are checked from E3
-    if (!top.qaccept_n && env_.edges_since_release() > 2) {
-      for (int engine = 0; engine < kEngines; ++engine)
-        if (clock_enable(top, engine)) env_.fail(std::string(engine_name(engine)) + " enable on while stopped");
-    }
+    if (!top.qaccept_n && env_.edges_since_release() > 2) expect_enables_off(env_, "while stopped");
     if (answered_) return;
 
     // An answer seen at this edge was registered at the one before, so this edge's port activity
@@ -402,8 +405,7 @@ static void hold_clock(Env& env, int periods, const std::string& offer) {
     if (!top.qactive) env.fail("QACTIVE low with " + when);
     if (top.qaccept_n || top.qdeny) env.fail("Q-channel left Q_STOPPED with " + when);
     if (top.s_cmd_tready) env.fail("s_cmd_tready high with " + when);
-    for (int engine = 0; engine < kEngines; ++engine)
-      if (clock_enable(top, engine)) env.fail(std::string(engine_name(engine)) + " enable on with " + when);
+    expect_enables_off(env, "with " + when);
   }
 }
 
@@ -501,8 +503,7 @@ static void test_reset_while_stopped(Env& env) {
     while (env.edges_since_release() < 3 + held) {
       const std::string when = "at " + edge_name(env) + " with QREQn low after a reset in Q_STOPPED";
       expect_q_low(env, when);
-      for (int engine = 0; engine < kEngines; ++engine)
-        if (clock_enable(*env.top, engine)) env.fail(std::string(engine_name(engine)) + " enable on " + when);
+      expect_enables_off(env, when);
       env.tick();
     }
     if (env.sb.job(header).state != Job::kBuilt) env.fail("header taken before QREQn rose");
