@@ -34,7 +34,7 @@ Every feature that the requirements ask for is built. Top-level tests are named 
    * - loader checks (staircase or full parity block, shifts, coefficients, starting groups, parity invertibility)
      - bgn_reg_loader
      - built
-     - ``code_loader``, ``full_parity_loop_zero``, ``make test-galois`` (parity structure of the default code)
+     - ``code_loader``, ``full_parity_loop_zero``, ``parity_loop_orders``, ``make test-galois`` (parity structure of the default code)
    * - default code, 2 x 32 with Z = 192
      - no RTL of its own. The table belongs to the model and is loaded into bgn_reg_code over APB like any other code
      - built as a code table

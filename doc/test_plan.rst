@@ -46,7 +46,7 @@ A watchdog fails a test when jobs are active and no completion has been accepted
 Tests
 -----
 
-The binary takes ``+test=<name>`` and ``+seed=<name>``, and ``+list=<group>`` prints the test and seed entries of a group. The testbench registers 86 tests with 92 entries: 35 directed, 2 random, 23 soft, 7 encode, 10 power and 7 stress tests, and one throughput test each in perf and perf_soft. Each group runs one process per test and seed, and the make target fails when any of them fails. Logs go to ``build/<target>/``.
+The binary takes ``+test=<name>`` and ``+seed=<name>``, and ``+list=<group>`` prints the test and seed entries of a group. The testbench registers 87 tests with 93 entries: 36 directed, 2 random, 23 soft, 7 encode, 10 power and 7 stress tests, and one throughput test each in perf and perf_soft. Each group runs one process per test and seed, and the make target fails when any of them fails. Logs go to ``build/<target>/``.
 
 .. list-table::
    :header-rows: 1
@@ -125,6 +125,7 @@ statistics             seed_counters                 every counter after a mix o
 clear_then_read        seed_no_idle_cycle            each counter above zero (CPL OK_FAST, FAST_ITER, FLIP01, FLIP10, DUP_TAG and ABORT_IGN at 5) reads zero in a read whose setup phase follows its clearing write with no idle cycle, and the next counter read the same way right after a clear of the one before keeps its count
 dma_error              seed_bad_responses            SLVERR and DECERR each give DMA_ERROR, the next job is unaffected
 timeout_stages         seed_limit_walk               TIMEOUT in the fast path's output pass (a clean word timed to its first write burst, sent again with the limit two edges later, WREADY 3%), an encode job timed out while it waits behind a slow one and one while reading (read data 10%, latency up to 300)
+parity_loop_orders     seed_loop_orders              28 full-parity codes loaded over APB into the eight indices in turn, a VALID index cleared first, at Z = 32, 63, 96, 126, 150, 189 and 192 and Nb of 3 to 12. The sum of (s_B - s_E) mod Z and (s_C - s_A) mod Z falls below Z, at exactly Z (d = 0), above Z and at 256 or more, and g is of order 1, 3, 7, 9, 21 or 63, set through h_B. At 256 or more, d is drawn so that the sum cut to 8 bits would give the other verdict unless g = 1. The test checks each code's d, L and order of g against the model, and CODE_CTRL must give the model's reason, 9 exactly when the order of g divides L. Every sum class must hold an accepted code and a refused one, with g != 1 except at d = 0 where L is 1. An encode job and a fast decode then run against the model on the accepted codes at Z = 63, 150 and 192 whose sums wrapped past Z, the last two past 255
 qchannel_races         seed_qreq_offsets             QREQn falling 3, 2 and 1 cycles before the cycle a header is first offered, in that cycle (twice), and 1, 2, 3, 8 and 300 cycles after it. Every answer is judged against the ports: an accept needs no header taken in the closing cycle or offered while waiting, no active tag, no open AXI transfer, no queued completion and no token, a deny needs a header taken in the closing cycle or TVALID high while it waits, and no header is taken after the closing cycle. The request in the cycle of the offer must be denied and the one 300 cycles after it accepted, and a header offered after an accept waits for the return to run. Then a request with a completion stalled at the port is answered only once it leaves, and one with only write responses outstanding is accepted after they return
 reset_ports            seed_reset_first_access       resets while a frame loads, while the fast path decodes, with write bursts open and their responses held back, with a completion waiting at the port, while stopped by the Q-channel and while a deny is held. After each, an APB access with its setup phase at E1 ends at E3, either a header offered through the reset is accepted at E3 and completes CODE_ERROR or, with QREQn held low through the release, QACCEPTn, QDENY and ``s_cmd_tready`` stay low after E3 and STATUS[16] reads 1, and the registers, codes, statistics and STATUS read their reset values. ``tok_req`` stays low in reset, and clean traffic follows
 stopped_clock_header   seed_header_on_stopped_clock  an idle instance is stopped, and with clk held low an encode header and then a hard header is offered. Without a clock edge QACTIVE must be high at the start of the stop and again after 100 clock periods of held clock, while QACCEPTn stays low, QDENY, ``s_cmd_tready`` and every enable stay low. Once clk runs again the header waits for QREQn to rise, and the job completes as the model gives
@@ -329,7 +330,7 @@ The times were measured on two cores of a loaded eight-core machine. ``make test
 
 test_ems_cnu is also part of ``make test-model`` at the full length. It compares the model's check node with a reference written out again from the algorithm specification, 79,802 checks at any message length. Its first seed (0xC4EC) draws distinct input symbols, as the variable node sends them, and the second (0xC4ED) repeats them, which leaves few symbols for compaction and reaches its fill.
 
-``make test-top-reduced`` builds the top-level testbench in the same folder with ``TOP_REDUCED=1``, which takes the reduced list in place of ``rtl/bgn_top.f``, and runs each entry with ``+code_table=`` and the reduced code as code 0. Its expected values come from the model, as at full size. The testbench expects the loader to refuse every circulant other than 32 with reason 1, and the random tests draw codes 1 to 3 at Z = 32. The test list names every test of the top-level groups, either with the seeds it runs on or with the reason it is skipped, and the target fails on a test that the list leaves out. It runs 53 tests on 55 entries: the directed tests of the fast path, the encoder and the soft path that need no full-size sizes, the enable-drop tests, the Q-channel tests other than qchannel_header, the stopped-clock and reset tests of the Q-channel, early_stop_each_layer, abort_storm and stray_axi_responses, and random_traffic, random_reset and random_soft on a seed of ``make test`` each and random_soft_reset on its one seed, with seed_reduced_traffic and seed_reduced_soft_mix added for the reduced build. The result in the table above is that of the 49 entries before early_stop_each_layer joined. early_stop_each_layer gives its small code 24 columns at the reduced size, because eight columns at Z = 32 (256 symbols) seldom stop past layer 10. Its spread of stop layers is a cover point and not part of its pass rule (see its entry above). The 33 skipped tests fall into four kinds:
+``make test-top-reduced`` builds the top-level testbench in the same folder with ``TOP_REDUCED=1``, which takes the reduced list in place of ``rtl/bgn_top.f``, and runs each entry with ``+code_table=`` and the reduced code as code 0. Its expected values come from the model, as at full size. The testbench expects the loader to refuse every circulant other than 32 with reason 1, and the random tests draw codes 1 to 3 at Z = 32. The test list names every test of the top-level groups, either with the seeds it runs on or with the reason it is skipped, and the target fails on a test that the list leaves out. It runs 53 tests on 55 entries: the directed tests of the fast path, the encoder and the soft path that need no full-size sizes, the enable-drop tests, the Q-channel tests other than qchannel_header, the stopped-clock and reset tests of the Q-channel, early_stop_each_layer, abort_storm and stray_axi_responses, and random_traffic, random_reset and random_soft on a seed of ``make test`` each and random_soft_reset on its one seed, with seed_reduced_traffic and seed_reduced_soft_mix added for the reduced build. The result in the table above is that of the 49 entries before early_stop_each_layer joined. early_stop_each_layer gives its small code 24 columns at the reduced size, because eight columns at Z = 32 (256 symbols) seldom stop past layer 10. Its spread of stop layers is a cover point and not part of its pass rule (see its entry above). The 34 skipped tests fall into four kinds:
 
 - tests that wait for a beat, a burst count or a byte offset of a full-size frame or sector (a reduced hard frame has 48 beats and a sector 720 bytes),
 - tests that load circulants other than 32 or the word of ``early_stop_layer0.txt``,
@@ -951,7 +952,7 @@ Later edits moved the lines of most rows. The named widths of the reduced config
 Rows by feature
 ~~~~~~~~~~~~~~~
 
-The table holds 59 rows. M01 to M34 were drawn (M19 has left the table, see below), and M35 to M60 were placed by feature. ``dv/mutants/draw.sh --at UNIT FILE LINE TEST`` appends a row for a chosen line and takes its fault from the same operator list as the draw, the first operator that applies. A chosen line may be a net declaration with an assignment, which the draw leaves out. ``dv/mutants/run.sh`` takes row ids as well as unit names (``dv/mutants/run.sh M41 M42``). A line that later edits only indent anew, for example by moving it into a generate block, is followed by its text without the leading blanks.
+The table holds 60 rows. M01 to M34 were drawn (M19 has left the table, see below), and M35 to M61 were placed by feature. ``dv/mutants/draw.sh --at UNIT FILE LINE TEST`` appends a row for a chosen line and takes its fault from the same operator list as the draw, the first operator that applies. A chosen line may be a net declaration with an assignment, which the draw leaves out. ``dv/mutants/run.sh`` takes row ids as well as unit names (``dv/mutants/run.sh M41 M42``). A line that later edits only indent anew, for example by moving it into a generate block, is followed by its text without the leading blanks.
 
 Each row runs against the cheapest test that should catch it. A scheduler row names one test of the scheduler testbench through ``SCH_TB_TESTS`` (``test-sch SCH_TB_TESTS=back_to_back``), and the datapath rows run the unit tests of the v2c former, the variable-node update and the syndrome tracker.
 
@@ -984,9 +985,12 @@ M56, M57    variable-node merge and floor                           test-sch-vnu
 M58         c2v increment clamp                                     test-sch-vnu
 M59         VALID clear refused for a code in use                   test-top-named clear_race
 M60         age order of pages waiting for the soft queue           test-top-named fallback_order
+M61         loop shift sum of the loader brought back below Z       test-top-named parity_loop_orders
 ==========  ======================================================  ========================================
 
 M19 left the table when its line was removed: the register unit now tests a code's busy state only in the wait state of a VALID clear, so the write check that M19 changed is gone. M59 was placed on the VALID clear in its place, and clear_race kills it.
+
+M61 sits on the compare in ``bgn_reg_loader.v`` that brings the sum of the two shift differences of the parity loop back below Z. With the fault the sum is never reduced, so the loader walks k d mod Z with a wrong step, and at Z up to 128 it refuses only codes with g = 1. Random codes are always legal and the other loader tests refuse only codes with g = 1, so only parity_loop_orders loads a code that the model refuses for reason 9 with g != 1 and a sum past Z. The test fails at the first such load (Z = 63, cycle 1,369 of the make mutants run).
 
 M31 moved with its line when the die table port of bgn_reg became a register: the scheduler now copies the table one cycle after dispatch, and the row sits on the register that delays that copy, with the same fault and test.
 
@@ -1006,7 +1010,7 @@ With the fault, odd_codes still passes although some reads return random data. T
 Waived survivors
 ~~~~~~~~~~~~~~~~
 
-M01 and M32 survive their tests and are waived with their reasons in ``dv/mutants/waivers.tsv``, which is within the two waivers that the sign-off rules allow. The other 56 rows are killed. Each reason was traced by reading the RTL. No equivalence proof is run for either row, so both waivers rest on the trace alone. ``make mutants`` still applies both rows and runs their tests, and it fails if a third row survives.
+M01 and M32 survive their tests and are waived with their reasons in ``dv/mutants/waivers.tsv``, which is within the two waivers that the sign-off rules allow. The other 58 rows are killed. Each reason was traced by reading the RTL. No equivalence proof is run for either row, so both waivers rest on the trace alone. ``make mutants`` still applies both rows and runs their tests, and it fails if a third row survives.
 
 M32 sets the reset value of the sequencer's stage-D valid flag. The flag reaches only the sequencer's busy output, which the controller reads only in its flush state, and stage E, which takes it only while the sequencer is enabled. The enable is low at the first clock edge after reset, because the controller is idle, and the clear branch then zeroes the flag. The difference is therefore visible at the ports of bgn_sch_seq during reset, but not at the ports of bgn_sch.
 

@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstring>
 #include <fstream>
+#include <numeric>
 #include <string>
 #include <vector>
 
@@ -756,6 +757,155 @@ static void test_odd_z(Env& env) {
   env.check_statistics();
 }
 
+// FULL-PARITY LOOP ORDERS
+// A loader that adds (s_B - s_E) mod Z and (s_C - s_A) mod Z must bring the sum back below Z,
+// and for Z above 128 the sum can pass 255. Each code fixes the class of that sum and the order
+// of g, and d is drawn until reason 9 (the order of g divides L) gives the wanted verdict. Past
+// 255 the sum cut to 8 bits must give the other verdict, unless g = 1.
+enum LoopSum { kSumBelow, kSumExact, kSumAbove, kSumPast255, kLoopSums };
+static const char* const kLoopSumNames[kLoopSums] = {"below Z", "exactly Z", "above Z", "256 or more"};
+
+struct LoopCase {
+  int z;
+  int nb;
+  LoopSum sum;
+  int order;  // of g, a divisor of 63
+  bool refused;
+};
+
+static int gf_order(uint8_t g) {
+  for (int n : {1, 3, 7, 9, 21, 63})
+    if (bgn::gf_pow(g, n) == 1) return n;
+  return 0;
+}
+
+static int loop_length(int d, int z) { return d ? z / std::gcd(d, z) : 1; }
+
+static bool loop_refused(int sum, int z, int order) { return loop_length(sum % z, z) % order == 0; }
+
+static int draw_shift_sum(Env& env, int z, LoopSum sum) {
+  switch (sum) {
+    case kSumBelow:
+      return env.uniform(1, z - 1);
+    case kSumExact:
+      return z;
+    case kSumAbove:
+      return env.uniform(z + 1, std::min(2 * z - 2, 255));
+    default:
+      return env.uniform(256, 2 * z - 2);
+  }
+}
+
+static bgn::Code loop_order_code(Env& env, const LoopCase& want, int& sum) {
+  const int z = want.z;
+  if (want.sum == kSumPast255 && 2 * z - 2 < 256) env.fail("no shift sum reaches 256 at Z = " + std::to_string(z));
+  for (int tries = 0;; ++tries) {
+    if (tries == 1000) env.fail("no shift sum in its class gives the wanted verdict at Z = " + std::to_string(z));
+    sum = draw_shift_sum(env, z, want.sum);
+    const bool cut_differs = loop_refused(sum % 256, z, want.order) != want.refused;
+    if (loop_refused(sum, z, want.order) == want.refused && (want.sum != kSumPast255 || want.order == 1 || cut_differs))
+      break;
+  }
+
+  // Shifts of A and E random, B and C placed for the two differences
+  bgn::Code code = random_code(env, want.nb, z, true);
+  const bgn::Entry& a = code.e[0][want.nb - 2];
+  bgn::Entry& b = code.e[0][want.nb - 1];
+  bgn::Entry& c = code.e[1][want.nb - 2];
+  const bgn::Entry& e = code.e[1][want.nb - 1];
+  const int difference_be = env.uniform(std::max(0, sum - (z - 1)), std::min(z - 1, sum));
+  b.shift = static_cast<uint16_t>((e.shift + difference_be) % z);
+  c.shift = static_cast<uint16_t>((a.shift + sum - difference_be) % z);
+
+  // g = alpha^k of the wanted order, through h_B
+  int multiple = env.uniform(1, want.order);
+  while (std::gcd(multiple, want.order) != 1) multiple = env.uniform(1, want.order);
+  const uint8_t g = bgn::gf_pow(2, 63 / want.order * multiple);
+  b.coef = bgn::gf_div(bgn::gf_mul(g, bgn::gf_mul(e.coef, a.coef)), c.coef);
+  return code;
+}
+
+static void test_parity_loop_orders(Env& env) {
+  if (!env.encoder) env.fail("the encoder is not in this build");
+  env.set_ctrl(false, env.soft_engine);
+
+  // The last eight loads stay in the table for the jobs
+  const LoopCase cases[] = {
+      {32, 4, kSumBelow, 1, true},      {32, 6, kSumBelow, 63, false},    {32, 3, kSumExact, 1, true},
+      {32, 9, kSumAbove, 21, false},    {63, 4, kSumBelow, 7, true},      {63, 6, kSumBelow, 9, false},
+      {63, 9, kSumExact, 63, false},    {63, 4, kSumAbove, 63, true},     {96, 6, kSumBelow, 3, true},
+      {96, 12, kSumAbove, 3, true},     {126, 4, kSumExact, 1, true},     {126, 6, kSumAbove, 21, true},
+      {126, 9, kSumAbove, 9, false},    {150, 4, kSumAbove, 3, true},     {189, 6, kSumBelow, 21, true},
+      {189, 4, kSumExact, 7, false},    {192, 9, kSumBelow, 3, false},    {192, 6, kSumExact, 3, false},
+      {192, 4, kSumPast255, 1, true},   {189, 6, kSumPast255, 63, true},  {126, 4, kSumBelow, 9, true},
+      {150, 6, kSumPast255, 3, true},   {96, 9, kSumAbove, 7, false},     {192, 4, kSumPast255, 3, true},
+      {189, 9, kSumPast255, 9, false},  {63, 6, kSumAbove, 3, false},     {150, 9, kSumPast255, 3, false},
+      {192, 6, kSumPast255, 3, false},
+  };
+  int refused_g[kLoopSums] = {}, refused_one[kLoopSums] = {}, accepted[kLoopSums] = {};
+  int cut_flips[2] = {};  // accepted, refused
+  const LoopCase* resident[kCodes] = {};
+  int loads = 0;
+  for (const LoopCase& want : cases) {
+    int sum = 0;
+    const bgn::Code code = loop_order_code(env, want, sum);
+
+    // Stimulus against the model
+    const int d = sum % want.z;
+    const int length = loop_length(d, want.z);
+    const bgn::ParityLoop loop = bgn::parity_loop(code);
+    const int order = gf_order(loop.g);
+    const bool refused = length % order == 0;
+    const bool cut_refused = loop_refused(sum % 256, want.z, order);
+    char text[200];
+    std::snprintf(text, sizeof text, "Z = %d, Nb = %d, shift sum %d (%s), d = %d, L = %d, g of order %d, %s%s", want.z,
+                  want.nb, sum, kLoopSumNames[want.sum], d, length, order, refused ? "refused" : "accepted",
+                  sum < 256 ? "" : cut_refused ? ", refused with the sum cut to 8 bits"
+                                               : ", accepted with the sum cut to 8 bits");
+    if (loop.d != d || loop.length != length) env.fail(std::string("model's d or L differs: ") + text);
+    if (order != want.order) env.fail(std::string("g not of the wanted order: ") + text);
+    if (refused != want.refused) env.fail(std::string("verdict not the wanted one: ") + text);
+    if (bgn::check_code_reason(code) != (refused ? bgn::kLoadNotInvertible : bgn::kLoadOk))
+      env.fail(std::string("model's loader disagrees: ") + text);
+
+    // Indices in turn, a VALID one cleared first
+    const int index = loads++ % kCodes;
+    if (env.sb.code_valid[index]) env.clear_code(index);
+    env.note("code " + std::to_string(index) + ": " + text);
+    env.load_code(index, code);
+    resident[index] = refused ? nullptr : &want;
+    if (!refused) ++accepted[want.sum];
+    else if (loop.g != 1) ++refused_g[want.sum];
+    else ++refused_one[want.sum];
+    if (sum >= 256 && cut_refused != refused) ++cut_flips[refused];
+  }
+
+  // A sum of exactly Z gives d = 0 and L = 1, so only g = 1 is refused there
+  for (int s = 0; s < kLoopSums; ++s) {
+    const bool refused_seen = s == kSumExact ? refused_one[s] > 0 : refused_g[s] > 0;
+    if (!refused_seen || !accepted[s])
+      env.fail(std::string("shift sum class ") + kLoopSumNames[s] + " lacks a refused or an accepted code");
+  }
+  if (!cut_flips[0] || !cut_flips[1]) env.fail("past 255, no accepted or no refused code that an 8-bit sum would flip");
+
+  // Jobs on the three latest accepted codes whose sum wrapped past Z
+  std::vector<int> wrapped;
+  bool past_255 = false;
+  for (int back = 1; back <= kCodes && wrapped.size() < 3; ++back) {
+    const int index = ((loads - back) % kCodes + kCodes) % kCodes;
+    const LoopCase* loaded = resident[index];
+    if (!loaded || loaded->sum < kSumAbove) continue;
+    wrapped.push_back(index);
+    past_255 = past_255 || loaded->sum == kSumPast255;
+  }
+  if (wrapped.size() < 2 || !past_255) env.fail("too few accepted codes with a wrapped sum left in the table");
+  for (int index : wrapped) {
+    env.encode_job(index, env.take_tag());
+    env.decode_job(index, env.take_tag(), false, light_channel(env.code(index), 2));
+  }
+  env.finish();
+}
+
 // RESET IN MID-TRAFFIC
 static void test_reset_mid_traffic(Env& env) {
   setup_default(env, false);
@@ -1013,6 +1163,7 @@ void register_directed(std::vector<TestInfo>& tests) {
   tests.push_back({"clear_then_read", "directed", {"seed_no_idle_cycle"}, test_clear_then_read});
   tests.push_back({"dma_error", "directed", {"seed_bad_responses"}, test_dma_error});
   tests.push_back({"timeout_stages", "directed", {"seed_limit_walk"}, test_timeout_stages});
+  tests.push_back({"parity_loop_orders", "directed", {"seed_loop_orders"}, test_parity_loop_orders});
 }
 
 }  // namespace tb

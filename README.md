@@ -174,7 +174,7 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - Every record, packed table, address and bus width at a unit port takes its name from the size header, and elaboration stops when a record's field list in the definitions and its width in the size header disagree (a generate branch with $fatal, which Verilator's test builds report only as a warning, because they run with -Wno-fatal; make lint and make elab stop on it). Single fields keep numbered widths at the ports of the scheduler's blocks (symbol, Z, iteration, window base, live count, layer and degree), at the beat address of bgn_dma's gearbox and at several checker ports (eleven of the scheduler checker, and some of the command and read-engine checkers). The demapper's symbol sort keeps numbered widths, so a build with a wider message cost or bit LLR must edit it too. The check-node lane's widths, slot counts and merge length follow the message length, and a wider posterior or increment is a change of one localparam.
 - The synchronized reset is not timed in synthesis: paths through the nets that drive asynchronous set and reset pins are false paths there, also where the net enters clear and enable logic. The layout flow times it as a budgeted input.
 - Port-to-port paths: every unit timing run lists the paths from an input to an output with no register on them (make synth-<unit>, sta_port_paths.txt) and fails on one without a budget of its own. bgn_cmd keeps 16 such paths (header acceptance, Q-channel close and completion arbitration in the cycle they happen), bgn_dma 8 (kill and fallback marks read as a completion is offered, pages freed as it is accepted) and bgn_pwr 2 (`s_cmd_tvalid` and `s_apb_psel` to `qactive`, so that a request offered while clk is stopped reaches the clock controller), each with a share of 200 to 700 ps and its reason in `syn/port_budgets.tcl`. They were budgeted rather than registered, because registering them would move a completion, a header or a wake-up by one cycle. Every net at either end of such a path has its own time in the cycle, which grows along every path by at least the path's share, so the layout constraints leave a path from register to register through budgeted units one cycle (see the synthesis note, Port-to-port paths). Only the layouts apply the times, which also set what they assume of the chip at the instance ports. The times change the layout constraints of bgn_cmd, bgn_dma, bgn_enc, bgn_reg and bgn_pwr. The three bgn_top entries take 254.7 ps of 500 ps (command data to TREADY) and 36.5 and 35.8 ps of 200 ps (into `qactive`) in make synth-top on commit 86ccf47. The path from the command data is real, because the header's opcode chooses how many free pages TREADY waits for, as the interface specification requires, and removing it would add a cycle to every header (see the synthesis note, Port-to-port paths).
-- The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 33 of the 86 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
+- The reduced configuration (largest circulant 32) runs only codes with Z = 32. Its code (`dv/tests/cases/reduced_code.txt`) keeps girth 8 and an invertible parity block but not the default code's coefficient rule against weight-4 codewords or the soft engine's turnaround rule, so the scheduler stalls at every layer turnaround and its cycle counts say nothing about throughput. make lint and make elab check the reduced build in CI, and make test-top-reduced (outside CI) runs the reduced top against the model. It skips 34 of the 87 top-level tests, because they wait for beats, bursts or byte offsets of full-size frames and sectors, load circulants other than 32 or measure figures of the default code (see the test plan, Reduced configuration).
 - Layout: make pnr runs every unit and lane from one config and SDC, both corners. From CTS on, the ports are timed from the clock at one of the unit's registers (the port clock of the synthesis note), because a unit's neighbours share the instance's balanced tree. Signed off under the port clock: bgn_pwr and bgn_reg at full size on commit 86ccf47 under the port times, and, on the earlier commits of the layout table, whose constraints the port times leave as they were, bgn_sch_v2c_lane and bgn_llr_sym at full size, bgn_syn and bgn_hdd at the reduced size, bgn_cnu_lane at four message entries and bgn_sch_vnu_lane at full size with padded cells. These stand as misses of make pnr, each with its best stage in the layout table: the reduced bgn_cmd (a miss after two attempts and a third run under the port times, below), the reduced bgn_enc and bgn_dma (through CTS only, positive at both corners), the reduced bgn_sch, which was not laid out (below), and bgn_llr, bgn_cnu and bgn_sch, which stand as their routed blocks and are not assembled from them. So make pnr does not pass for every unit, as the requirements ask of a release.
 - The reduced bgn_cmd is a layout miss after two attempts under the port clock (make pnr UNIT=bgn_cmd). The first (commit a01fd65) missed WC setup by 184.8 ps after CTS on budgeted port-to-port paths into `cmd_hdr_fire`, about 300 ps of it wire between pins that the flow had spread around the die. The second (commit c33337c) places the ports of every budgeted port-to-port path as one pin group on one edge (`syn/pnr/path_pins.tcl`). After CTS it misses WC setup by 33.4 ps, from `s_cmd_tdata` through the header decode to `cmd_code_busy` (733.4 ps against its 700 ps share, almost all logic), and after global routing and its repair it has +3.9 ps of WC setup and -37.8 ps of WC hold (361 hold endpoints left by the repair, the worst at the write enable of a page RAM). Detailed routing was not run in either attempt, because its first pass took 16.3 GB at 40% in the first one. A third run (commit 86ccf47, through CTS) under the port times misses WC setup by 56.1 ps, from `pwr_cmd_close` to `s_cmd_tready` (256.1 ps against the 200 ps share of that entry, where the port times of its two nets would leave 300 ps), and by 47.0 ps from `pwr_cmd_close` to `cmd_code_busy` (against a share of 500 ps, all that its nets' times leave), and was not taken further. Registering `cmd_code_busy` and `cmd_hdr_fire` would remove the paths into them, though not those into `s_cmd_tready`, but would move the busy test of a VALID clear and the power unit's view of a header taken in the closing cycle by one cycle, which the interface specification and the Q-channel proof would have to follow. That change was not made.
 - Detailed routing memory is set by the design, not by the router's threads: on the reduced bgn_syn the first pass took 6.3, 6.5 and 6.9 GB on one, two and four threads, and a die 43% larger added about 0.8 GB (see the synthesis note, Detailed routing memory). The reduced bgn_enc (71,247 cells) and bgn_dma (122,204 cells) are therefore past this machine's 23 GB for detailed routing, and the RTL has no size below the largest circulant of 32, so both stop at CTS. bgn_llr, bgn_cnu and bgn_sch are not assembled from their blocks, and no lane has been routed under the block limit of M5.
