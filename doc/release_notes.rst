@@ -195,15 +195,15 @@ Figures are taken on the default code at 400 MHz from runs of the release commit
      - synth-top
    * - CI on two cores (lint, test, elab, coverage, formal, mutants)
      - aims at half an hour
-     - 3,385 s, 7 passed, 0 failed (commit b88ff28, alone on the machine); misses the half-hour aim
+     - 3,716 s, 7 passed, 0 failed (commit a9cd4da, alone on the machine); misses the half-hour aim
      - .ci/run
    * - CI on eight cores (lint, test, elab, coverage, formal, mutants)
      - aims at half an hour
-     - 1,187 s, 7 passed, 0 failed (commit b88ff28, alone on the machine)
+     - 1,138 s, 7 passed, 0 failed (commit a9cd4da, alone on the machine)
      - .ci/run
    * - mutants
      - every survivor of the one-line RTL faults gets a new test or is proved equivalent, at most two waived, each with a reason
-     - 57 of 59 killed, M01 and M32 waived with traced reasons
+     - 58 of 60 killed, M01 and M32 waived with traced reasons
      - mutants
    * - coverage
      - 90% of the RTL lines and branches, every exclusion with a reason, and every cover point of the test plan

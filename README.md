@@ -76,7 +76,7 @@ Outside CI:
 | `make synth-<unit>`, `make synth-top` | unit and whole-instance synthesis and timing at 400 MHz, slow corner, with the port budgets of `syn/port_budgets.tcl`. A unit run fails on a path from an input to an output with no register on it unless that path has a budget of its own there (sta_port_paths.txt). `make synth-cnu_reduced` synthesizes the reduced check-node lane |
 | `make pnr UNIT=<unit>`, `make pnr-report` | the OpenROAD flow on ASAP7 for one unit or lane from one config and SDC, both corners, and a table of the layouts with each unit's sign-off verdict. make pnr-report fails unless every unit it reports (PNR_UNITS, or every unit and block run of the config) is routed, DRC clean and without negative setup or hold slack at WC and BC. bgn_cmd, bgn_syn, bgn_hdd, bgn_dma, bgn_enc and bgn_sch are laid out at the reduced size (BGN_REDUCED, largest circulant 32) and bgn_cnu_lane at four message entries (BGN_REDUCED_NM), because they do not route on this machine at full size. bgn_llr_sym is the demapper's symbol block, sixteen of which make bgn_llr |
 | `make test-reduced`, `make test-cnu-reduced` | the testbenches of bgn_hdd, bgn_syn and bgn_sch (test-hdd-reduced, test-syn-reduced, test-sch-reduced) built with BGN_REDUCED on Z = 32 codes, and the check-node testbench built with BGN_REDUCED_NM against the model at four entries; on commit bf0cc0b both pass, in 3 min 10 s and 11 s with their builds on six cores (`taskset -c 2-7`) beside a layout and a CI run |
-| `make test-top-reduced` | the top-level testbench on bgn_top built from `rtl/bgn_top_reduced.f` (BGN_REDUCED), with code 0 from the reduced code and codes 1 to 3 of the random tests drawn at Z = 32. It runs the 55 test and seed entries of `dv/tests/cases/reduced_top_tests.txt` (53 tests), which gives each of the other 33 top-level tests the reason it is skipped, and fails on a test that the list leaves out. On commit 0767fde all 55 entries pass (872,332 cycles, 2,527 completions checked against the model) in 3 min 57 s with a cold build of the reduced model on two jobs (`taskset -c 2-7`), beside a layout and a CI run, at 0.65 GB |
+| `make test-top-reduced` | the top-level testbench on bgn_top built from `rtl/bgn_top_reduced.f` (BGN_REDUCED), with code 0 from the reduced code and codes 1 to 3 of the random tests drawn at Z = 32. It runs the 55 test and seed entries of `dv/tests/cases/reduced_top_tests.txt` (53 tests), which gives each of the other 34 top-level tests the reason it is skipped, and fails on a test that the list leaves out. On commit 0767fde all 55 entries pass (872,332 cycles, 2,527 completions checked against the model) in 3 min 57 s with a cold build of the reduced model on two jobs (`taskset -c 2-7`), beside a layout and a CI run, at 0.65 GB |
 | `make gate`, `make gate-<unit>` | each unit's and lane's netlist in Icarus from X through reset and random traffic, every listed control output known (see the test plan, Gate-level checks), then `gate-top`. A missing netlist is synthesized first. The twelve checks took 45 minutes of Icarus time together in their last runs, bgn_hdd the longest at 15 minutes, besides their synthesis runs (up to 30 minutes each). The whole target has not run |
 | `make gate-top`, `make gate-top-mixed` | the top-level test `correctable` on the netlist of synth-top-rest with the lanes as RTL, or on bgn_top with the units of GATE_MIXED_UNITS and the lanes of GATE_MIXED_LANES as their own netlists, and GATE_REDUCED=1 for the reduced configuration with a Z = 32 code (see the test plan, Gate-level checks). `make gate-top-mixed GATE_MIXED_UNITS="pwr reg" GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane"` passes in 6 min 41 s on two cores with 4.0 GB. GATE_TOP_TEST takes a list of test:seed pairs, and `make gate-top-mixed GATE_REDUCED=1 GATE_MIXED_UNITS=sch GATE_MIXED_LANES="sch_v2c_lane sch_vnu_lane" GATE_TOP_TEST="correctable:seed_light_errors soft_short_outcomes:seed_one_iteration"` passes in 826 s with 7.0 GB. gate-top has not run, because the whole netlist does not fit in Verilator or Icarus here (see Known issues) |
 
@@ -108,13 +108,13 @@ Figures on the default code at 400 MHz. User data is counted as the 4,096-byte s
 | bgn_reg | 400 MHz, slow corner | 21,920 cells, slack +1,177.1 ps (commit 86ccf47) | synth-reg |
 | one bgn_cnu_lane, lane ports with their budgets | 400 MHz, slow corner | 215,729 cells, 8 macros, slack +500.7 ps (registered outputs against their 600 ps share) | synth-cnu |
 | whole instance with the soft engine, before placement | 400 MHz, slow corner | 6,064,587 cells, 1,078 macros, slack +29.0 ps (v2c lane), no failing path; every unit positive, least outside the lanes +141.3 ps (bgn_reg); three port-to-port paths, each within its share (command data to TREADY 254.7 ps of 500 ps, `s_cmd_tvalid` and `s_apb_psel` to `qactive` 36.5 and 35.8 ps of 200 ps); 45 min 40 s and 13.5 GB on commit 86ccf47, beside layouts to CTS and unit builds | synth-top |
-| SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, and the decision queue, every cover reached; make prove 29 s of the eight-core CI run on commit b88ff28 | prove |
+| SymbiYosys proofs of the tag tracker (32 tags, k-induction) and the Q-channel (PDR) | full proofs | both proved, and the decision queue, every cover reached; make prove 29 s of the eight-core CI run on commit a9cd4da | prove |
 | top-level tests on each unit's netlist, the rest of bgn_top as RTL | the synthesized netlist passes one top-level test | full size on commit 014083c: bgn_enc (`correctable`, `encode`, `soft_short_outcomes`, 853 s, 3.4 GB), bgn_hdd (1,535 s), bgn_cmd (492 s), bgn_syn (452 s), bgn_reg with bgn_pwr (261 s), each with `correctable` and `soft_short_outcomes`; bgn_sch with both scheduler lanes as netlists (1,286 s, 5.8 GB) and bgn_cnu_lane with bgn_llr (1,728 s, 3.2 GB), each also with `soft_table_floor` and `random_soft`; bgn_dma (`correctable` and `soft_short_outcomes`, 2,132 s without its synthesis, 5.5 GB, and at the reduced size); all pass. Times include synthesis; two cores each, beside layouts. bgn_reg, bgn_cmd and bgn_pwr changed in logic after that commit and passed again on commit 86ccf47: bgn_cmd (417 s, 2.6 GB) and bgn_reg with bgn_pwr (205 s, 2.1 GB), each with `correctable` and `soft_short_outcomes`, times without their unit synthesis | gate-top-mixed with the units of the test plan's table (Gate-level checks) |
 | netlist of each unit and lane from X in Icarus, every listed control output known after reset and in random traffic | every unit | 12 of 12 pass: bgn_pwr, bgn_reg and bgn_cmd on commit 86ccf47, and bgn_syn, bgn_enc, bgn_llr, bgn_hdd, bgn_dma, bgn_sch and the three lanes in runs recorded up to commit 9a55bb9, before the size header, bgn_dma with random B and R beats but no write burst in its traffic (Known issues) | gate-<unit> |
-| CI, `.ci/run` on a clean clone, empty HOME, CI=true | aims at half an hour (requirements) | on commit b88ff28: 1,187 s (19 min 47 s) on eight cores alone on the machine, lint 179 s, elab 105 s, prove 29 s, top model 202 s, then make test 530 s, make mutants 756 s and make coverage 983 s side by side; 3,385 s (56 min 25 s) on two cores (`taskset -c 0,1`) alone on the machine, lint 506 s, elab 340 s, prove 65 s, top model 534 s, make test 2,169 s, make mutants 2,370 s and make coverage 2,848 s; `7 passed, 0 failed` in both | .ci/run |
-| mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 57 of 59 killed, M01 and M32 waived without an equivalence proof (CI runs on commits 0767fde and b88ff28) | mutants |
-| line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines and reachable branch points 100% per unit; all lines 98.1% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration (CI run on commit b88ff28) | coverage |
-| cover bins of the test plan, CI tests | every cover point hit | 134 of 136 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit (CI run on commit b88ff28) | coverage |
+| CI, `.ci/run` on a clean clone, empty HOME, CI=true | aims at half an hour (requirements) | on commit a9cd4da: 1,138 s (18 min 58 s) on eight cores alone on the machine, lint 180 s, elab 109 s, prove 29 s, top model 202 s, then make test 521 s, make mutants 726 s and make coverage 924 s side by side; 3,716 s (61 min 56 s) on two cores (`taskset -c 0,1`) alone on the machine, lint 452 s, elab 356 s, prove 56 s, top model 556 s, make test 2,477 s, make mutants 2,673 s and make coverage 3,156 s; `7 passed, 0 failed` in both | .ci/run |
+| mutant table (deliberate test bugs) | every row killed, at most two waived with a reason | 58 of 60 killed, M01 and M32 waived without an equivalence proof (CI runs on commit a9cd4da, eight and two cores) | mutants |
+| line and branch coverage of the shipped RTL, per unit, CI tests | at least 90% of the lines and of the branch points, every exclusion with a reason | reachable lines and reachable branch points 100% per unit; all lines 98.1% to 100%, except common (69.5%) and llr (65.5%), whose constant functions run only at elaboration (CI run on commit a9cd4da) | coverage |
+| cover bins of the test plan, CI tests | every cover point hit | 134 of 136 hit, the other 2 unreachable and listed with reasons; 5 of 5 lane cover properties hit (CI run on commit a9cd4da) | coverage |
 
 Fast-path frame error rate on the default code with the model, 10,000 frames per point, 16 iterations (make model-hdd-rates):
 
@@ -186,11 +186,11 @@ Synthesis is before placement and without wire load, and the reset distribution 
 - The proofs leave out the cycle-limit arithmetic and the 32-cycle sweep bound (mutant M15 passes make prove and is killed by the timeout test), and do not prove that a Q-channel request is eventually answered. The neighbours of each wrapper are assumed to follow their own rules, which the top-level tests check.
 - After a reset released with QREQn low, a clock controller that stops clk after E2 sees `qactive` high with no work pending and resumes the instance once for nothing (see the interface specification, Power). No test stops clk after E2.
 - The proof of the Q-channel found that its accept relied on every engine being idle once tags, queue, DMA and token were clear, which the encoder breaks in the first cycle after reset. The accept now also requires every engine's work term to be off. No top-level test shows the old fault, because the encoder is idle again before a request can reach an accept.
-- Of the 59 rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 57 are killed. M01 (check-node unit) and M32 (scheduler) survive and are waived with their traced reasons in `dv/mutants/waivers.tsv`. No equivalence proof is run for either row, so both waivers rest on the trace of the RTL alone.
+- Of the 60 rows of `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), 58 are killed. M01 (check-node unit) and M32 (scheduler) survive and are waived with their traced reasons in `dv/mutants/waivers.tsv`. No equivalence proof is run for either row, so both waivers rest on the trace of the RTL alone.
 - The scheduler never uses the data of a posterior read that meets a write of its own word (checked by a_used_read_meets_no_write in every scheduler and top-level run), so the collision-buffer mutant M53 is killed by test-ramtile-strict and not by test-sch. test-sch-macros (the scheduler testbench on the macro models) is run by no mutant row and not in CI, and kill_sweep (a scheduler test that kills a job every few cycles) runs only for M45 and in make test-sch-reduced, outside CI.
 - The RAM macro tiling is simulated against behavioural macro models written from the macro libraries (test-ramtile and test-ramtile-strict), not against the platform's own Verilog models, whose fakeram model ORs write data into memory and whose fakeregfile model has one-port pins that match neither its LEF nor its library. The models assume that a write-mask bit of 1 writes, that fakeram read data holds while the macro is idle, and (in test-ramtile only) that fakeregfile returns the old word on a read of the word being written.
 - The soft slot's decision queue keeps its words in a two-port RAM behind a three-word head buffer (see the soft engine note). Its RAM form is proved equal to a plain queue at 8 words of 2 bits only, and the queue RAM is not in the scheduler checker's token rule, although it is accessed only while the queue holds words. With the queue empty, its head keeps the last word, so the soft slot's write address and data can differ from the flop queue's while their write enable is low. The scheduler and top-level tests pass on it, but how often they take the queue past its three buffered words was not counted.
 - early_stop_each_layer stops soft decodes at layers 1 to 10 of the default code (never 11) and up to layer 23 of its small code, and 1 to 3 words per run have a next layer that would change a decision. The spread of stop layers, the aimed kills that land while their word holds the token, and those words are counted in the `layer_stop` cover bins and do not fail the test, because they depend on the shared random stream and on RTL timing. A run that misses one still passes, and make coverage prints it as a hole without failing. The fit of hold times that aims the kills still fails the test if four words in a row stop at the same layer, which the draw's balancing of layers makes unlikely but not impossible. At 35% of its length it runs 13 to 17 s alone.
 - The code coverage tables of the test plan name unreachable lines by number, so an edit that moves lines in a listed file fails the coverage report until its row is moved. The report names such a row. Testbench cover bins and RTL cover properties that were never hit are printed as holes but do not fail the report.
 - The flows no longer set their own temporary folder. An older note said that ABC stalls in a long temporary path, which could not be reproduced with a path of 206 characters on small runs, and a long path was not tried on a large one.
-- CI time: the requirements aim CI at half an hour. On eight cores .ci/run takes 1,187 s on commit b88ff28, and on two cores (`taskset -c 0,1`) 3,385 s, so it misses that aim there. Coverage is the longest phase, and the reduced builds in make lint and make elab and the top-level mutant group build are the steps that grow with the top model.
+- CI time: the requirements aim CI at half an hour. On eight cores .ci/run takes 1,138 s on commit a9cd4da, and on two cores (`taskset -c 0,1`) 3,716 s, so it misses that aim there. Coverage is the longest phase, and the reduced builds in make lint and make elab and the top-level mutant group build are the steps that grow with the top model.
