@@ -56,14 +56,6 @@ static bool decoded_soft(const bgn::Result& r) {
 }
 static bool decoded_fast(const bgn::Result& r) { return r.status == bgn::kStOkFast && r.iterations > 0; }
 
-static void need_encoder(Env& env) {
-  if (!env.encoder) env.fail("the encoder is not in this build");
-}
-
-static void need_soft_engine(Env& env) {
-  if (!env.soft_engine) env.fail("the soft engine is not in this build");
-}
-
 // Holds the command stream in the middle of a frame and aborts its job over APB. The frame is
 // still loading, so the job must end ABORTED on the parser path.
 static void abort_held_frame(Env& env, int id, int cycles_before, int cycles_after) {

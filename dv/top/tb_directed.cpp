@@ -59,6 +59,14 @@ bgn::Code random_code(Env& env, int nb, int z, bool full) {
   }
 }
 
+void need_encoder(Env& env) {
+  if (!env.encoder) env.fail("the encoder is not in this build");
+}
+
+void need_soft_engine(Env& env) {
+  if (!env.soft_engine) env.fail("the soft engine is not in this build");
+}
+
 // Channel that leaves most words correctable on the fast path.
 Channel light_channel(const bgn::Code& code, int errors) {
   Channel channel;
@@ -826,7 +834,7 @@ static bgn::Code loop_order_code(Env& env, const LoopCase& want, int& sum) {
 }
 
 static void test_parity_loop_orders(Env& env) {
-  if (!env.encoder) env.fail("the encoder is not in this build");
+  need_encoder(env);
   env.set_ctrl(false, env.soft_engine);
 
   // The last eight loads stay in the table for the jobs

@@ -21,10 +21,6 @@ static void expect_reg(Env& env, uint16_t address, uint32_t want, const char* na
   }
 }
 
-static void need_soft_engine(Env& env) {
-  if (!env.soft_engine) env.fail("the soft engine is not in this build");
-}
-
 // No engine may be clocked; the message reads "<engine> enable on <when>".
 static void expect_enables_off(Env& env, const std::string& when) {
   for (int engine = 0; engine < kEngines; ++engine)
@@ -357,7 +353,7 @@ static void test_reset_ports(Env& env) {
 
 // Encode traffic: reset with read bursts outstanding and a frame half sent on the encoder stream.
 static void test_reset_encode(Env& env) {
-  if (!env.encoder) env.fail("the encoder is not in this build");
+  need_encoder(env);
   setup_default(env, false);
   env.dram.config.r_latency_max = 200;
   env.enc.ready_chance = 0.3;
@@ -411,7 +407,7 @@ static void hold_clock(Env& env, int periods, const std::string& offer) {
 
 // A header offered while clk is stopped: an encode header, then a hard decode header.
 static void test_stopped_clock_header(Env& env) {
-  if (!env.encoder) env.fail("the encoder is not in this build");
+  need_encoder(env);
   setup_default(env, false);
   auto rules = watch_qchannel(env);
   for (int round = 0; round < 2; ++round) {
@@ -1059,7 +1055,7 @@ static void test_output_enable_drop(Env& env) {
 }
 
 static void test_encoder_enable_drop(Env& env) {
-  if (!env.encoder) env.fail("the encoder is not in this build");
+  need_encoder(env);
   setup_default(env, false);
   auto watch = watch_power(env);
   watch_qchannel(env);

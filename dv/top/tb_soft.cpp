@@ -24,7 +24,7 @@ static const int kTiedDie = 3;
 
 static void soft_setup(Env& env) {
   setup_default(env, false);
-  if (!env.soft_engine) env.fail("the soft engine is not in this build");
+  need_soft_engine(env);
   env.load_llr_table(kGradedDie, kGraded);
 }
 

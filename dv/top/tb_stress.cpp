@@ -148,7 +148,7 @@ static double log_uniform(Env& env, double low, double high) {
 }
 
 static void test_stray_axi_responses(Env& env) {
-  if (!env.soft_engine) env.fail("the soft engine is not in this build");
+  need_soft_engine(env);
   if (!env.dram.config.stray_permille) env.dram.config.stray_permille = kStrayPermille;
   setup_default(env, false);
   env.load_code(1, random_code(env, 6, std::min(64, kZLargest), false));

@@ -27,5 +27,7 @@ void setup_default(Env& env, bool early_stop_disable);
 bgn::Code random_code(Env& env, int nb, int z, bool full);
 Channel light_channel(const bgn::Code& code, int errors);
 int crc_mismatch_job(Env& env, int code, int tag, int errors);
+void need_encoder(Env& env);
+void need_soft_engine(Env& env);
 
 }  // namespace tb
